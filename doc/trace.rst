@@ -1,0 +1,321 @@
+Trace layout
+============
+
+A batch's trace is a table of ``height`` rows by 392 columns. Every block of
+64 message bytes fills 65 consecutive rows: 64 round rows and one finalization
+row. Blocks fill the table from row 0 with no gaps, in descriptor order, and
+the rows from ``65 * blocks`` up to ``height - 1`` are padding rows. This page
+fixes every column, every constraint a valid trace satisfies and every lookup
+a row makes. It is written so that a reference model and a constraint checker
+can be built from it alone.
+
+Cells and groups
+----------------
+
+A row is ``G = 49`` groups of 8 cells, 392 cells in all. Cell ``c`` of a row is
+lane ``c mod 8`` of group ``c / 8``. Every cell holds an integer below 2^16,
+and cells are encoded into field elements only on the way out (see
+Field encodings).
+
+A 32-bit word is held in two forms. Its halves are two cells, low half
+first, and its limbs are eight 4-bit cells in one group, lane ``j`` holding
+bits ``4j + 3`` to ``4j``. For a word ``X`` with limbs ``x0 .. x7``::
+
+  X.lo = x0 + 16 x1 + 256 x2 + 4096 x3
+  X.hi = x4 + 16 x5 + 256 x6 + 4096 x7
+
+A group is either a limb group (one 8-lane operation over one 32-bit source)
+or a packed group (halves, carries and control cells). Only limb groups of
+the operations below and the carry group make lookups, at most one per lane.
+
+Notation
+--------
+
+Round ``t`` (0 to 63) of a block starts from the working state ``a .. h`` and
+uses the schedule word ``W[t]`` and the round constant ``K[t]``. We write
+``Σ0``, ``Σ1``, ``Ch``, ``Maj``, ``σ0`` and ``σ1`` for the usual SHA-256
+functions, and::
+
+  new_e = d + h + Σ1(e) + Ch(e, f, g) + K[t] + W[t]            (mod 2^32)
+  new_a = h + Σ1(e) + Ch(e, f, g) + K[t] + W[t] + Σ0(a) + Maj(a, b, c)
+  W[t]  = σ1(W[t-2]) + W[t-7] + σ0(W[t-15]) + W[t-16]          (t >= 16)
+
+In a round row, ``w2``, ``w7``, ``w15`` and ``w16`` stand for ``W[t-2]``,
+``W[t-7]``, ``W[t-15]`` and ``W[t-16]`` when ``t >= 16``. In rounds 0 to 15
+these four words are zero, and so is everything computed from them.
+
+Rotate splits
+-------------
+
+A rotation or shift by ``r = 4q + s`` (``s`` from 1 to 3) moves whole limbs by
+``q`` and then splits each limb ``x`` at bit ``s``::
+
+  lo = x mod 2^s        hi = x >> s        x = lo + 2^s hi
+
+The split is held as two limb groups, ``lo`` and ``hi``, and every lane of the
+``lo`` group looks up the rotate-split table with the key ``(s, x)``. For a
+source word with limbs ``x_j`` and split ``(lo_j, hi_j)``, lane ``j`` of the
+rotated word is::
+
+  ROTR(X, r)_j = hi_{(j+q) mod 8} + 2^(4-s) lo_{(j+q+1) mod 8}
+  SHR(X, r)_j  = hi_{j+q} + 2^(4-s) lo_{j+q+1}
+
+where in ``SHR`` a limb index above 7 reads as zero. Rotated words are not
+stored. They appear only as keys of the XOR lookups that combine them.
+
+The splits used are:
+
+========  ===========  ===================================
+source    function     shifts (q, s)
+========  ===========  ===================================
+a         Σ0           ROTR 2 (0, 2), ROTR 13 (3, 1), ROTR 22 (5, 2)
+e         Σ1           ROTR 6 (1, 2), ROTR 11 (2, 3), ROTR 25 (6, 1)
+w15       σ0           ROTR 7 (1, 3), ROTR 18 (4, 2), SHR 3 (0, 3)
+w2        σ1           ROTR 17 (4, 1), ROTR 19 (4, 3), SHR 10 (2, 2)
+========  ===========  ===================================
+
+A source with two shifts of the same ``s`` uses one split for both, so ``a``
+has splits for s = 2 and 1, ``e`` for 2, 3 and 1, ``w15`` for 3 and 2, and
+``w2`` for 1, 3 and 2.
+
+Lookup tables
+-------------
+
+All lookups index one space of 824 entries. The multiplicity table is written
+in this order, one cell per entry.
+
+============  =====  ==============================  ============================
+table         base   index of key                    a lookup is valid when
+============  =====  ==============================  ============================
+XOR           0      ``16 p + q``                    ``p, q < 16`` and ``z = p ^ q``
+AND           256    ``256 + 16 p + q``              ``p, q < 16`` and ``z = p & q``
+AND-NOT       512    ``512 + 16 p + q``              ``p, q < 16`` and ``z = ~p & q & 15``
+rotate split  768    ``768 + 16 (s - 1) + x``        ``x < 16``, ``lo = x mod 2^s``, ``hi = x >> s``
+carry range   816    ``816 + c``                     ``c < 8``
+============  =====  ==============================  ============================
+
+For a bitwise table the looked-up value ``z`` is the cell of the lane making
+the lookup, and ``p`` and ``q`` are the operand limbs named in the group
+table. For the rotate-split table the lane's own cell is ``lo`` and ``hi`` is
+the same lane of the paired ``hi`` group. For the carry table the lane's own
+cell is ``c``.
+
+Round row
+---------
+
+Groups without lookups (N) and with lookups (L) alternate, so the lookups of a
+row are spread evenly over the 49 cycles that emit it. Group ``p`` is N\
+``p/2`` for even ``p`` and L\ ``(p-1)/2`` for odd ``p``.
+
+=====  =====  ========================================  ================================
+group  name   cells (lane 0 first)                      lookups per lane
+=====  =====  ========================================  ================================
+0      N0     a.lo a.hi b.lo b.hi c.lo c.hi d.lo d.hi   none
+1      L0     a split s=2, lo                           split (2, a_j)
+2      N1     a limbs                                   none
+3      L1     e split s=2, lo                           split (2, e_j)
+4      N2     e.lo e.hi f.lo f.hi g.lo g.hi h.lo h.hi   none
+5      L2     ``e & f`` limbs                           AND (e_j, f_j)
+6      N3     e limbs                                   none
+7      L3     w15 split s=3, lo                         split (3, w15_j)
+8      N4     w15 limbs                                 none
+9      L4     ``a ^ b`` limbs                           XOR (a_j, b_j)
+10     N5     b limbs                                   none
+11     L5     w2 split s=1, lo                          split (1, w2_j)
+12     N6     W.lo W.hi K.lo K.hi new_a.lo new_a.hi     none
+              new_e.lo new_e.hi
+13     L6     a split s=1, lo                           split (1, a_j)
+14     N7     f limbs                                   none
+15     L7     ``~e & g`` limbs                          AND-NOT (e_j, g_j)
+16     N8     w2 limbs                                  none
+17     L8     e split s=3, lo                           split (3, e_j)
+18     N9     c limbs                                   none
+19     L9     ``a & b`` limbs                           AND (a_j, b_j)
+20     N10    w2.lo w2.hi w7.lo w7.hi w15.lo w15.hi     none
+              w16.lo w16.hi
+21     L10    w15 split s=2, lo                         split (2, w15_j)
+22     N11    g limbs                                   none
+23     L11    w2 split s=3, lo                          split (3, w2_j)
+24     N12    Σ0.lo Σ0.hi Σ1.lo Σ1.hi Ch.lo Ch.hi       none
+              Maj.lo Maj.hi
+25     L12    carries: ce.lo ce.hi ca.lo ca.hi          carry range on lanes 0 to 5,
+              cw.lo cw.hi 0 0                           none on lanes 6 and 7
+26     N13    a split s=2, hi                           none
+27     L13    e split s=1, lo                           split (1, e_j)
+28     N14    a split s=1, hi                           none
+29     L14    ``c & (a ^ b)`` limbs                     AND (c_j, L4_j)
+30     N15    e split s=2, hi                           none
+31     L15    w2 split s=2, lo                          split (2, w2_j)
+32     N16    e split s=3, hi                           none
+33     L16    Σ0 partial, ``R2 ^ R13``                  XOR (ROTR(a,2)_j, ROTR(a,13)_j)
+34     N17    e split s=1, hi                           none
+35     L17    Σ1 partial, ``R6 ^ R11``                  XOR (ROTR(e,6)_j, ROTR(e,11)_j)
+36     N18    w15 split s=3, hi                         none
+37     L18    σ0 partial, ``R7 ^ R18``                  XOR (ROTR(w15,7)_j, ROTR(w15,18)_j)
+38     N19    w15 split s=2, hi                         none
+39     L19    σ1 partial, ``R17 ^ R19``                 XOR (ROTR(w2,17)_j, ROTR(w2,19)_j)
+40     N20    w2 split s=1, hi                          none
+41     L20    Σ0 limbs                                  XOR (L16_j, ROTR(a,22)_j)
+42     N21    w2 split s=3, hi                          none
+43     L21    Σ1 limbs                                  XOR (L17_j, ROTR(e,25)_j)
+44     N22    w2 split s=2, hi                          none
+45     L22    σ0 limbs                                  XOR (L18_j, SHR(w15,3)_j)
+46     N23    σ0.lo σ0.hi σ1.lo σ1.hi 0 0 0 0           none
+47     L23    σ1 limbs                                  XOR (L19_j, SHR(w2,10)_j)
+48     N24    control (below)                           none
+=====  =====  ========================================  ================================
+
+The carries ``ce``, ``ca`` and ``cw`` belong to ``new_e``, ``new_a`` and ``W``
+(see Constraints). ``K`` is ``K[t]``, and ``W`` is ``W[t]``.
+
+Control group
+~~~~~~~~~~~~~
+
+=====  ========  ==========================================================
+lane   name      value
+=====  ========  ==========================================================
+0      real      1 on every real row
+1      round     ``t`` in a round row, 64 in a finalization row
+2      final     1 in the finalization row
+3      sched     1 in round rows with ``t >= 16``
+4      first     1 in every row of the first block of a message or continuation entry
+5      last      1 in every row of the last block of an entry
+6      cont      1 in every row of a block of a continuation entry
+7      slot      the entry's result slot ``m`` (its position among the
+                 batch's message and continuation entries, from 0)
+=====  ========  ==========================================================
+
+A batch holds at most ``2^22 / 65`` blocks, so the slot fits a cell.
+
+Finalization row
+----------------
+
+The finalization row of a block adds the working state after round 63 to the
+chaining state the block started from. It uses the group positions below.
+Every other group is zero and makes no lookups.
+
+=====  ======================================================  ======================
+group  cells (lane 0 first)                                    lookups per lane
+=====  ======================================================  ======================
+0      H_in[0..3] halves (H_in[0].lo, H_in[0].hi, ...)         none
+4      H_in[4..7] halves                                       none
+12     H_out[0..3] halves                                      none
+20     H_out[4..7] halves                                      none
+25     carries of H_out[0..3] (c0.lo, c0.hi, ..., c3.hi)       carry range, every lane
+27     carries of H_out[4..7] (c4.lo, c4.hi, ..., c7.hi)       carry range, every lane
+48     control (real 1, round 64, final 1, sched 0, first,     none
+       last, cont, slot of the block)
+=====  ======================================================  ======================
+
+Padding rows
+------------
+
+Every cell of a padding row is zero, including ``real``, and a padding row
+makes no lookups.
+
+Constraints
+-----------
+
+A trace is valid when every cell is below 2^16, every lookup is valid, and
+the constraints below hold. Arithmetic is on integers. In the additions,
+``X.lo`` and ``X.hi`` are the two half cells of a word, and every carry is one
+carry cell.
+
+Within a round row:
+
+1. Halves agree with limbs for ``a``, ``b``, ``c``, ``e``, ``f``, ``g``,
+   ``w15`` and ``w2``.
+2. Every split ``hi`` lane satisfies ``x = lo + 2^s hi`` with its ``lo`` lane
+   and source limb (this follows from the valid split lookup).
+3. ``Σ0``, ``Σ1``, ``σ0`` and ``σ1`` halves agree with the limbs of L20, L21,
+   L22 and L23. ``Ch`` halves agree with the limb sums ``L2_j + L7_j`` and
+   ``Maj`` halves with ``L9_j + L14_j`` (the two terms of each have no common
+   bit, so the sum is the OR and the XOR).
+4. ``K.lo`` and ``K.hi`` are the halves of ``K[round]``.
+5. For ``new_e`` with terms ``d, h, Σ1, Ch, K, W``, and for ``new_a`` with
+   terms ``h, Σ1, Ch, K, W, Σ0, Maj``::
+
+     sum of terms.lo          = new.lo + 2^16 carry.lo
+     sum of terms.hi + carry.lo = new.hi + 2^16 carry.hi
+
+6. When ``sched`` is 1, the same two equations hold for ``W`` with terms
+   ``σ1, w7, σ0, w16`` and carries ``cw.lo`` and ``cw.hi``. When ``sched`` is
+   0, the halves and limbs of ``w2``, ``w7``, ``w15`` and ``w16`` are zero,
+   and so are ``cw.lo`` and ``cw.hi``.
+7. ``real`` is 1, ``final`` is 0, ``round`` is below 64, ``sched`` is 1 exactly
+   when ``round >= 16``, ``first``, ``last`` and ``cont`` are 0 or 1, and the
+   reserved lanes (N23 lanes 4 to 7, L12 lanes 6 and 7) are zero.
+
+Within a finalization row, for ``i`` from 0 to 7, ``H_out[i] = H_in[i] +
+S[i]`` by the two equations of rule 5, with carries ``ci.lo`` and ``ci.hi``,
+where ``S`` is defined below. ``real`` and ``final`` are 1, ``round`` is 64,
+``sched`` is 0.
+
+Between the rows of one block (row ``r`` of round ``t`` or the finalization
+row, and the block's first row ``r0``):
+
+1. The first row has ``round`` 0, and ``round`` rises by one each row.
+2. For ``t >= 1``: ``a = new_a``, ``b = a``, ``c = b``, ``d = c``, ``e =
+   new_e``, ``f = e``, ``g = f`` and ``h = g`` of row ``r - 1`` (as halves).
+3. For ``t >= 16``: ``w2``, ``w7``, ``w15`` and ``w16`` equal ``W`` of rows
+   ``r - 2``, ``r - 7``, ``r - 15`` and ``r - 16``.
+4. ``first``, ``last``, ``cont`` and ``slot`` are the same in all 65 rows.
+5. In the finalization row, ``H_in[0..7]`` equals ``a .. h`` of row ``r0``, and
+   ``S = (new_a, a, b, c, new_e, e, f, g)`` of row ``r - 1``.
+
+Between blocks (block ``k`` starting at row ``r0``):
+
+1. When ``first`` is 1 and ``cont`` is 0, ``a .. h`` of row ``r0`` is the
+   SHA-256 initial value.
+2. When ``first`` is 0, ``a .. h`` of row ``r0`` equals ``H_out`` of row
+   ``r0 - 1``, and that block has the same ``slot`` and ``cont`` and has
+   ``last`` 0.
+3. When ``first`` is 1 and ``cont`` is 1, ``a .. h`` of row ``r0`` is the
+   chaining state read from the continuation's chaining-state address. The
+   trace does not constrain it. The checker compares it with the model.
+4. Slots start at 0 and rise by one at every block with ``first`` 1. The block
+   before a ``first`` block, if any, has ``last`` 1, and the last real block
+   of the batch has ``last`` 1.
+5. Rows ``65 * blocks`` to ``height - 1`` are padding rows.
+
+Results:
+
+* Result slot ``m`` holds ``H_out`` of the finalization row of the last block
+  whose ``slot`` is ``m``, as 32 bytes in SHA-256 output order (``H_out[0]``
+  first, each word big-endian).
+* ``W[t]`` for ``t < 16`` of a block is the ``t``-th big-endian word of the
+  block's 64 bytes (after padding, for a message entry). The trace does not
+  constrain it against memory. The checker compares it with the model.
+
+Lookup counts
+-------------
+
+Entry ``i`` of the multiplicity table is the number of lookups with index
+``i`` made by all real rows of the batch. A round row makes 190 lookups (23
+limb groups of 8 and 6 carries) and a finalization row 16, so a block makes
+12,176. Padding rows make none. Note that rounds 0 to 15 still make their
+schedule lookups, with zero keys.
+
+The most hits one entry can take in one row is 72: XOR (0, 0) in a round row
+whose ``a``, ``b``, ``e`` and schedule inputs are all zero takes every lane of
+L4 and L16 to L23. Every other table takes fewer (AND 24, AND-NOT 8, rotate
+split 32 for one ``s``, carry range 16). A count is therefore at most
+``72 * 2^22 = 301,989,888``, below both 31-bit moduli, and we keep the
+specification's bound of 480 hits per row with room to spare. A count always
+fits 31 bits, so the canonical encoding of a count is its own value.
+
+Memory image
+------------
+
+With ``cb`` bytes per cell (4 for BabyBear and KoalaBear, 8 for Goldilocks),
+cell ``c`` of row ``r`` is written at::
+
+  row-major:     trace_base + (392 r + c) cb
+  column-major:  trace_base + c column_stride + r cb
+
+The trace region is every byte of those cells for rows 0 to ``height - 1``.
+In row-major layout it is the contiguous range of ``392 cb height`` bytes.
+Entry ``i`` of the multiplicity table is written at ``mult_base + i cb``, 824
+cells in all. Result slot ``m`` is the 32 bytes at ``result_base + 32 m``.
+Every byte of these regions is written exactly once per batch that completes
+without error, and no other byte is written.
