@@ -105,7 +105,6 @@ package gw_pkg;
   } desc_type_e;
 
   typedef struct packed {
-    logic [15:0] mult_base_hi_rsvd;
     logic [15:0] tag;
     logic [15:0] mult_base_hi;
     logic [31:0] mult_base_lo;
@@ -247,6 +246,7 @@ package gw_pkg;
   localparam int unsigned CtrlRestart = 2;
   localparam int unsigned StatusBusy = 0;
   localparam int unsigned StatusHalted = 1;
+  localparam int unsigned StatusClearing = 2;
   localparam int unsigned IrqDone = 0;
   localparam int unsigned IrqError = 1;
   localparam int unsigned IrqHalt = 2;

@@ -1,0 +1,161 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by working concrete
+cases through it, recomputing its budgets, and keeping only faults that could
+be shown with a failing case. Each fault below changed the plan, and no
+requirement was eased. DR-12 to DR-15 came from later cases and were reviewed
+the same way. None of the covering tests exists yet, and the last column
+names the test or run that will cover each fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 35 35 15
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - DR-01
+     - high
+     - An abort with 32 bursts outstanding while gw_fenc and the W skid still
+       hold beats. gw_wdma finishes the issued bursts and the leftover beats
+       become the first beats of the next batch, shifting its whole trace. A
+       read error in mid-block leaves gw_pad's partial block to be completed
+       by the next batch's bytes, and a B error during the table flush leaves
+       a table beat that is never taken, so the clearing pass never ends.
+     - Batch stop, a level held from the first error until the completion is
+       posted. Every stage that holds batch data discards it and reports
+       empty, and the completion waits for all of them.
+     - ``top_abort_outstanding``, ``top_read_error_midblock``,
+       ``top_write_error_table``, ``wdma_stop``
+   * - DR-02
+     - medium
+     - A readable but malformed batch-start (Goldilocks with Montgomery)
+       halts the ring, so the next batch never runs. A count one short makes
+       the batch-end parse as a batch-start and posts a second completion. A
+       count too long skips good batches.
+     - Skip by count only when the descriptor at ``start + count - 1`` is a
+       batch-end, otherwise search forward. An unreadable batch-start is read
+       once more, and the ring halts only when that read or a search read
+       fails.
+     - ``top_malformed_start``, ``top_count_short``, ``top_count_long``,
+       ``top_start_read_error``
+   * - DR-03
+     - medium
+     - An error B on a completion record. The pointer moves and the host
+       reads the stale record of the ring's previous lap as a success. A
+       retry rule would loop forever on DECERR.
+     - The record's B is tracked on its own and the next batch waits for it.
+       On an error the pointer stays, status 6 is logged, ERROR and HALT are
+       set and the ring halts until restarted.
+     - ``top_cpl_write_error``, ``desc_cpl_write_error``
+   * - DR-04
+     - medium
+     - One instance is reset in mid-burst on a shared fabric. Its owed W
+       beats never come, and with no write ID the other instance's bursts
+       wait forever. A register access accepted just before the reset never
+       gets its response.
+     - ``rst_n`` is a system reset, applied together with the instance's
+       fabric port. Recovery without a reset is an abort and a ring restart,
+       which drain every transfer.
+     - ``top_reset_midtraffic``, ``top_reset_first_access``,
+       ``top_two_instances``
+   * - DR-05
+     - high
+     - gw_fenc built as eight 16 x 31 Montgomery multiply-reduce lanes costs
+       22k to 31k cells, taking the instance to 62k to 72k.
+     - Trace cells are below 2^16, so each lane uses the closed form. One
+       pipelined multiply-reduce encodes the counts at the end of the batch.
+     - ``fenc_cells``, ``fenc_redc``, ``synth``
+   * - DR-06
+     - high
+     - gw_mult accumulating encoded counts (modular adders, encoded
+       increments, 64 queues) comes to about 11k cells, not 5.5k.
+     - Counts are plain integers with plain adders, in one-entry queues per
+       lane and bank. Encoding is the end-of-batch pass of DR-05. The budget
+       is 7.5k.
+     - ``mult_counts``, ``formal_mult``, ``synth``
+   * - DR-07
+     - medium
+     - A register loaded under an enable costs 2 cells, since the library has
+       no enable flop. gw_desc's 8-descriptor line buffer alone is about 5.7k
+       cells, and decomp, round, pad and sched are 5k over their plan.
+     - gw_desc parses one descriptor beat at a time, gw_pad streams into
+       gw_sched's window with no block copy, and the budget counts loaded
+       flops at 2 cells.
+     - ``synth``
+   * - DR-08
+     - medium
+     - The counter clear after reset (about 130 cycles) holds the doorbell.
+       A first batch rung 30 cycles after reset misses write beats + 300 by
+       25 to 40 cycles.
+     - The doorbell and every fetch run at once after reset. Only the
+       counting of lookups waits for the 103-cycle clear.
+     - ``top_latency``, run as the first batch after reset
+   * - DR-09
+     - medium
+     - In column-major layout no column burst can start before tile 0 holds
+       16 rows (about 830 cycles), so the latency case misses write beats +
+       300 by about 950 cycles.
+     - The target binds every layout. The whole batch is checked first, so
+       the real-row total is known, and padding rows are written first (in
+       column-major, the tiles that hold only padding).
+     - ``top_latency`` in row-major and column-major, both encodings and
+       Goldilocks
+   * - DR-10
+     - medium
+     - With the height given as a log2, a batch that exactly fills its height
+       cannot be built, because ``65 * blocks`` is never a power of two.
+     - The height is a row count from 64 to 2^22. A short last tile in
+       column-major is written with shorter bursts and partial strobes.
+     - ``top_exact_fill`` (heights 130 and 1,040, row-major and
+       column-major), ``top_overflow`` (one block over)
+   * - DR-11
+     - medium
+     - Continuation C0 writes result slot 0 and continuation C1 of the same
+       batch takes its chaining state from slot 0. C1's read goes out long
+       before C0's result is written, so C1 hashes a stale state depending
+       on timing.
+     - A chaining state inside the batch's result region is a malformed
+       descriptor (reason 8). Other overlaps of a batch's sources with its
+       own regions are stated as order-free.
+     - ``top_chain_in_result``, ``desc_malformed``
+   * - DR-12
+     - medium
+     - Batch A's batch-end is corrupt and batch B follows. The forward search
+       stops only at a batch-end, so it runs on to B's batch-end and B never
+       runs. The same happens when A's count reaches exactly B's batch-end.
+     - The search also stops at a batch-start and resumes there. Skipping by
+       count is done only when no batch-start was read within the count.
+     - ``top_skip_next_start``, ``desc_skip_next_start``
+   * - DR-13
+     - medium
+     - In row-major Montgomery batches all padding went first and the real
+       rows last, so the 830-cycle count encoding pass started after the
+       last trace beat and was exposed in the latency case.
+     - Up to 18 padding rows (882 beats in a 32-bit field) are held back and
+       written after the last real row, covering the pass.
+     - ``top_latency``, row-major Montgomery
+   * - DR-14
+     - high
+     - An abort arrives while the completion record is being written. Batch
+       stop can send the record beat with no strobes while the pointer still
+       moves, or the record can be written a second time with status
+       ABORTED.
+     - Requesting the record write is a commit point. After it an abort has
+       no effect and batch stop is not newly raised until the record's B
+       returns.
+     - ``desc_abort_commit``, ``top_abort_commit``
+   * - DR-15
+     - high
+     - The completion ring had no read pointer. A host slower than the block
+       loses records, which are overwritten on the next lap.
+     - ``CRING_HEAD`` is written by the host, a batch starts only when a slot
+       is free, and the wrap bits tell a full ring from an empty one.
+     - ``desc_cring_full``, ``top_cring_full``
+
+Two notes from the review are not faults. Heights below 65 hold only an
+empty batch, and the column-major write ceiling with two-beat bursts is about
+97%.

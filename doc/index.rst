@@ -1,0 +1,244 @@
+Glasswort-SWE specification
+===========================
+
+Glasswort-SWE turns batches of messages into SHA-256 witness traces for a
+zk-EVM prover. The host posts descriptors in a ring and rings a doorbell. One
+instance then reads the message bytes over a 256-bit AXI4 read master, hashes
+every 64-byte block, expands each block into 65 trace rows of 4-bit limbs,
+halves, carries and control cells, encodes every cell as a BabyBear, KoalaBear
+or Goldilocks field element and writes the rows over a 256-bit AXI4 write
+master. It counts every lookup the rows make, writes the counts as a
+multiplicity table and posts a completion record.
+
+A chip carries eight identical instances. Each has its own AXI4-Lite register
+port, descriptor ring, completion ring, interrupt and AXI ports into the
+fabric. The only difference between instances is the ``INSTANCE_ID``
+parameter, which shows up in the ID register and in completion records.
+
+.. toctree::
+   :maxdepth: 2
+
+   interface
+   trace
+   encoding
+   performance
+   test_plan
+   design_review
+
+Block diagram
+-------------
+
+::
+
+  s_axil ---->+---------+  ring, doorbell, abort  +---------+
+  irq <-------| gw_regs |<----------------------->| gw_desc |-------------+
+              +---------+  pointers, events, log  +---------+  completion |
+                                                   ^  |    |   record     |
+                                 descriptor lines  |  |    | jobs         |
+                                                   |  v    v              |
+  m_axi_ar/r <------------------------------->+---------+ +--------+      |
+                                              | gw_rdma |>| gw_pad |      |
+                                              +---------+ +--------+      |
+                                                               | words    |
+                                                               v          |
+                                                          +-----------+   |
+                                                          | gw_sched  |   |
+                                                          +-----------+   |
+                                                               | W words  |
+                                                               v          |
+                                                          +-----------+   |
+                                                          | gw_round  |-->|
+                                                          +-----------+   |
+                                                               | row      | results
+                                                               v records  |
+                                +---------+  lookups      +-----------+   |
+                                | gw_mult |<--------------| gw_decomp |   |
+                                +---------+               +-----------+   |
+                                  |    ^                       | cells    |
+                                  |    |                       v          |
+                                  |    |                  +-----------+   |
+                                  |    |  count           |  gw_tile  |   |
+                                  |    |  encoding        +-----------+   |
+                                  |    v                       | cells    |
+                                  |  +---------------------------------+  |
+                                  |  |             gw_fenc             |  |
+                                  |  +---------------------------------+  |
+                                  | table                      | trace    |
+                                  v                            v beats    v
+                                +-----------------------------------------------+
+  m_axi_aw/w/b <----------------|                    gw_wdma                    |
+                                +-----------------------------------------------+
+
+Units
+-----
+
+============  ================================================================
+unit          what it owns
+============  ================================================================
+gw_regs       The AXI4-Lite slave, every register, the ring pointers as the
+              host sees them, the doorbell, the interrupt and the error log.
+gw_desc       Descriptor fetch and parsing, the check pass and the run pass of
+              a batch, the batch configuration, batch stop, finding the next
+              batch and the completion record.
+gw_rdma       The AR and R channels. Descriptor lines, chaining states and
+              message bytes, with byte realignment, 4 KiB splits and up to 8
+              reads outstanding.
+gw_pad        SHA-256 padding and the length field, the initial chaining state
+              of each entry, and continuation blocks passed through unpadded.
+gw_sched      The 16-word message schedule window with ``σ0`` and ``σ1``.
+gw_round      The working and chaining state. One shared 32-bit carry-save
+              adder and one carry-propagate adder, the row records and the
+              result slot writes.
+gw_decomp     The row record being emitted and the next one. It builds one
+              group of 8 cells a cycle and the lookups that group makes.
+gw_mult       The 824 lookup counters in eight banks, the end-of-batch count
+              encoding pass, the table flush and the clearing pass.
+gw_tile       The padding rows, the row order, and for column-major layout
+              the double-buffered 16-row tile transposer.
+gw_fenc       Eight closed-form encoding lanes for trace cells and one
+              pipelined Montgomery multiply-reduce for the counts.
+gw_wdma       The AW, W and B channels. Bursts of up to 16 beats that never
+              cross 4 KiB, 32 bursts outstanding, B tracking and write error
+              capture.
+============  ================================================================
+
+Units talk through SystemVerilog interfaces with modports (``rtl/if``), and
+every stream between units is a valid/ready handshake with no combinational
+path from ready back to valid. The top level, ``gw_top``, has flat ports.
+
+Clock and reset
+---------------
+
+There is one clock, ``clk``, for the core, the register port and both AXI4
+masters. The target is 480 MHz on ASAP7 (2,083 ps), so no pipeline stage
+chains more than one 32-bit carry-propagate add. There is one synchronous,
+active-low reset, ``rst_n``. It is a system reset and is applied together
+with the reset of the instance's own fabric port (see Interface, Reset).
+
+Life of a batch
+---------------
+
+In normal operation a batch goes through these steps.
+
+1. The host writes the batch's descriptors into the descriptor ring and
+   then writes ``DRING_TAIL``. That write is the doorbell.
+2. When the block is enabled, not halted and has a free completion slot,
+   gw_desc reads the descriptors from ``DRING_HEAD`` in lines of up to eight
+   through gw_rdma.
+3. The check pass parses every descriptor of the batch, from the
+   batch-start to the batch-end, and sums the rows (65 per block). A fault
+   ends the batch here, before anything has been written.
+4. The run pass starts the batch. Every unit gets the batch configuration,
+   including the real-row total, and gw_desc dispatches the message and
+   continuation jobs in descriptor order. It re-reads descriptor lines as it
+   goes, because the block keeps no copy of them.
+5. gw_tile starts on the padding rows at once, while the first message is
+   still being read and hashed. In row-major layout most padding rows go
+   first and up to 18 are held back for the end. In column-major layout the
+   tiles that hold only padding rows go first.
+6. gw_rdma reads each message and realigns its bytes, gw_pad pads it and
+   gw_sched and gw_round hash it one block at a time. Each round produces a
+   row record, and each block ends with a finalization record.
+7. gw_decomp turns each row record into 49 groups of 8 cells, one a cycle
+   (one every two cycles in Goldilocks), and sends the lookups of each group
+   to gw_mult, which counts them.
+8. gw_tile passes rows through (row-major) or transposes them in 16-row tiles
+   (column-major), and gw_fenc encodes each group into one 256-bit beat (two
+   for Goldilocks).
+9. gw_wdma writes the trace. When the last block of an entry is done,
+   gw_round hands the digest or the new chaining state to gw_wdma for the
+   entry's result slot.
+10. After the last real row, gw_mult encodes its counts if the batch is in
+    Montgomery form and then streams the multiplicity table to gw_wdma,
+    clearing each counter as it is read.
+11. When every B of the batch has returned, gw_desc writes the completion
+    record. When that record's own B returns OKAY, ``CRING_TAIL`` and
+    ``DRING_HEAD`` move, the counters count and the interrupt is raised if
+    asked for.
+
+Only one batch is in the datapath at a time. Within a batch the order of
+writes is free, since only the final memory image and the completion record
+are defined. The design uses that freedom to write padding rows first and to
+hide start-up latency.
+
+Memories
+--------
+
+All memories are built through the project's RAM wrappers (``gw_ram_sp``,
+``gw_ram_1r1w``), which place one of the ASAP7 platform macros for any array
+above 4,096 bits. No memory is reset.
+
+==============  ========================================  =========  ===============
+memory          shape                                     unit       size
+==============  ========================================  =========  ===============
+read buffer     64 x 256 bit, one port                    gw_rdma    2 KiB
+counter banks   8 banks of 128 x 64 bit, 1R1W             gw_mult    8 KiB
+tile buffers    2 buffers of 8 skewed banks of 16-bit     gw_tile    32 KiB at most
+                cells, one-port macros
+==============  ========================================  =========  ===============
+
+A tile buffer holds 16 rows of 392 cells, so the two need 24.5 KiB of cells.
+The one-port macros have no write mask, so every write covers a whole word.
+A 1R1W read of the address being written in the same cycle returns undefined
+data, and gw_mult bypasses that case.
+
+Budgets
+-------
+
+These are design intent. The binding targets and how they are measured are
+given in Performance.
+
+========================  ================================================
+budget                    plan
+========================  ================================================
+standard cells            Under 50,000 per instance: regs 2.5k, desc 3k,
+                          rdma 3.5k, pad 1.5k, sched 1.6k, round 3k,
+                          decomp 4.3k, mult 7.5k, fenc 12k, tile 3k,
+                          wdma 4k, top 1k. About 47k in all. We count a
+                          full adder as 3 cells, a 32-bit carry-propagate
+                          adder as about 250 and a register bit loaded
+                          under an enable as 2, since the library has no
+                          enable flop.
+SRAM macros               At most 64 KiB: tile buffers 32 KiB at most,
+                          counters 8 KiB, read buffer 2 KiB.
+row-major W occupancy     One beat a cycle from the producer, 16-beat
+                          bursts, 32 bursts in flight against a 64-cycle B.
+column-major W occupancy  Two-beat bursts, 32 in flight against about 66
+                          cycles per burst slot. The ceiling is near 97%.
+latency                   About 145 cycles over the write-beat count in
+                          row-major and 275 in column-major, against 300.
+========================  ================================================
+
+Departures from the architecture plan
+-------------------------------------
+
+The specification follows the architecture plan (Glasswort-SWE architecture)
+except where a later case showed the plan wrong or a detail was fixed.
+
+=================================  ==========================================
+departure                          reason
+=================================  ==========================================
+The completion ring has a read     Without it a slow host loses records that
+pointer ``CRING_HEAD`` written by  the block overwrites on its next lap. A
+the host, and a batch starts only  batch now waits for a free slot (DR-15).
+when a slot is free.
+The forward search after a failed  Stopping only at a batch-end skipped the
+batch also stops at a batch-start  next good batch when the failed batch's
+and resumes there.                 own batch-end was corrupt or its count
+                                   ran into the next batch (DR-12).
+Requesting the completion record   An abort that arrived while the record
+write is a commit point.           was being written could destroy or
+                                   duplicate it (DR-14).
+Row-major padding is split into    With all padding first, the Montgomery
+head and tail parts.               count encoding after the last real row
+                                   was exposed in the latency (DR-13).
+A row is 49 groups.                The plan left the width open (up to 64
+                                   groups, with 52 as an example). The trace
+                                   layout needs 25 groups without lookups
+                                   and 24 with, interleaved.
+One table entry takes at most 72   The plan bounded it at 480. The trace
+hits in one row.                   layout gives 72, so every count fits in
+                                   29 bits and the plan's bound still holds.
+=================================  ==========================================
+
+The DR numbers refer to Design review.

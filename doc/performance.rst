@@ -1,0 +1,132 @@
+Performance
+===========
+
+The write port bounds the block. A block of message costs two or three read
+beats and 3,185 write beats in a 32-bit field (65 rows of 49 beats), so every
+unit upstream of gw_wdma is built to keep the W channel busy and no faster.
+The hash core spends most of its time waiting for gw_decomp, which emits one
+group of 8 cells a cycle (one every two cycles in Goldilocks).
+
+The figures on this page are targets. No measured results exist yet. The
+tests and the synthesis run named below measure them, and the measured
+figures are reported in the README.
+
+Targets
+-------
+
+=====================  ====================================================  ============================
+target                 requirement                                           measured by
+=====================  ====================================================  ============================
+area                   ``make synth`` reports under 50,000 standard cells    ``make synth``
+                       per instance, plus at most 64 KiB of SRAM macros.
+row-major W occupancy  On a 64 KiB message with a 64-cycle AW-to-B memory    ``make test``,
+                       model and 32 write bursts outstanding, the W channel  ``top_occupancy_row``
+                       carries a beat on at least 90% of cycles between the
+                       first and last trace beat.
+column-major W         Under the same conditions, in column-major BabyBear   ``make test``,
+occupancy              with 16-row tiles (64-byte bursts), at least 80%.     ``top_occupancy_col``
+latency                For a 55-byte message in a 128-row batch, doorbell    ``make test``,
+                       to completion record takes at most the batch's        ``top_latency``
+                       write-beat count plus 300 cycles.
+=====================  ====================================================  ============================
+
+Measurement conditions
+----------------------
+
+The memory model for every performance test answers with fixed latency and
+no random stalls. ``arready``, ``awready`` and ``wready`` are always high.
+The first R beat of a burst comes 64 cycles after its AR, and the others
+follow one a cycle. The B of a burst comes 64 cycles after its AW, but never
+before its last W beat. No response carries an error.
+
+Latency is measured on the first batch after reset. The host programs the
+rings in the first cycles after ``rst_n`` rises and then rings the doorbell.
+The count starts at the clock edge that completes the register write to
+``DRING_TAIL`` and ends at the W handshake of the completion record. The
+write-beat count is every W handshake of the batch: trace, result slots,
+table and the completion record. The requirement names one case, and since
+the padding-first write order was made to hold in every layout, the test runs
+it in row-major and column-major, in BabyBear and KoalaBear with both
+encodings, and in Goldilocks.
+
+Occupancy is the number of cycles with a W handshake, of any kind, divided
+by the number of cycles from the first trace beat's W handshake to the last
+one's, both included. The batch holds one message of 65,536 bytes, which is
+1,025 blocks and 66,625 rows, in a batch of that height. The row-major case
+is BabyBear canonical.
+
+Write beats in the latency case
+-------------------------------
+
+A 55-byte message is one block, so the 128-row batch holds 65 real rows and
+63 padding rows. A row is 49 beats in BabyBear and KoalaBear and 98 in
+Goldilocks, in either layout (in column-major each of the 392 columns takes
+8 tiles of 2 beats, or of 4 in Goldilocks).
+
+============================  ============  ==========  ======  ==========  ======  ======
+field                         trace beats   table       result  completion  total   bound
+============================  ============  ==========  ======  ==========  ======  ======
+BabyBear, KoalaBear           128 x 49      103         1       1           6,377   6,677
+                              = 6,272
+Goldilocks                    128 x 98      206         1       1           12,752  13,052
+                              = 12,544
+============================  ============  ==========  ======  ==========  ======  ======
+
+Latency budget
+--------------
+
+In row-major layout the real-row total is 65 and we write the padding rows in
+three parts: the head padding rows ``[R + T, H)`` first, then the real rows
+``[0, R)``, then the tail padding rows ``[R, R + T)``, with
+``T = min(H - R, 18)``. For the latency case that is 45 head rows, 65 real
+rows and 18 tail rows. The table shows where the cycles beyond the write-beat
+count go, for BabyBear. Goldilocks doubles every beat count and keeps the
+same overhead.
+
+=========================================================  =============  ==============
+step                                                       beats          cycles exposed
+=========================================================  =============  ==============
+Descriptor line read (64 cycles to the first R beat) and   0              about 75
+the check pass of three descriptors.
+Head padding rows. They cover the run-pass re-read of the  2,205          0
+descriptors, the message read, padding and the first row
+record, about 180 cycles in all.
+Real rows, one beat a cycle.                               3,185          0
+Tail padding rows. In Montgomery form they cover the       882            0
+count encoding pass of about 830 cycles, which starts
+after the last real row's lookups.
+Result slot and table. The table follows the encoding      104            0
+pass or, in canonical form, the last lookup.
+Last B, 64 cycles after the table's last AW.               0              64
+Completion record AW and W.                                1              about 5
+Total                                                      6,377          about 145
+=========================================================  =============  ==============
+
+In column-major layout the tiles that hold only padding rows (rows 80 to 127,
+3 tiles, 2,352 beats) go first, one burst per column and tile. The five real
+tiles then drain at the two-beat burst ceiling of about 97%, which costs
+about 120 cycles, and the drain of the last tile covers the count encoding
+pass. We expect about 275 cycles over the write-beat count.
+
+Occupancy budget
+----------------
+
+In row-major layout the producer makes one beat a cycle, gw_wdma cuts the
+trace into 16-beat bursts, and 32 bursts in flight hold 512 beats against a
+B that returns about 80 cycles after its AW. The W channel should therefore
+be busy on nearly every cycle, and the 90% target leaves room for the
+arbitration of results and the table.
+
+In column-major BabyBear every column burst of a 16-row tile is 64 bytes,
+two beats. With 32 bursts in flight, each holding its slot for about 66
+cycles from AW to B, the channel can carry at most 64 beats in 66 cycles,
+about 97%. gw_tile fills one tile (16 rows of 49 cycles) while the other
+drains (784 beats), so the producer matches the writer.
+
+Known limitation
+----------------
+
+The occupancy targets assume random message bytes. Message content that sends
+every lookup of many consecutive groups to one counter bank fills that bank's
+queues, so gw_decomp stalls and the producer slows down. No count is ever
+lost or duplicated, only the rate drops.

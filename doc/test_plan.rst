@@ -1,0 +1,285 @@
+Test plan
+=========
+
+We verify the block against one transaction-level reference model, written
+from this specification by someone who has not read the RTL. Where the model
+and the RTL disagree, the specification decides which one is fixed. Expected
+values come from the model or from an independent implementation (OpenSSL for
+digests), never from the design.
+
+Every test runs on fixed seeds and prints them, has a cycle watchdog, runs
+with assertions on and starts from random initial state. A failing test
+reports the seed, the stimulus, the expected value and the value seen.
+``make test`` runs every registered test and ends with the line
+``N passed, N failed``.
+
+The plan names tests before they are written. The tests that exist are the
+ones ``make test`` runs, and a test that fails stays in the suite and is
+listed with its reason in ``dv/known_failures.txt``.
+
+Testbench
+---------
+
+The top-level harness is a C++ Verilator testbench around ``gw_top``. It
+links these parts.
+
+======================  =====================================================
+part                    job
+======================  =====================================================
+reference model         Parses the descriptor ring and applies every check
+                        and the rules for finding the next batch, pads and
+                        hashes with its own SHA-256 round code, builds the 65
+                        rows of every block as Trace layout fixes them,
+                        encodes cells and counts (computing ``x * R mod p``
+                        directly, not by the closed form), and produces the
+                        expected memory image and completion records.
+constraint checker      Takes the emitted trace, decoded from memory for the
+                        batch's field, encoding, layout and height, and checks
+                        every cell range, every constraint within and between
+                        rows and blocks, every lookup, the padding rows and
+                        the slot structure. It recounts the multiplicities
+                        from the trace and compares them with the written
+                        table. It reports the first failing row, group, lane
+                        and rule.
+OpenSSL check           Every digest the model produces is compared with
+                        OpenSSL's SHA-256 of the message.
+AXI memory models       Read and write slaves over one shared sparse memory,
+                        with random ready and response delays on fixed seeds,
+                        or a fixed-latency mode for performance (see
+                        Performance). They check every handshake and burst
+                        rule of Interface (AXI usage), including no VALID or
+                        READY during reset, and inject SLVERR or DECERR on
+                        chosen or random read beats and B responses.
+write recorder          Checks that every write lands in the running batch's
+                        trace, result or multiplicity region or its
+                        completion slot, and that every trace byte of a good
+                        batch is written exactly once.
+register driver         AXI4-Lite reads and writes, optionally a read and a
+                        write in the same cycle.
+host model              Descriptor and completion rings in memory, doorbells,
+                        interrupt handling and completion polling.
+======================  =====================================================
+
+Every top-level test checks the three invariants of the block: every emitted
+row satisfies the constraints, every lookup is counted exactly once (the
+recount equals the table), and every trace byte of a batch that completes
+without error is written exactly once.
+
+The model has its own self-test, ``model_selftest``. The model's trace passes
+the checker for random batches, digests match OpenSSL, and a set of
+deliberately corrupted traces (one bad cell in each kind of group, a carry
+off by one, a swapped lookup operand, a non-zero padding cell, a table entry
+off by one) are each rejected.
+
+Unit tests
+----------
+
+Only the hardest units get a testbench of their own. Each compares with an
+independent model in the testbench.
+
+=========================  ==========================================================
+test                       what it checks
+=========================  ==========================================================
+``fenc_cells``             Every 16-bit cell in BabyBear and KoalaBear, both
+                           encodings, against ``x * 2^32 mod p``. Goldilocks beats,
+                           masks, random backpressure.
+``fenc_redc``              The multiply-reduce on random and edge counts (0, 1,
+                           ``2^31 - 1``, ``72 * 2^22``).
+``wdma_bursts``            Random commands from all four sources, 4 KiB splits,
+                           the limit of 32 outstanding reached and never passed,
+                           exact beats per AW, done only after the last B.
+``wdma_errors``            Error B responses, the captured error and done with err.
+``wdma_stop``              Stop with 32 bursts outstanding. Every issued burst
+                           completes with zero strobes where it has no data, and a
+                           completion command still goes through.
+``rdma_sweep``             Every start offset 0 to 31 with lengths 1 to 200 and
+                           long ones, 4 KiB crossings at odd addresses, both
+                           destinations with a stalled consumer, stop in
+                           mid-traffic, error beats.
+``pad_blocks``             Padding of lengths 0 to 300 and continuation jobs.
+``core_rows``              Row records and digests of gw_sched and gw_round for
+                           random and edge blocks and the SHA-256 test vectors.
+``decomp_rows``            Every cell and lookup of rows built from records, in
+                           BabyBear and Goldilocks rate, with backpressure.
+``mult_counts``            Random and adversarial lookup streams (all lanes to
+                           one bank, one index, the adder pipeline's forwarding
+                           window), flush order, clearing, both encodings.
+``tile_transpose``         Row order and column bursts for full and short tiles,
+                           padding rows first, head and tail padding.
+``desc_regs``              The register map field by field, same-cycle register
+                           cases, first-cycle access after reset.
+``desc_malformed``         Every malformed reason, overflow, exact fill and the
+                           empty batch.
+``desc_skip_next_start``   The rules for finding the next batch: counts one short
+                           and one long, a corrupt batch-end, a count reaching the
+                           next batch's batch-end, the search reaching the tail.
+``desc_abort_commit``      Aborts before, at and after the commit point.
+``desc_cpl_write_error``   A completion write error, the halt and the restart.
+``desc_cring_full``        A full completion ring with a slow host. No record is
+                           overwritten, and full and empty are told apart.
+=========================  ==========================================================
+
+Acceptance tests
+----------------
+
+Each use case of the requirements has its acceptance tests at the top level.
+
+==============================  ====================================  ===================================================
+use case                        test                                  what it checks
+==============================  ====================================  ===================================================
+one precompile table per batch  ``top_accept``                        Random batches of 1 to 200 messages, lengths 0 to
+                                                                      4 KiB, row-major BabyBear canonical and Montgomery.
+                                                                      Trace, digests and table match the model byte for
+                                                                      byte, every digest matches OpenSSL, the checker
+                                                                      finds every row and lookup valid, and the recount
+                                                                      equals the written table.
+                                ``top_accept_col``                    The same in column-major BabyBear.
+                                ``top_accept_koala``,                 The same in KoalaBear and Goldilocks, both
+                                ``top_accept_gold``                   layouts.
+keeping the prover fed          ``make synth``                        Cells per instance and SRAM against the area
+                                                                      target.
+                                ``top_occupancy_row``,                W occupancy on a 64 KiB message (see
+                                ``top_occupancy_col``                 Performance).
+                                ``top_latency``                       55-byte message in a 128-row batch, in every
+                                                                      layout, field and encoding. Prints the cycles and
+                                                                      the bound and fails when over.
+errors and abort under traffic  ``top_error_random``                  SLVERR and DECERR injected at random read beats
+                                                                      and B responses while batches run.
+                                ``top_abort_random``                  Aborts written at random times.
+                                ``top_malformed``,                    Every malformed reason and an overflow, each
+                                ``top_overflow``                      followed by a good batch.
+several instances               ``top_two_instances``                 Two instances on one memory model with interleaved
+                                                                      batches. Neither writes into the other's regions,
+                                                                      and each completion carries its own instance
+                                                                      number. One instance is aborted and restarted
+                                                                      while the other runs.
+==============================  ====================================  ===================================================
+
+For every error test, the batch must end with the right status, write
+nothing outside its trace, result and multiplicity regions, send W data for
+every AW it issued, collect every B before its completion, and the next
+batch must match the model byte for byte.
+
+Corner cases
+------------
+
+=============================  ===============================================================
+test                           case
+=============================  ===============================================================
+``top_lengths``                Messages of 0, 55, 56, 63 and 64 bytes, alone and in one batch.
+``top_page_cross``             A message range that crosses a 4 KiB page at an odd address.
+``top_exact_fill``             Batches that exactly fill their height (130 and 1,040 rows),
+                               in row-major and column-major.
+``top_one_pad_row``            A batch that leaves exactly one padding row.
+``top_continuation``           Continuation entries mixed with full messages.
+``top_abort_outstanding``      An abort while 32 write bursts are outstanding, then a batch in
+                               another field.
+``top_empty_batch``            A batch with no entries.
+``top_back_to_back``           Two batches posted with one doorbell.
+``top_reset_first_access``     A register access in the first cycle after reset.
+``top_reset_midtraffic``       A reset in mid-traffic, with the memory model's port reset
+                               alongside, then a good batch.
+=============================  ===============================================================
+
+Error injection
+---------------
+
+Besides the random tests, each error path has a directed test.
+
+=============================  ===============================================================
+test                           case
+=============================  ===============================================================
+``top_read_error_midblock``    SLVERR on a message beat in mid-block, then a good batch.
+``top_write_error_table``      SLVERR on a B during the table flush, then a good batch.
+``top_start_read_error``       SLVERR on the batch-start beat, once (the re-read succeeds) and
+                               twice (the ring halts).
+``top_malformed_start``        A batch-start with Goldilocks and Montgomery, then a good batch.
+``top_count_short``            A count one short, then a good batch.
+``top_count_long``             A count one long, then a good batch.
+``top_skip_next_start``        A corrupt batch-end, and a count that reaches the next batch's
+                               batch-end. The next batch runs in both.
+``top_chain_in_result``        A continuation whose chaining state is an earlier result slot
+                               of its batch.
+``top_abort_commit``           Aborts in the cycle of the completion request and during the
+                               record's write.
+``top_cpl_write_error``        An error B on the completion record, then restart and a good
+                               batch.
+``top_cring_full``             A host that reads completions slowly. No record is overwritten.
+=============================  ===============================================================
+
+Formal proofs
+-------------
+
+SymbiYosys proves two properties at small sizes. Each is also written as a
+concurrent assertion in the unit's checker module and runs in every
+simulation. A bounded proof states its depth in its run.
+
+=================  =========  =================================================
+run                unit       property
+=================  =========  =================================================
+``formal_mult``    gw_mult    No increment is lost or duplicated. After the
+                              flush, each entry equals the number of events
+                              offered for its index, whatever the order, bank
+                              conflicts and merges.
+``formal_wdma``    gw_wdma    ``done`` never comes before the last B of its
+                              command, and every AW gets exactly ``awlen + 1``
+                              W beats.
+=================  =========  =================================================
+
+Coverage
+--------
+
+``make coverage`` must reach 90% of the RTL's lines and branches over the
+test suite, with every exclusion given a written reason, and must hit every
+cover point below.
+
+=========================  =====================================================
+cover point                covers
+=========================  =====================================================
+``cp_len_edge``            Each of the message lengths 0, 55, 56, 63 and 64.
+``cp_page_cross_odd``      A message range crossing 4 KiB at an odd address.
+``cp_exact_fill``          A batch whose real rows equal its height.
+``cp_one_pad_row``         A batch with exactly one padding row.
+``cp_short_tail``          A row-major batch with fewer than 18 padding rows.
+``cp_short_tile``          A column-major batch with a short last tile.
+``cp_empty_batch``         A batch with no entries.
+``cp_cont_after_msg``      A continuation entry right after a message entry.
+``cp_field_enc_layout``    Every valid field, encoding and layout combination.
+``cp_rd_outstanding_8``    Eight read bursts outstanding.
+``cp_wr_outstanding_32``   Thirty-two write bursts outstanding.
+``cp_abort_at_32``         An abort while 32 write bursts are outstanding.
+``cp_stop_zero_strobe``    A W beat sent with zero strobes during batch stop.
+``cp_abort_commit``        An abort in the cycle of the completion request.
+``cp_status``              A completion record with each status 0 to 5.
+``cp_malformed_reason``    Each malformed reason 1 to 9.
+``cp_skip_by_count``       The next batch found by the count after an error.
+``cp_search_start``        The forward search stopping at a batch-start.
+``cp_search_end``          The forward search stopping at a batch-end.
+``cp_search_tail_halt``    The forward search reaching the tail and halting.
+``cp_start_reread``        An unreadable batch-start read again, both outcomes.
+``cp_cpl_write_error``     An error B on a completion record.
+``cp_cring_full``          A batch held back for a free completion slot.
+``cp_ring_wrap``           Both rings wrapping, with the phase bit toggling.
+``cp_line_cut``            A descriptor line cut at the tail and at the ring end.
+``cp_doorbell_in_fetch``   A doorbell during a descriptor fetch.
+``cp_axil_same_cycle``     A register read and write in the same cycle.
+``cp_irq_set_clear``       An ``IRQ_STATUS`` clear meeting a set of the same bit.
+``cp_errlog_set_clear``    An ``ERR_LOG`` clear meeting a new error.
+``cp_first_cycle``         A register access in the first cycle after reset.
+``cp_reset_traffic``       A reset with bursts outstanding on both masters.
+``cp_bank_conflict``       All eight lanes of a group sent to one counter bank.
+``cp_merge``               Same-index events merged within a group.
+``cp_forward``             An increment to an address already in a bank's adder
+                           pipeline.
+``cp_fenc_s_zero``         The ``s = 0`` case of both closed forms.
+``cp_two_instances``       Batches of two instances interleaved on one memory.
+=========================  =====================================================
+
+Mutation run
+------------
+
+Thirty one-line RTL faults, drawn across the units with half in control
+logic, are kept in one table with the original line, the mutated line and the
+test that catches each. ``make mutants`` applies each to a copy and runs that
+test. A mutant that survives gets a new test or is shown equivalent, and at
+most two are waived, each with its reason.
