@@ -1,0 +1,29 @@
+# Hash core tests: gw_sched and gw_round against the row model
+CORE_TESTS := core_rows core_stream core_stop
+TESTS += $(CORE_TESTS)
+
+VERILATOR ?= verilator
+BUILD ?= build
+CORE_BUILD := $(BUILD)/core
+CORE_SEED_rows := 1
+CORE_SEED_stream := 2
+CORE_SEED_stop := 3
+
+CORE_RTL := rtl/gw_pkg.sv rtl/if/gw_cfg_if.sv rtl/if/gw_blk_if.sv rtl/if/gw_sched_if.sv \
+            rtl/if/gw_row_if.sv rtl/if/gw_wsrc_if.sv rtl/gw_sched.sv rtl/gw_round.sv \
+            rtl/chk/gw_sched_chk.sv rtl/chk/gw_round_chk.sv
+CORE_TB := dv/core/tb_core.sv dv/core/tb_core.cpp
+
+$(CORE_BUILD)/sim: $(CORE_RTL) $(CORE_TB) dv/core/tests.mk
+	mkdir -p $(CORE_BUILD)
+	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	  --top-module tb_core --Mdir $(CORE_BUILD)/obj -o ../sim \
+	  -CFLAGS "-O2 -std=c++17" -LDFLAGS -lcrypto $(CORE_RTL) $(CORE_TB)
+
+# The three tests share one build and may start in parallel, so the build
+# runs under a lock.
+$(addprefix test-,$(CORE_TESTS)): test-core_%:
+	mkdir -p $(CORE_BUILD)
+	flock $(CORE_BUILD)/build.lock $(MAKE) --no-print-directory -f dv/core/tests.mk \
+	  BUILD=$(BUILD) VERILATOR=$(VERILATOR) $(CORE_BUILD)/sim
+	$(CORE_BUILD)/sim +mode=$* +seed=$(CORE_SEED_$*)

@@ -1,0 +1,1373 @@
+// Row decomposer testbench: SHA-256 row records in, cells and lookups checked
+// against the trace layout and its within-block constraints.
+#include <openssl/sha.h>
+
+#include <array>
+#include <cinttypes>
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_decomp.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kGroups = 49;
+constexpr int kLanes = 8;
+constexpr int kLastGroup = kGroups - 1;
+constexpr int kLookupEntries = 824;
+constexpr unsigned kFieldBabyBear = 0;
+constexpr unsigned kFieldGoldilocks = 2;
+constexpr uint64_t kWatchdogCycles = 4000000;
+constexpr uint64_t kStallCycles = 20000;
+
+// Record word and carry slots
+enum : int { kA, kB, kC, kD, kE, kF, kG, kH, kW, kK, kNewA, kNewE, kW2, kW7, kW15, kW16 };
+enum : int { kCeLo, kCeHi, kCaLo, kCaHi, kCwLo, kCwHi };
+
+// Lookup table bases
+constexpr unsigned kXorBase = 0;
+constexpr unsigned kAndBase = 256;
+constexpr unsigned kAndNotBase = 512;
+constexpr unsigned kSplitBase = 768;
+constexpr unsigned kCarryBase = 816;
+
+int g_errors = 0;
+
+void fail(const char* fmt, ...) __attribute__((format(printf, 1, 2)));
+void fail(const char* fmt, ...) {
+  va_list args;
+  va_start(args, fmt);
+  std::fputs("ERROR: ", stdout);
+  std::vprintf(fmt, args);
+  std::fputs("\n", stdout);
+  va_end(args);
+  if (++g_errors >= 20) {
+    std::printf("too many errors, stopping\n");
+    std::exit(1);
+  }
+}
+
+// ---------------------------------------------------------------------------
+// SHA-256 model producing row records
+
+constexpr std::array<uint32_t, 8> kIv = {0x6a09e667, 0xbb67ae85, 0x3c6ef372, 0xa54ff53a,
+                                         0x510e527f, 0x9b05688c, 0x1f83d9ab, 0x5be0cd19};
+
+constexpr std::array<uint32_t, 64> kRoundK = {
+    0x428a2f98, 0x71374491, 0xb5c0fbcf, 0xe9b5dba5, 0x3956c25b, 0x59f111f1, 0x923f82a4,
+    0xab1c5ed5, 0xd807aa98, 0x12835b01, 0x243185be, 0x550c7dc3, 0x72be5d74, 0x80deb1fe,
+    0x9bdc06a7, 0xc19bf174, 0xe49b69c1, 0xefbe4786, 0x0fc19dc6, 0x240ca1cc, 0x2de92c6f,
+    0x4a7484aa, 0x5cb0a9dc, 0x76f988da, 0x983e5152, 0xa831c66d, 0xb00327c8, 0xbf597fc7,
+    0xc6e00bf3, 0xd5a79147, 0x06ca6351, 0x14292967, 0x27b70a85, 0x2e1b2138, 0x4d2c6dfc,
+    0x53380d13, 0x650a7354, 0x766a0abb, 0x81c2c92e, 0x92722c85, 0xa2bfe8a1, 0xa81a664b,
+    0xc24b8b70, 0xc76c51a3, 0xd192e819, 0xd6990624, 0xf40e3585, 0x106aa070, 0x19a4c116,
+    0x1e376c08, 0x2748774c, 0x34b0bcb5, 0x391c0cb3, 0x4ed8aa4a, 0x5b9cca4f, 0x682e6ff3,
+    0x748f82ee, 0x78a5636f, 0x84c87814, 0x8cc70208, 0x90befffa, 0xa4506ceb, 0xbef9a3f7,
+    0xc67178f2};
+
+uint32_t rotr(uint32_t x, unsigned r) { return (x >> r) | (x << (32 - r)); }
+uint32_t big_sigma0(uint32_t x) { return rotr(x, 2) ^ rotr(x, 13) ^ rotr(x, 22); }
+uint32_t big_sigma1(uint32_t x) { return rotr(x, 6) ^ rotr(x, 11) ^ rotr(x, 25); }
+uint32_t small_sigma0(uint32_t x) { return rotr(x, 7) ^ rotr(x, 18) ^ (x >> 3); }
+uint32_t small_sigma1(uint32_t x) { return rotr(x, 17) ^ rotr(x, 19) ^ (x >> 10); }
+
+struct Record {
+  std::array<uint32_t, 16> word{};
+  std::array<uint8_t, 16> carry{};
+  bool final_row = false;
+  unsigned round = 0;
+  bool first = false;
+  bool last = false;
+  bool cont = false;
+  bool batch_last = false;
+  uint16_t slot = 0;
+};
+
+// Sum of words by 16-bit halves, with the carry out of each half
+struct HalfSum {
+  uint32_t value;
+  unsigned carry_lo;
+  unsigned carry_hi;
+};
+
+HalfSum add_halves(std::initializer_list<uint32_t> terms) {
+  uint64_t lo = 0;
+  uint64_t hi = 0;
+  for (uint32_t term : terms) {
+    lo += term & 0xffff;
+    hi += term >> 16;
+  }
+  hi += lo >> 16;
+  return {static_cast<uint32_t>(((hi & 0xffff) << 16) | (lo & 0xffff)),
+          static_cast<unsigned>(lo >> 16), static_cast<unsigned>(hi >> 16)};
+}
+
+struct BlockFlags {
+  bool first;
+  bool last;
+  bool cont;
+  bool batch_last;
+  uint16_t slot;
+};
+
+using State = std::array<uint32_t, 8>;
+using BlockWords = std::array<uint32_t, 16>;
+
+// Appends the 65 records of one block and returns the new chaining state.
+// Slots a record does not use get junk when junk is set.
+State block_records(const State& h_in, const BlockWords& block, const BlockFlags& flags,
+                    std::mt19937_64& rng, bool junk, std::vector<Record>& out) {
+  std::array<uint32_t, 64> w{};
+  State s = h_in;
+  for (unsigned t = 0; t < 64; t++) {
+    Record rec;
+    rec.round = t;
+    rec.first = flags.first;
+    rec.last = flags.last;
+    rec.cont = flags.cont;
+    rec.batch_last = flags.batch_last;
+    rec.slot = flags.slot;
+    for (int i = 0; i < 8; i++) rec.word[kA + i] = s[i];
+
+    HalfSum sched{0, 0, 0};
+    if (t < 16) {
+      w[t] = block[t];
+    } else {
+      sched = add_halves({small_sigma1(w[t - 2]), w[t - 7], small_sigma0(w[t - 15]), w[t - 16]});
+      w[t] = sched.value;
+      rec.word[kW2] = w[t - 2];
+      rec.word[kW7] = w[t - 7];
+      rec.word[kW15] = w[t - 15];
+      rec.word[kW16] = w[t - 16];
+    }
+    const uint32_t a = s[0], b = s[1], c = s[2], d = s[3];
+    const uint32_t e = s[4], f = s[5], g = s[6], h = s[7];
+    const uint32_t ch = (e & f) ^ (~e & g);
+    const uint32_t maj = (a & b) ^ (a & c) ^ (b & c);
+    const HalfSum new_e = add_halves({d, h, big_sigma1(e), ch, kRoundK[t], w[t]});
+    const HalfSum new_a =
+        add_halves({h, big_sigma1(e), ch, kRoundK[t], w[t], big_sigma0(a), maj});
+
+    rec.word[kW] = w[t];
+    rec.word[kK] = kRoundK[t];
+    rec.word[kNewA] = new_a.value;
+    rec.word[kNewE] = new_e.value;
+    rec.carry[kCeLo] = new_e.carry_lo;
+    rec.carry[kCeHi] = new_e.carry_hi;
+    rec.carry[kCaLo] = new_a.carry_lo;
+    rec.carry[kCaHi] = new_a.carry_hi;
+    rec.carry[kCwLo] = sched.carry_lo;
+    rec.carry[kCwHi] = sched.carry_hi;
+    if (junk) {
+      for (int i = kCwHi + 1; i < 16; i++) rec.carry[i] = rng() & 7;
+    }
+    out.push_back(rec);
+
+    s = {new_a.value, a, b, c, new_e.value, e, f, g};
+  }
+
+  Record fin;
+  fin.final_row = true;
+  fin.round = junk ? static_cast<unsigned>(rng() & 63) : 0;
+  fin.first = flags.first;
+  fin.last = flags.last;
+  fin.cont = flags.cont;
+  fin.batch_last = flags.batch_last;
+  fin.slot = flags.slot;
+  State h_out{};
+  for (int i = 0; i < 8; i++) {
+    const HalfSum sum = add_halves({h_in[i], s[i]});
+    h_out[i] = sum.value;
+    fin.word[i] = h_in[i];
+    fin.word[8 + i] = sum.value;
+    fin.carry[2 * i] = sum.carry_lo;
+    fin.carry[2 * i + 1] = sum.carry_hi;
+  }
+  out.push_back(fin);
+  return h_out;
+}
+
+// A message entry (padded here) or a continuation entry (whole blocks)
+struct Entry {
+  std::string name;
+  bool cont = false;
+  std::vector<uint8_t> bytes;
+  State chain{};
+  std::string digest;  // known digest in hex, empty when none
+};
+
+std::vector<BlockWords> to_blocks(const std::vector<uint8_t>& bytes) {
+  std::vector<BlockWords> blocks(bytes.size() / 64);
+  for (size_t i = 0; i < bytes.size(); i++) {
+    blocks[i / 64][(i % 64) / 4] |= static_cast<uint32_t>(bytes[i]) << (24 - 8 * (i % 4));
+  }
+  return blocks;
+}
+
+std::vector<uint8_t> pad_message(const std::vector<uint8_t>& message) {
+  std::vector<uint8_t> padded = message;
+  padded.push_back(0x80);
+  while (padded.size() % 64 != 56) padded.push_back(0);
+  const uint64_t bits = static_cast<uint64_t>(message.size()) * 8;
+  for (int i = 7; i >= 0; i--) padded.push_back(static_cast<uint8_t>(bits >> (8 * i)));
+  return padded;
+}
+
+std::string hex_state(const State& s) {
+  std::string text;
+  char buf[9];
+  for (uint32_t word : s) {
+    std::snprintf(buf, sizeof(buf), "%08x", word);
+    text += buf;
+  }
+  return text;
+}
+
+struct Batch {
+  std::vector<Record> records;
+  unsigned blocks = 0;
+};
+
+// Builds the records of a batch and checks the model's digests against
+// OpenSSL and the known test vectors.
+Batch build_batch(const std::vector<Entry>& entries, std::mt19937_64& rng) {
+  Batch batch;
+  for (size_t slot = 0; slot < entries.size(); slot++) {
+    const Entry& entry = entries[slot];
+    const std::vector<BlockWords> blocks =
+        to_blocks(entry.cont ? entry.bytes : pad_message(entry.bytes));
+    State h = entry.cont ? entry.chain : kIv;
+    for (size_t k = 0; k < blocks.size(); k++) {
+      BlockFlags flags{k == 0, k + 1 == blocks.size(), entry.cont,
+                       slot + 1 == entries.size() && k + 1 == blocks.size(),
+                       static_cast<uint16_t>(slot)};
+      h = block_records(h, blocks[k], flags, rng, (rng() & 3) == 0, batch.records);
+      batch.blocks++;
+    }
+    if (!entry.cont) {
+      std::array<uint8_t, SHA256_DIGEST_LENGTH> digest{};
+      SHA256(entry.bytes.data(), entry.bytes.size(), digest.data());
+      State expected{};
+      for (int i = 0; i < 32; i++) expected[i / 4] |= static_cast<uint32_t>(digest[i]) << (24 - 8 * (i % 4));
+      if (expected != h) {
+        fail("model digest of %s is %s, OpenSSL gives %s", entry.name.c_str(), hex_state(h).c_str(),
+             hex_state(expected).c_str());
+      }
+    }
+    if (!entry.digest.empty() && hex_state(h) != entry.digest) {
+      fail("model digest of %s is %s, expected %s", entry.name.c_str(), hex_state(h).c_str(),
+           entry.digest.c_str());
+    }
+  }
+  return batch;
+}
+
+// ---------------------------------------------------------------------------
+// Expected groups from the trace layout
+
+struct Group {
+  std::array<uint16_t, kLanes> cell{};
+  uint8_t lanes = 0;  // lanes that make a lookup
+  std::array<uint16_t, kLanes> idx{};
+};
+
+using Row = std::array<Group, kGroups>;
+using Limbs = std::array<unsigned, kLanes>;
+
+Limbs limbs_of(uint32_t x) {
+  Limbs l{};
+  for (int j = 0; j < kLanes; j++) l[j] = (x >> (4 * j)) & 15;
+  return l;
+}
+
+uint32_t word_of(const Limbs& l) {
+  uint32_t x = 0;
+  for (int j = 0; j < kLanes; j++) x |= static_cast<uint32_t>(l[j]) << (4 * j);
+  return x;
+}
+
+struct Split {
+  Limbs lo{};
+  Limbs hi{};
+};
+
+Split split_of(const Limbs& x, unsigned s) {
+  Split sp;
+  for (int j = 0; j < kLanes; j++) {
+    sp.lo[j] = x[j] % (1u << s);
+    sp.hi[j] = x[j] >> s;
+  }
+  return sp;
+}
+
+// Rotated or shifted word by r = 4q + s, assembled from the split limbs
+Limbs shifted(const Split& sp, unsigned q, unsigned s, bool rotate) {
+  Limbs r{};
+  for (unsigned j = 0; j < kLanes; j++) {
+    unsigned hi_index = j + q;
+    unsigned lo_index = j + q + 1;
+    unsigned hi = 0;
+    unsigned lo = 0;
+    if (rotate) {
+      hi = sp.hi[hi_index % 8];
+      lo = sp.lo[lo_index % 8];
+    } else {
+      hi = hi_index < 8 ? sp.hi[hi_index] : 0;
+      lo = lo_index < 8 ? sp.lo[lo_index] : 0;
+    }
+    r[j] = hi + (lo << (4 - s));
+  }
+  return r;
+}
+
+Group packed_halves(uint32_t w0, uint32_t w1, uint32_t w2, uint32_t w3) {
+  Group g;
+  const uint32_t words[4] = {w0, w1, w2, w3};
+  for (int i = 0; i < 4; i++) {
+    g.cell[2 * i] = words[i] & 0xffff;
+    g.cell[2 * i + 1] = words[i] >> 16;
+  }
+  return g;
+}
+
+Group plain_limbs(const Limbs& l) {
+  Group g;
+  for (int j = 0; j < kLanes; j++) g.cell[j] = l[j];
+  return g;
+}
+
+Group split_lookup(const Limbs& source, unsigned s) {
+  Group g = plain_limbs(split_of(source, s).lo);
+  g.lanes = 0xff;
+  for (int j = 0; j < kLanes; j++) g.idx[j] = kSplitBase + 16 * (s - 1) + source[j];
+  return g;
+}
+
+enum class Op { kXor, kAnd, kAndNot };
+
+Group bitwise_lookup(Op op, const Limbs& p, const Limbs& q) {
+  Group g;
+  g.lanes = 0xff;
+  for (int j = 0; j < kLanes; j++) {
+    unsigned base = kXorBase;
+    switch (op) {
+      case Op::kXor:
+        g.cell[j] = p[j] ^ q[j];
+        break;
+      case Op::kAnd:
+        g.cell[j] = p[j] & q[j];
+        base = kAndBase;
+        break;
+      case Op::kAndNot:
+        g.cell[j] = ~p[j] & q[j] & 15;
+        base = kAndNotBase;
+        break;
+    }
+    g.idx[j] = base + 16 * p[j] + q[j];
+  }
+  return g;
+}
+
+Group carry_lookup(const std::array<unsigned, kLanes>& carries, uint8_t lanes) {
+  Group g;
+  g.lanes = lanes;
+  for (int j = 0; j < kLanes; j++) {
+    g.cell[j] = carries[j];
+    g.idx[j] = kCarryBase + carries[j];
+  }
+  return g;
+}
+
+Group control_group(const Record& rec) {
+  Group g;
+  g.cell[0] = 1;
+  g.cell[1] = rec.final_row ? 64 : rec.round;
+  g.cell[2] = rec.final_row;
+  g.cell[3] = !rec.final_row && rec.round >= 16;
+  g.cell[4] = rec.first;
+  g.cell[5] = rec.last;
+  g.cell[6] = rec.cont;
+  g.cell[7] = rec.slot;
+  return g;
+}
+
+Row expected_row(const Record& rec) {
+  Row row{};
+  const auto& w = rec.word;
+  if (rec.final_row) {
+    row[0] = packed_halves(w[0], w[1], w[2], w[3]);
+    row[4] = packed_halves(w[4], w[5], w[6], w[7]);
+    row[12] = packed_halves(w[8], w[9], w[10], w[11]);
+    row[20] = packed_halves(w[12], w[13], w[14], w[15]);
+    std::array<unsigned, kLanes> lo{}, hi{};
+    for (int j = 0; j < kLanes; j++) {
+      lo[j] = rec.carry[j];
+      hi[j] = rec.carry[8 + j];
+    }
+    row[25] = carry_lookup(lo, 0xff);
+    row[27] = carry_lookup(hi, 0xff);
+    row[48] = control_group(rec);
+    return row;
+  }
+
+  const Limbs a = limbs_of(w[kA]), b = limbs_of(w[kB]), c = limbs_of(w[kC]);
+  const Limbs e = limbs_of(w[kE]), f = limbs_of(w[kF]), g = limbs_of(w[kG]);
+  const Limbs w2 = limbs_of(w[kW2]), w15 = limbs_of(w[kW15]);
+  const Split a1 = split_of(a, 1), a2 = split_of(a, 2);
+  const Split e1 = split_of(e, 1), e2 = split_of(e, 2), e3 = split_of(e, 3);
+  const Split w15s2 = split_of(w15, 2), w15s3 = split_of(w15, 3);
+  const Split w2s1 = split_of(w2, 1), w2s2 = split_of(w2, 2), w2s3 = split_of(w2, 3);
+
+  row[0] = packed_halves(w[kA], w[kB], w[kC], w[kD]);
+  row[1] = split_lookup(a, 2);
+  row[2] = plain_limbs(a);
+  row[3] = split_lookup(e, 2);
+  row[4] = packed_halves(w[kE], w[kF], w[kG], w[kH]);
+  row[5] = bitwise_lookup(Op::kAnd, e, f);
+  row[6] = plain_limbs(e);
+  row[7] = split_lookup(w15, 3);
+  row[8] = plain_limbs(w15);
+  row[9] = bitwise_lookup(Op::kXor, a, b);
+  row[10] = plain_limbs(b);
+  row[11] = split_lookup(w2, 1);
+  row[12] = packed_halves(w[kW], w[kK], w[kNewA], w[kNewE]);
+  row[13] = split_lookup(a, 1);
+  row[14] = plain_limbs(f);
+  row[15] = bitwise_lookup(Op::kAndNot, e, g);
+  row[16] = plain_limbs(w2);
+  row[17] = split_lookup(e, 3);
+  row[18] = plain_limbs(c);
+  row[19] = bitwise_lookup(Op::kAnd, a, b);
+  row[20] = packed_halves(w[kW2], w[kW7], w[kW15], w[kW16]);
+  row[21] = split_lookup(w15, 2);
+  row[22] = plain_limbs(g);
+  row[23] = split_lookup(w2, 3);
+
+  Limbs a_xor_b{};
+  for (int j = 0; j < kLanes; j++) a_xor_b[j] = a[j] ^ b[j];
+  const Group l16 = bitwise_lookup(Op::kXor, shifted(a2, 0, 2, true), shifted(a1, 3, 1, true));
+  const Group l17 = bitwise_lookup(Op::kXor, shifted(e2, 1, 2, true), shifted(e3, 2, 3, true));
+  const Group l18 = bitwise_lookup(Op::kXor, shifted(w15s3, 1, 3, true), shifted(w15s2, 4, 2, true));
+  const Group l19 = bitwise_lookup(Op::kXor, shifted(w2s1, 4, 1, true), shifted(w2s3, 4, 3, true));
+  auto cells_limbs = [](const Group& grp) {
+    Limbs l{};
+    for (int j = 0; j < kLanes; j++) l[j] = grp.cell[j];
+    return l;
+  };
+  const Group l20 = bitwise_lookup(Op::kXor, cells_limbs(l16), shifted(a2, 5, 2, true));
+  const Group l21 = bitwise_lookup(Op::kXor, cells_limbs(l17), shifted(e1, 6, 1, true));
+  const Group l22 = bitwise_lookup(Op::kXor, cells_limbs(l18), shifted(w15s3, 0, 3, false));
+  const Group l23 = bitwise_lookup(Op::kXor, cells_limbs(l19), shifted(w2s2, 2, 2, false));
+
+  uint32_t ch = 0, maj = 0;
+  const Group l14 = bitwise_lookup(Op::kAnd, c, a_xor_b);
+  for (int j = 0; j < kLanes; j++) {
+    ch += static_cast<uint32_t>(row[5].cell[j] + bitwise_lookup(Op::kAndNot, e, g).cell[j]) << (4 * j);
+    maj += static_cast<uint32_t>(row[19].cell[j] + l14.cell[j]) << (4 * j);
+  }
+  const uint32_t s0 = word_of(cells_limbs(l20)), s1 = word_of(cells_limbs(l21));
+  const uint32_t ss0 = word_of(cells_limbs(l22)), ss1 = word_of(cells_limbs(l23));
+  if (s0 != big_sigma0(w[kA]) || s1 != big_sigma1(w[kE]) || ss0 != small_sigma0(w[kW15]) ||
+      ss1 != small_sigma1(w[kW2])) {
+    fail("layout model: sigma from limbs disagrees with the direct form (round %u)", rec.round);
+  }
+
+  row[24] = packed_halves(s0, s1, ch, maj);
+  row[25] = carry_lookup({rec.carry[kCeLo], rec.carry[kCeHi], rec.carry[kCaLo], rec.carry[kCaHi],
+                          rec.carry[kCwLo], rec.carry[kCwHi], 0, 0},
+                         0x3f);
+  row[26] = plain_limbs(a2.hi);
+  row[27] = split_lookup(e, 1);
+  row[28] = plain_limbs(a1.hi);
+  row[29] = l14;
+  row[30] = plain_limbs(e2.hi);
+  row[31] = split_lookup(w2, 2);
+  row[32] = plain_limbs(e3.hi);
+  row[33] = l16;
+  row[34] = plain_limbs(e1.hi);
+  row[35] = l17;
+  row[36] = plain_limbs(w15s3.hi);
+  row[37] = l18;
+  row[38] = plain_limbs(w15s2.hi);
+  row[39] = l19;
+  row[40] = plain_limbs(w2s1.hi);
+  row[41] = l20;
+  row[42] = plain_limbs(w2s3.hi);
+  row[43] = l21;
+  row[44] = plain_limbs(w2s2.hi);
+  row[45] = l22;
+  row[46] = packed_halves(ss0, ss1, 0, 0);
+  row[47] = l23;
+  row[48] = control_group(rec);
+  return row;
+}
+
+// ---------------------------------------------------------------------------
+// Constraint checker on the emitted cells of one block
+
+using Cells = std::array<std::array<uint16_t, kLanes>, kGroups>;
+
+class BlockChecker {
+ public:
+  // Checks one emitted row, with the rows of its block before it
+  void check(const Cells& row, uint64_t row_number) {
+    row_number_ = row_number;
+    const bool final_row = row[48][2] == 1;
+    if (final_row) {
+      check_final(row);
+    } else {
+      check_round(row);
+    }
+    if (rows_.empty() && !final_row) check_block_start(row);
+    rows_.push_back(row);
+    if (final_row) {
+      prev_final_ = row;
+      have_prev_final_ = true;
+      rows_.clear();
+    }
+  }
+
+  // Quiet mode counts violations without failing the test
+  void set_quiet(bool quiet) { quiet_ = quiet; }
+  uint64_t violations() const { return violations_; }
+
+  void start_batch() {
+    rows_.clear();
+    have_prev_final_ = false;
+    next_slot_ = 0;
+  }
+
+ private:
+  void violation(int group, int lane, const char* rule) {
+    violations_++;
+    if (!quiet_) fail("row %" PRIu64 " group %d lane %d violates %s", row_number_, group, lane, rule);
+  }
+
+  static uint32_t half_word(const Cells& r, int group, int lane) {
+    return r[group][lane] | (static_cast<uint32_t>(r[group][lane + 1]) << 16);
+  }
+
+  uint32_t limb_word(const Cells& r, int group) {
+    uint32_t x = 0;
+    for (int j = 0; j < kLanes; j++) {
+      if (r[group][j] > 15) violation(group, j, "limb range");
+      x |= static_cast<uint32_t>(r[group][j] & 15) << (4 * j);
+    }
+    return x;
+  }
+
+  void check_halves_limbs(const Cells& r, int packed, int lane, int limbs, const char* name) {
+    if (half_word(r, packed, lane) != limb_word(r, limbs)) violation(packed, lane, name);
+  }
+
+  // Split of a source limb group into lo and hi groups
+  void check_split(const Cells& r, int source, int lo, int hi, unsigned s) {
+    for (int j = 0; j < kLanes; j++) {
+      const unsigned x = r[source][j], l = r[lo][j], h = r[hi][j];
+      if (l >= (1u << s) || h >= (1u << (4 - s)) || x != l + (h << s)) violation(hi, j, "rotate split");
+    }
+  }
+
+  // Limbs of ROTR or SHR by 4q + s from the split groups
+  static Limbs shifted_cells(const Cells& r, int lo, int hi, unsigned q, unsigned s, bool rotate) {
+    Limbs out{};
+    for (unsigned j = 0; j < kLanes; j++) {
+      unsigned hi_index = j + q, lo_index = j + q + 1;
+      unsigned h = 0, l = 0;
+      if (rotate) {
+        h = r[hi][hi_index % 8];
+        l = r[lo][lo_index % 8];
+      } else {
+        h = hi_index < 8 ? r[hi][hi_index] : 0;
+        l = lo_index < 8 ? r[lo][lo_index] : 0;
+      }
+      out[j] = h + (l << (4 - s));
+    }
+    return out;
+  }
+
+  static Limbs group_limbs(const Cells& r, int group) {
+    Limbs l{};
+    for (int j = 0; j < kLanes; j++) l[j] = r[group][j];
+    return l;
+  }
+
+  void check_xor(const Cells& r, int group, const Limbs& p, const Limbs& q) {
+    for (int j = 0; j < kLanes; j++) {
+      if (p[j] > 15 || q[j] > 15 || r[group][j] != (p[j] ^ q[j])) violation(group, j, "XOR lookup");
+    }
+  }
+
+  void check_addition(std::initializer_list<uint32_t> terms, uint32_t result,
+                      unsigned carry_lo, unsigned carry_hi, int group, int lane, const char* rule) {
+    uint64_t lo = 0, hi = 0;
+    for (uint32_t t : terms) {
+      lo += t & 0xffff;
+      hi += t >> 16;
+    }
+    if (lo != (result & 0xffff) + (static_cast<uint64_t>(carry_lo) << 16) ||
+        hi + carry_lo != (result >> 16) + (static_cast<uint64_t>(carry_hi) << 16)) {
+      violation(group, lane, rule);
+    }
+  }
+
+  void check_round(const Cells& r) {
+    // Control
+    const unsigned round = r[48][1];
+    const bool sched = r[48][3] == 1;
+    if (r[48][0] != 1) violation(48, 0, "real");
+    if (round >= 64) violation(48, 1, "round range");
+    if (r[48][3] != (round >= 16 ? 1 : 0)) violation(48, 3, "sched");
+    for (int lane = 4; lane < 7; lane++) {
+      if (r[48][lane] > 1) violation(48, lane, "flag range");
+    }
+    for (int lane = 4; lane < 8; lane++) {
+      if (r[46][lane] != 0) violation(46, lane, "reserved lane");
+    }
+    for (int lane = 6; lane < 8; lane++) {
+      if (r[25][lane] != 0) violation(25, lane, "reserved lane");
+    }
+    for (int lane = 0; lane < 6; lane++) {
+      if (r[25][lane] >= 8) violation(25, lane, "carry range");
+    }
+
+    // Halves against limbs
+    check_halves_limbs(r, 0, 0, 2, "a halves");
+    check_halves_limbs(r, 0, 2, 10, "b halves");
+    check_halves_limbs(r, 0, 4, 18, "c halves");
+    check_halves_limbs(r, 4, 0, 6, "e halves");
+    check_halves_limbs(r, 4, 2, 14, "f halves");
+    check_halves_limbs(r, 4, 4, 22, "g halves");
+    check_halves_limbs(r, 20, 4, 8, "w15 halves");
+    check_halves_limbs(r, 20, 0, 16, "w2 halves");
+
+    // Splits: a s=2, 1; e s=2, 3, 1; w15 s=3, 2; w2 s=1, 3, 2
+    check_split(r, 2, 1, 26, 2);
+    check_split(r, 2, 13, 28, 1);
+    check_split(r, 6, 3, 30, 2);
+    check_split(r, 6, 17, 32, 3);
+    check_split(r, 6, 27, 34, 1);
+    check_split(r, 8, 7, 36, 3);
+    check_split(r, 8, 21, 38, 2);
+    check_split(r, 16, 11, 40, 1);
+    check_split(r, 16, 23, 42, 3);
+    check_split(r, 16, 31, 44, 2);
+
+    // Bitwise lookups
+    const Limbs a = group_limbs(r, 2), b = group_limbs(r, 10), c = group_limbs(r, 18);
+    const Limbs e = group_limbs(r, 6), f = group_limbs(r, 14), g = group_limbs(r, 22);
+    for (int j = 0; j < kLanes; j++) {
+      if (r[5][j] != (e[j] & f[j])) violation(5, j, "AND lookup");
+      if (r[15][j] != (~e[j] & g[j] & 15)) violation(15, j, "AND-NOT lookup");
+      if (r[19][j] != (a[j] & b[j])) violation(19, j, "AND lookup");
+      if (r[29][j] != (c[j] & r[9][j])) violation(29, j, "AND lookup");
+    }
+    check_xor(r, 9, a, b);
+    check_xor(r, 33, shifted_cells(r, 1, 26, 0, 2, true), shifted_cells(r, 13, 28, 3, 1, true));
+    check_xor(r, 35, shifted_cells(r, 3, 30, 1, 2, true), shifted_cells(r, 17, 32, 2, 3, true));
+    check_xor(r, 37, shifted_cells(r, 7, 36, 1, 3, true), shifted_cells(r, 21, 38, 4, 2, true));
+    check_xor(r, 39, shifted_cells(r, 11, 40, 4, 1, true), shifted_cells(r, 23, 42, 4, 3, true));
+    check_xor(r, 41, group_limbs(r, 33), shifted_cells(r, 1, 26, 5, 2, true));
+    check_xor(r, 43, group_limbs(r, 35), shifted_cells(r, 27, 34, 6, 1, true));
+    check_xor(r, 45, group_limbs(r, 37), shifted_cells(r, 7, 36, 0, 3, false));
+    check_xor(r, 47, group_limbs(r, 39), shifted_cells(r, 31, 44, 2, 2, false));
+
+    // Sigma, Ch and Maj halves
+    check_halves_limbs(r, 24, 0, 41, "Sigma0 halves");
+    check_halves_limbs(r, 24, 2, 43, "Sigma1 halves");
+    check_halves_limbs(r, 46, 0, 45, "sigma0 halves");
+    check_halves_limbs(r, 46, 2, 47, "sigma1 halves");
+    uint32_t ch = 0, maj = 0;
+    for (int j = 0; j < kLanes; j++) {
+      ch += static_cast<uint32_t>(r[5][j] + r[15][j]) << (4 * j);
+      maj += static_cast<uint32_t>(r[19][j] + r[29][j]) << (4 * j);
+    }
+    if (half_word(r, 24, 4) != ch) violation(24, 4, "Ch halves");
+    if (half_word(r, 24, 6) != maj) violation(24, 6, "Maj halves");
+
+    // Round constant and additions
+    if (round < 64 && half_word(r, 12, 2) != kRoundK[round]) violation(12, 2, "K halves");
+    const uint32_t d = half_word(r, 0, 6), h = half_word(r, 4, 6);
+    const uint32_t w = half_word(r, 12, 0), k = half_word(r, 12, 2);
+    const uint32_t s0 = half_word(r, 24, 0), s1 = half_word(r, 24, 2);
+    check_addition({d, h, s1, ch, k, w}, half_word(r, 12, 6), r[25][0], r[25][1], 12, 6, "new_e sum");
+    check_addition({h, s1, ch, k, w, s0, maj}, half_word(r, 12, 4), r[25][2], r[25][3], 12, 4,
+                   "new_a sum");
+    if (sched) {
+      check_addition({half_word(r, 46, 2), half_word(r, 20, 2), half_word(r, 46, 0), half_word(r, 20, 6)},
+                     w, r[25][4], r[25][5], 12, 0, "W sum");
+    } else {
+      for (int lane = 0; lane < kLanes; lane++) {
+        if (r[20][lane] != 0 || r[8][lane] != 0 || r[16][lane] != 0) violation(20, lane, "early schedule zero");
+      }
+      if (r[25][4] != 0 || r[25][5] != 0) violation(25, 4, "early schedule carry");
+    }
+
+    // Between rows of the block
+    if (rows_.empty()) {
+      if (round != 0) violation(48, 1, "first round");
+      return;
+    }
+    const Cells& prev = rows_.back();
+    const Cells& first = rows_.front();
+    if (round != static_cast<unsigned>(prev[48][1]) + 1) violation(48, 1, "round sequence");
+    for (int lane = 4; lane < 8; lane++) {
+      if (r[48][lane] != first[48][lane]) violation(48, lane, "block flags");
+    }
+    const uint32_t expect_state[8] = {half_word(prev, 12, 4), half_word(prev, 0, 0), half_word(prev, 0, 2),
+                                      half_word(prev, 0, 4),  half_word(prev, 12, 6), half_word(prev, 4, 0),
+                                      half_word(prev, 4, 2),  half_word(prev, 4, 4)};
+    for (int i = 0; i < 8; i++) {
+      if (half_word(r, i < 4 ? 0 : 4, 2 * (i % 4)) != expect_state[i]) violation(i < 4 ? 0 : 4, 2 * (i % 4), "state chain");
+    }
+    if (round >= 16) {
+      const int back[4] = {2, 7, 15, 16};
+      for (int i = 0; i < 4; i++) {
+        const Cells& source = rows_[rows_.size() - back[i]];
+        if (half_word(r, 20, 2 * i) != half_word(source, 12, 0)) violation(20, 2 * i, "schedule inputs");
+      }
+    }
+  }
+
+  void check_final(const Cells& r) {
+    static const int kUsed[] = {0, 4, 12, 20, 25, 27, 48};
+    for (int group = 0; group < kGroups; group++) {
+      bool used = false;
+      for (int u : kUsed) used |= group == u;
+      for (int lane = 0; lane < kLanes && !used; lane++) {
+        if (r[group][lane] != 0) violation(group, lane, "zero group of the finalization row");
+      }
+    }
+    if (r[48][0] != 1 || r[48][1] != 64 || r[48][2] != 1 || r[48][3] != 0) violation(48, 0, "final control");
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (r[25][lane] >= 8) violation(25, lane, "carry range");
+      if (r[27][lane] >= 8) violation(27, lane, "carry range");
+    }
+    if (rows_.size() != 64) {
+      violation(48, 1, "finalization row after 64 rounds");
+      return;
+    }
+    const Cells& prev = rows_.back();
+    const Cells& first = rows_.front();
+    const uint32_t sum[8] = {half_word(prev, 12, 4), half_word(prev, 0, 0), half_word(prev, 0, 2),
+                             half_word(prev, 0, 4),  half_word(prev, 12, 6), half_word(prev, 4, 0),
+                             half_word(prev, 4, 2),  half_word(prev, 4, 4)};
+    for (int i = 0; i < 8; i++) {
+      const int in_group = i < 4 ? 0 : 4, out_group = i < 4 ? 12 : 20, carry_group = i < 4 ? 25 : 27;
+      const int lane = 2 * (i % 4);
+      if (half_word(r, in_group, lane) != half_word(first, in_group, lane)) violation(in_group, lane, "H_in");
+      check_addition({half_word(r, in_group, lane), sum[i]}, half_word(r, out_group, lane),
+                     r[carry_group][lane], r[carry_group][lane + 1], out_group, lane, "H_out sum");
+    }
+    for (int lane = 4; lane < 8; lane++) {
+      if (r[48][lane] != first[48][lane]) violation(48, lane, "block flags");
+    }
+  }
+
+  // Between blocks: chaining from the previous block or the IV, and slots
+  void check_block_start(const Cells& r) {
+    const bool first = r[48][4] == 1, cont = r[48][6] == 1;
+    const unsigned slot = r[48][7];
+    if (have_prev_final_) {
+      if (!first) {
+        for (int i = 0; i < 8; i++) {
+          const int group = i < 4 ? 0 : 4, lane = 2 * (i % 4);
+          if (half_word(r, group, lane) != half_word(prev_final_, i < 4 ? 12 : 20, lane)) violation(group, lane, "chaining");
+        }
+        if (slot != prev_final_[48][7] || cont != (prev_final_[48][6] == 1) || prev_final_[48][5] != 0) {
+          violation(48, 7, "continued entry");
+        }
+      } else if (prev_final_[48][5] != 1) {
+        violation(48, 5, "last before first");
+      }
+    }
+    if (first && !cont) {
+      for (int i = 0; i < 8; i++) {
+        if (half_word(r, i < 4 ? 0 : 4, 2 * (i % 4)) != kIv[i]) violation(i < 4 ? 0 : 4, 2 * (i % 4), "initial value");
+      }
+    }
+    if (first) {
+      if (slot != next_slot_) violation(48, 7, "slot order");
+      next_slot_ = slot + 1;
+    }
+  }
+
+  std::vector<Cells> rows_;
+  Cells prev_final_{};
+  bool have_prev_final_ = false;
+  unsigned next_slot_ = 0;
+  uint64_t row_number_ = 0;
+  uint64_t violations_ = 0;
+  bool quiet_ = false;
+};
+
+// Lookup keys of an emitted row, from its cells per the layout
+void count_row_lookups(const Cells& r, std::array<uint64_t, kLookupEntries>& counts) {
+  const bool final_row = r[48][2] == 1;
+  if (final_row) {
+    for (int lane = 0; lane < kLanes; lane++) {
+      counts[kCarryBase + (r[25][lane] & 7)]++;
+      counts[kCarryBase + (r[27][lane] & 7)]++;
+    }
+    return;
+  }
+  struct SplitRef {
+    int source, lo;
+    unsigned s;
+  };
+  static const SplitRef kSplits[] = {{2, 1, 2},  {6, 3, 2},   {8, 7, 3},   {16, 11, 1}, {2, 13, 1},
+                                     {6, 17, 3}, {8, 21, 2},  {16, 23, 3}, {6, 27, 1},  {16, 31, 2}};
+  for (const SplitRef& sp : kSplits) {
+    for (int j = 0; j < kLanes; j++) counts[kSplitBase + 16 * (sp.s - 1) + (r[sp.source][j] & 15)]++;
+  }
+  struct Bitwise {
+    int group, p, q;
+    unsigned base;
+  };
+  static const Bitwise kBitwise[] = {{5, 6, 14, kAndBase},   {9, 2, 10, kXorBase},
+                                     {15, 6, 22, kAndNotBase}, {19, 2, 10, kAndBase},
+                                     {29, 18, 9, kAndBase}};
+  for (const Bitwise& bw : kBitwise) {
+    for (int j = 0; j < kLanes; j++) counts[bw.base + 16 * (r[bw.p][j] & 15) + (r[bw.q][j] & 15)]++;
+  }
+  // XOR groups whose operands are rotated words: rebuild them from the splits
+  auto rot = [&](int lo, int hi, unsigned q, unsigned s, bool rotate) {
+    Limbs out{};
+    for (unsigned j = 0; j < kLanes; j++) {
+      unsigned hi_index = j + q, lo_index = j + q + 1;
+      unsigned h = rotate ? r[hi][hi_index % 8] : (hi_index < 8 ? r[hi][hi_index] : 0);
+      unsigned l = rotate ? r[lo][lo_index % 8] : (lo_index < 8 ? r[lo][lo_index] : 0);
+      out[j] = (h + (l << (4 - s))) & 15;
+    }
+    return out;
+  };
+  auto cells = [&](int group) {
+    Limbs l{};
+    for (int j = 0; j < kLanes; j++) l[j] = r[group][j] & 15;
+    return l;
+  };
+  const std::pair<Limbs, Limbs> xors[] = {
+      {rot(1, 26, 0, 2, true), rot(13, 28, 3, 1, true)},  {rot(3, 30, 1, 2, true), rot(17, 32, 2, 3, true)},
+      {rot(7, 36, 1, 3, true), rot(21, 38, 4, 2, true)},  {rot(11, 40, 4, 1, true), rot(23, 42, 4, 3, true)},
+      {cells(33), rot(1, 26, 5, 2, true)},                {cells(35), rot(27, 34, 6, 1, true)},
+      {cells(37), rot(7, 36, 0, 3, false)},               {cells(39), rot(31, 44, 2, 2, false)}};
+  for (const auto& x : xors) {
+    for (int j = 0; j < kLanes; j++) counts[kXorBase + 16 * x.first[j] + x.second[j]]++;
+  }
+  for (int lane = 0; lane < 6; lane++) counts[kCarryBase + (r[25][lane] & 7)]++;
+}
+
+// The checker must pass a clean block from the layout model and reject the
+// same block with any one cell of its first, a scheduled and its final row
+// changed.
+void checker_self_test(std::mt19937_64& rng) {
+  std::vector<Record> records;
+  BlockWords words{};
+  for (auto& w : words) w = static_cast<uint32_t>(rng());
+  block_records(kIv, words, BlockFlags{true, true, false, true, 0}, rng, false, records);
+  std::vector<Cells> block(records.size());
+  for (size_t r = 0; r < records.size(); r++) {
+    const Row row = expected_row(records[r]);
+    for (int g = 0; g < kGroups; g++) {
+      for (int j = 0; j < kLanes; j++) block[r][g][j] = row[g].cell[j];
+    }
+  }
+  auto run = [&](const std::vector<Cells>& rows) {
+    BlockChecker checker;
+    checker.set_quiet(true);
+    checker.start_batch();
+    for (size_t r = 0; r < rows.size(); r++) checker.check(rows[r], r);
+    return checker.violations();
+  };
+  if (run(block) != 0) fail("constraint checker rejects a clean block");
+  unsigned missed = 0;
+  for (size_t r : {size_t{0}, size_t{20}, size_t{64}}) {
+    for (int g = 0; g < kGroups; g++) {
+      for (int j = 0; j < kLanes; j++) {
+        std::vector<Cells> bad = block;
+        bad[r][g][j] ^= 1;
+        if (run(bad) == 0) {
+          fail("constraint checker misses a change of row %zu group %d lane %d", r, g, j);
+          missed++;
+        }
+      }
+    }
+  }
+  std::printf("constraint checker self-test: %u changed cells missed\n", missed);
+}
+
+// ---------------------------------------------------------------------------
+// Harness
+
+struct ExpectedLookup {
+  bool last_marker;
+  Group group;
+  uint64_t row;
+  int group_index;
+};
+
+class Harness {
+ public:
+  explicit Harness(uint64_t seed) : rng_(seed) {
+    context_ = std::make_unique<VerilatedContext>();
+    top_ = std::make_unique<Vtb_decomp>(context_.get());
+  }
+
+  ~Harness() { top_->final(); }
+
+  void reset() {
+    top_->rst_n = 0;
+    top_->cfg_start = 0;
+    top_->cfg_stop = 0;
+    top_->cfg_field = kFieldBabyBear;
+    top_->row_valid = 0;
+    top_->cell_ready = rng_() & 1;
+    top_->lkp_ready = rng_() & 1;
+    for (int i = 0; i < 5; i++) {
+      top_->eval();
+      tick();
+    }
+    top_->rst_n = 1;
+    top_->eval();
+    if (!top_->empty) fail("not empty after reset");
+    if (top_->cell_valid || top_->lkp_valid) fail("output valid after reset");
+  }
+
+  struct Phase {
+    const char* name;
+    unsigned field;
+    bool backpressure;   // random ready on both outputs
+    unsigned max_gap;    // producer delay after each record, 0 for none
+    bool measure_rate;   // check one group a cycle (two for Goldilocks)
+    uint64_t stop_after; // cell handshakes before a batch stop, 0 for none
+    bool reset;          // a reset in place of the batch stop
+  };
+
+  void run_phase(const Phase& phase, const std::vector<Entry>& entries) {
+    const Batch batch = build_batch(entries, rng_);
+    std::printf("phase %s: %zu entries, %u blocks, %zu rows, field %u\n", phase.name, entries.size(),
+                batch.blocks, batch.records.size(), phase.field);
+    if (batch.records.size() != 65ull * batch.blocks) fail("model produced %zu rows", batch.records.size());
+
+    // Batch start
+    top_->cfg_field = phase.field;
+    top_->cfg_start = 1;
+    top_->eval();
+    tick();
+    top_->cfg_start = 0;
+
+    // Expected streams
+    expected_cells_.clear();
+    expected_lookups_.clear();
+    std::array<uint64_t, kLookupEntries> expected_counts{};
+    uint64_t lookup_total = 0;
+    for (size_t i = 0; i < batch.records.size(); i++) {
+      const Row row = expected_row(batch.records[i]);
+      for (int g = 0; g < kGroups; g++) {
+        expected_cells_.push_back(row[g]);
+        if (row[g].lanes != 0) {
+          expected_lookups_.push_back({false, row[g], i, g});
+          for (int j = 0; j < kLanes; j++) {
+            if (row[g].lanes >> j & 1) {
+              expected_counts[row[g].idx[j]]++;
+              lookup_total++;
+            }
+          }
+        }
+      }
+      if (batch.records[i].final_row && batch.records[i].batch_last) {
+        expected_lookups_.push_back({true, {}, i, kLastGroup});
+      }
+    }
+    if (phase.stop_after == 0 && lookup_total != 12176ull * batch.blocks) {
+      fail("layout model makes %" PRIu64 " lookups for %u blocks", lookup_total, batch.blocks);
+    }
+
+    counts_.fill(0);
+    recount_.fill(0);
+    checker_.start_batch();
+    cell_count_ = 0;
+    row_count_ = 0;
+    size_t next_record = 0;
+    uint64_t producer_wait = 0;
+    uint64_t first_cell_cycle = 0, last_cell_cycle = 0;
+    uint64_t idle = 0;
+    bool stopped = false;
+    const uint64_t total_cells = expected_cells_.size();
+
+    while (true) {
+      // Inputs for this cycle
+      if (!top_->row_valid) {
+        if (producer_wait > 0) {
+          producer_wait--;
+        } else if (next_record < batch.records.size()) {
+          drive_record(batch.records[next_record]);
+          top_->row_valid = 1;
+        }
+      }
+      if (phase.backpressure) {
+        top_->cell_ready = ready_draw(cell_ready_level_, cell_ready_hold_);
+        top_->lkp_ready = ready_draw(lkp_ready_level_, lkp_ready_hold_);
+      } else {
+        top_->cell_ready = 1;
+        top_->lkp_ready = 1;
+      }
+      const bool raise_stop = phase.stop_after != 0 && !stopped && cell_count_ >= phase.stop_after;
+      if (raise_stop) {
+        stopped = true;
+        if (phase.reset) {
+          run_reset();
+        } else {
+          run_stop();
+        }
+        break;
+      }
+      top_->eval();
+
+      // Handshakes seen before the edge
+      const bool row_fire = top_->row_valid && top_->row_ready;
+      const bool cell_fire = top_->cell_valid && top_->cell_ready;
+      const bool lkp_fire = top_->lkp_valid && top_->lkp_ready;
+      if (cell_fire) {
+        if (cell_count_ == 0) first_cell_cycle = cycle_;
+        last_cell_cycle = cycle_;
+        check_cells();
+      }
+      if (lkp_fire) check_lookups();
+      tick();
+
+      if (row_fire) {
+        top_->row_valid = 0;
+        next_record++;
+        producer_wait = phase.max_gap ? rng_() % (phase.max_gap + 1) : 0;
+      }
+      idle = (cell_fire || lkp_fire) ? 0 : idle + 1;
+      if (idle > kStallCycles) {
+        fail("phase %s: no progress for %" PRIu64 " cycles at group %" PRIu64 " of %" PRIu64, phase.name,
+             idle, cell_count_, total_cells);
+        return;
+      }
+      if (cycle_ > kWatchdogCycles) {
+        fail("watchdog: %" PRIu64 " cycles", cycle_);
+        std::exit(1);
+      }
+      if (cell_count_ == total_cells && expected_lookups_.empty() && top_->empty) break;
+      if (g_errors) return;
+    }
+
+    if (stopped) return;
+
+    // Counts against the layout model and against the emitted cells
+    for (int i = 0; i < kLookupEntries; i++) {
+      if (counts_[i] != expected_counts[i]) {
+        fail("lookup entry %d counted %" PRIu64 " times, expected %" PRIu64, i, counts_[i], expected_counts[i]);
+      }
+      if (counts_[i] != recount_[i]) {
+        fail("lookup entry %d counted %" PRIu64 " times, emitted cells give %" PRIu64, i, counts_[i],
+             recount_[i]);
+      }
+    }
+    if (phase.measure_rate) {
+      const uint64_t span = last_cell_cycle - first_cell_cycle;
+      const uint64_t expect = (phase.field == kFieldGoldilocks ? 2 : 1) * (total_cells - 1);
+      std::printf("  %" PRIu64 " groups in %" PRIu64 " cycles (expected %" PRIu64 ")\n", total_cells, span + 1,
+                  expect + 1);
+      if (span != expect) fail("phase %s: group stream has gaps", phase.name);
+    }
+    std::printf("  %" PRIu64 " rows, %" PRIu64 " groups checked, %" PRIu64 " cycles so far\n", row_count_,
+                cell_count_, cycle_);
+  }
+
+ private:
+  void tick() {
+    top_->clk = 1;
+    top_->eval();
+    top_->clk = 0;
+    top_->eval();
+    cycle_++;
+    if (context_->gotFinish()) {
+      fail("simulation finished (assertion) at cycle %" PRIu64, cycle_);
+      std::exit(1);
+    }
+  }
+
+  bool ready_draw(unsigned& level, unsigned& hold) {
+    static const unsigned kLevels[] = {100, 90, 50, 15};
+    if (hold == 0) {
+      level = kLevels[rng_() % 4];
+      hold = 20 + rng_() % 400;
+    }
+    hold--;
+    return rng_() % 100 < level;
+  }
+
+  void drive_record(const Record& rec) {
+    for (int i = 0; i < 16; i++) top_->row_word[i] = rec.word[i];
+    uint64_t carries = 0;
+    for (int i = 0; i < 16; i++) carries |= static_cast<uint64_t>(rec.carry[i] & 7) << (3 * i);
+    top_->row_carry = carries;
+    top_->row_final = rec.final_row;
+    top_->row_round = rec.round;
+    top_->row_first = rec.first;
+    top_->row_last = rec.last;
+    top_->row_cont = rec.cont;
+    top_->row_batch_last = rec.batch_last;
+    top_->row_slot = rec.slot;
+  }
+
+  void check_cells() {
+    if (expected_cells_.empty()) {
+      fail("unexpected group at cycle %" PRIu64, cycle_);
+      return;
+    }
+    const Group expect = expected_cells_.front();
+    expected_cells_.pop_front();
+    const int group = static_cast<int>(cell_count_ % kGroups);
+    if (top_->cell_mask != 0xff) fail("row %" PRIu64 " group %d: mask %02x", row_count_, group, top_->cell_mask);
+    if (top_->cell_row_end != (group == kLastGroup)) {
+      fail("row %" PRIu64 " group %d: row_end %d", row_count_, group, top_->cell_row_end);
+    }
+    for (int j = 0; j < kLanes; j++) {
+      const uint16_t seen = static_cast<uint16_t>(top_->cell_cells[j / 2] >> (16 * (j % 2)));
+      row_cells_[group][j] = seen;
+      if (seen != expect.cell[j]) {
+        fail("row %" PRIu64 " group %d lane %d: cell %u, expected %u", row_count_, group, j, seen, expect.cell[j]);
+      }
+    }
+    cell_count_++;
+    if (group == kLastGroup) {
+      checker_.check(row_cells_, row_count_);
+      count_row_lookups(row_cells_, recount_);
+      row_count_++;
+    }
+  }
+
+  void check_lookups() {
+    const unsigned lanes = top_->lkp_lane_valid;
+    const bool last = top_->lkp_last;
+    if (lanes == 0 && !last) return;  // an idle beat is allowed
+    if (lanes != 0) {
+      if (expected_lookups_.empty() || expected_lookups_.front().last_marker) {
+        fail("unexpected lookup beat (lanes %02x) at cycle %" PRIu64, lanes, cycle_);
+        return;
+      }
+      const ExpectedLookup expect = expected_lookups_.front();
+      expected_lookups_.pop_front();
+      if (lanes != expect.group.lanes) {
+        fail("row %" PRIu64 " group %d: lookup lanes %02x, expected %02x", expect.row, expect.group_index, lanes,
+             expect.group.lanes);
+      }
+      for (int j = 0; j < kLanes; j++) {
+        if (!(lanes >> j & 1)) continue;
+        const unsigned idx = index_lane(j);
+        counts_[idx < kLookupEntries ? idx : 0]++;
+        if (idx != expect.group.idx[j]) {
+          fail("row %" PRIu64 " group %d lane %d: lookup %u, expected %u", expect.row, expect.group_index, j, idx,
+               expect.group.idx[j]);
+        }
+      }
+    }
+    if (last) {
+      if (expected_lookups_.empty() || !expected_lookups_.front().last_marker) {
+        fail("lookup last at cycle %" PRIu64 " before the end of the batch's last row", cycle_);
+        return;
+      }
+      expected_lookups_.pop_front();
+    }
+  }
+
+  // Reset in mid-stream: no valid or ready while it is low, empty after it
+  void run_reset() {
+    std::printf("  reset after %" PRIu64 " groups\n", cell_count_);
+    top_->rst_n = 0;
+    for (int i = 0; i < 4; i++) {
+      top_->row_valid = rng_() & 1;
+      top_->cell_ready = rng_() & 1;
+      top_->lkp_ready = rng_() & 1;
+      top_->eval();
+      if (top_->row_ready) fail("row input ready during reset");
+      if (i > 0 && (top_->cell_valid || top_->lkp_valid)) fail("output valid during reset");
+      tick();
+    }
+    top_->row_valid = 0;
+    top_->rst_n = 1;
+    for (int i = 0; i < 10; i++) {
+      top_->eval();
+      if (top_->cell_valid || top_->lkp_valid || !top_->empty) fail("batch data left after reset");
+      tick();
+    }
+  }
+
+  // Ten-bit lookup index of one lane from the 80-bit port
+  unsigned index_lane(int lane) const {
+    unsigned value = 0;
+    for (int bit = 0; bit < 10; bit++) {
+      const int pos = 10 * lane + bit;
+      value |= ((top_->lkp_idx[pos / 32] >> (pos % 32)) & 1u) << bit;
+    }
+    return value;
+  }
+
+  // Batch stop in mid-stream: outputs drop, input is taken and dropped, the
+  // unit reports empty, and nothing of the batch comes out afterwards.
+  void run_stop() {
+    std::printf("  batch stop after %" PRIu64 " groups\n", cell_count_);
+    top_->cfg_stop = 1;
+    for (int i = 0; i < 30; i++) {
+      if (!top_->row_valid) {
+        Record junk;
+        junk.round = rng_() & 63;
+        for (auto& w : junk.word) w = static_cast<uint32_t>(rng_());
+        drive_record(junk);
+        top_->row_valid = rng_() & 1;
+      }
+      top_->cell_ready = rng_() & 1;
+      top_->lkp_ready = rng_() & 1;
+      top_->eval();
+      if (!top_->row_ready) fail("row input not taken during batch stop");
+      if (i > 0 && (top_->cell_valid || top_->lkp_valid)) fail("output valid during batch stop");
+      if (i > 0 && !top_->empty) fail("not empty during batch stop");
+      tick();
+      if (top_->row_valid && top_->row_ready) top_->row_valid = 0;
+    }
+    top_->row_valid = 0;
+    top_->cfg_stop = 0;
+    top_->eval();
+    for (int i = 0; i < 10; i++) {
+      top_->eval();
+      if (top_->cell_valid || top_->lkp_valid || !top_->empty) fail("batch data left after stop");
+      tick();
+    }
+  }
+
+  std::mt19937_64 rng_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vtb_decomp> top_;
+  uint64_t cycle_ = 0;
+  std::deque<Group> expected_cells_;
+  std::deque<ExpectedLookup> expected_lookups_;
+  std::array<uint64_t, kLookupEntries> counts_{};
+  std::array<uint64_t, kLookupEntries> recount_{};
+  BlockChecker checker_;
+  Cells row_cells_{};
+  uint64_t cell_count_ = 0;
+  uint64_t row_count_ = 0;
+  unsigned cell_ready_level_ = 100, cell_ready_hold_ = 0;
+  unsigned lkp_ready_level_ = 100, lkp_ready_hold_ = 0;
+};
+
+// ---------------------------------------------------------------------------
+// Stimulus
+
+std::vector<uint8_t> text_bytes(const char* text) {
+  return std::vector<uint8_t>(text, text + std::strlen(text));
+}
+
+Entry message(const std::string& name, std::vector<uint8_t> bytes, const std::string& digest = "") {
+  Entry e;
+  e.name = name;
+  e.bytes = std::move(bytes);
+  e.digest = digest;
+  return e;
+}
+
+Entry continuation(const std::string& name, const State& chain, std::vector<uint8_t> blocks) {
+  Entry e;
+  e.name = name;
+  e.cont = true;
+  e.chain = chain;
+  e.bytes = std::move(blocks);
+  return e;
+}
+
+std::vector<uint8_t> random_bytes(std::mt19937_64& rng, size_t n) {
+  std::vector<uint8_t> bytes(n);
+  for (auto& b : bytes) b = static_cast<uint8_t>(rng());
+  return bytes;
+}
+
+State random_state(std::mt19937_64& rng) {
+  State s{};
+  for (auto& w : s) w = static_cast<uint32_t>(rng());
+  return s;
+}
+
+// Test vectors, edge blocks and random entries
+std::vector<Entry> vector_batch(std::mt19937_64& rng) {
+  std::vector<Entry> entries;
+  entries.push_back(message("empty", {}, "e3b0c44298fc1c149afbf4c8996fb92427ae41e4649b934ca495991b7852b855"));
+  entries.push_back(message("abc", text_bytes("abc"),
+                            "ba7816bf8f01cfea414140de5dae2223b00361a396177a9cb410ff61f20015ad"));
+  entries.push_back(continuation("zero block, zero state", State{}, std::vector<uint8_t>(64, 0)));
+  entries.push_back(message("448-bit", text_bytes("abcdbcdecdefdefgefghfghighijhijkijkljklmklmnlmnomnopnopq"),
+                            "248d6a61d20638b8e5c026930c3e6039a33ce45964ff2167f6ecedd419db06c1"));
+  State ones{};
+  ones.fill(0xffffffff);
+  entries.push_back(continuation("ones block, ones state", ones, std::vector<uint8_t>(64, 0xff)));
+  entries.push_back(message("64 zero bytes", std::vector<uint8_t>(64, 0)));
+  entries.push_back(message("64 0xff bytes", std::vector<uint8_t>(64, 0xff)));
+  entries.push_back(message("random 55", random_bytes(rng, 55)));
+  return entries;
+}
+
+std::vector<Entry> random_batch(std::mt19937_64& rng, unsigned count) {
+  std::vector<Entry> entries;
+  for (unsigned i = 0; i < count; i++) {
+    if (rng() % 4 == 0) {
+      entries.push_back(continuation("random continuation " + std::to_string(i), random_state(rng),
+                                     random_bytes(rng, 64 * (1 + rng() % 3))));
+    } else {
+      entries.push_back(message("random message " + std::to_string(i), random_bytes(rng, rng() % 200)));
+    }
+  }
+  return entries;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; i++) {
+    if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 0);
+  }
+  std::printf("decomp_rows seed %" PRIu64 "\n", seed);
+  Verilated::commandArgs(argc, argv);
+
+  std::mt19937_64 stimulus(seed);
+  Harness harness(seed ^ 0x5eed);
+  harness.reset();
+
+  checker_self_test(stimulus);
+
+  using Phase = Harness::Phase;
+  const std::vector<std::pair<Phase, std::vector<Entry>>> phases = {
+      {Phase{"babybear full rate", kFieldBabyBear, false, 0, true, 0, false}, vector_batch(stimulus)},
+      {Phase{"babybear backpressure", kFieldBabyBear, true, 80, false, 0, false}, random_batch(stimulus, 12)},
+      {Phase{"babybear stop", kFieldBabyBear, true, 30, false, 3000, false}, random_batch(stimulus, 4)},
+      {Phase{"goldilocks full rate", kFieldGoldilocks, false, 0, true, 0, false}, random_batch(stimulus, 4)},
+      {Phase{"goldilocks backpressure", kFieldGoldilocks, true, 120, false, 0, false}, vector_batch(stimulus)},
+      {Phase{"goldilocks stop", kFieldGoldilocks, true, 0, false, 5000, false}, random_batch(stimulus, 3)},
+      {Phase{"babybear after stop", kFieldBabyBear, true, 60, false, 0, false}, random_batch(stimulus, 6)},
+      {Phase{"babybear reset", kFieldBabyBear, true, 20, false, 4000, true}, random_batch(stimulus, 3)},
+      {Phase{"goldilocks after reset", kFieldGoldilocks, true, 40, false, 0, false}, random_batch(stimulus, 4)}};
+  for (const auto& phase : phases) {
+    if (g_errors) break;
+    harness.run_phase(phase.first, phase.second);
+  }
+
+  if (g_errors) {
+    std::printf("FAIL decomp_rows (%d errors)\n", g_errors);
+    return 1;
+  }
+  std::printf("PASS decomp_rows\n");
+  return 0;
+}

@@ -1,0 +1,154 @@
+// Assertions on gw_sched, bound into every instance
+module gw_sched_chk
+  import gw_pkg::*;
+(
+  input logic        clk,
+  input logic        rst_n,
+  input logic        stop,
+  input logic        blk_valid,
+  input logic        blk_ready,
+  input blk_kind_e   blk_kind,
+  input logic [31:0] blk_word,
+  input logic        blk_first,
+  input logic        blk_last,
+  input logic        blk_cont,
+  input logic        blk_batch_last,
+  input slot_t       blk_slot,
+  input logic        sched_valid,
+  input logic        sched_ready,
+  input logic [ 5:0] sched_round,
+  input logic [31:0] sched_w,
+  input logic [31:0] sched_w2,
+  input logic [31:0] sched_w7,
+  input logic [31:0] sched_w15,
+  input logic [31:0] sched_w16,
+  input logic [ 2:0] sched_cw_lo,
+  input logic [ 2:0] sched_cw_hi,
+  input logic        sched_first,
+  input logic        sched_last,
+  input logic        sched_cont,
+  input logic        sched_batch_last,
+  input slot_t       sched_slot,
+  input logic        chain_valid,
+  input logic        chain_ready,
+  input logic [31:0] chain_word,
+  input logic        empty
+);
+
+  localparam int unsigned BlockWords = 16;
+
+  logic msg_fire;
+  logic advance;
+  logic [4:0] loads_q;
+  logic [5:0] next_round;
+
+  assign msg_fire = blk_valid && blk_ready && (blk_kind == BlkMsgWord) && !stop;
+  assign advance = sched_valid && sched_ready;
+  assign next_round = sched_round + 6'd1;
+
+  // Message words taken since the last block ended
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop) begin
+      loads_q <= '0;
+    end else if (advance && (sched_round == 6'(RoundRows - 1))) begin
+      loads_q <= '0;
+    end else if (msg_fire) begin
+      loads_q <= loads_q + 5'd1;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Handshakes
+  a_blk_stable :
+  assert property (blk_valid && !blk_ready && !stop ##1 !stop |->
+      blk_valid && $stable(blk_kind) && $stable(blk_word))
+  else $error("block word changed before it was taken");
+
+  a_sched_stable :
+  assert property (sched_valid && !sched_ready ##1 !stop |->
+      sched_valid && $stable(sched_round) && $stable(sched_w) && $stable(sched_w2) &&
+      $stable(sched_w7) && $stable(sched_w15) && $stable(sched_w16) && $stable(sched_cw_lo) &&
+      $stable(sched_cw_hi) && $stable(sched_slot))
+  else $error("schedule record changed before it was taken");
+
+  a_chain_stable :
+  assert property (chain_valid && !chain_ready ##1 !stop |-> chain_valid && $stable(chain_word))
+  else $error("chaining word changed before it was taken");
+
+  // Window loads
+  a_load_count :
+  assert property (msg_fire |-> (loads_q < 5'(BlockWords)) && (loads_q == 5'(sched_round)))
+  else $error("message word taken outside rounds 0 to 15");
+
+  a_window_full :
+  assert property (advance && (sched_round == 6'(BlockWords - 1)) |-> loads_q == 5'(BlockWords))
+  else $error("schedule started without a full window");
+
+  a_chain_between_blocks :
+  assert property (chain_valid |-> empty && (loads_q == '0))
+  else $error("chaining word inside a block");
+
+  a_flags_steady :
+  assert property (msg_fire && (loads_q != '0) |->
+      (blk_first == sched_first) && (blk_last == sched_last) && (blk_cont == sched_cont) &&
+      (blk_batch_last == sched_batch_last) && (blk_slot == sched_slot))
+  else $error("block flags changed inside a block");
+
+  // Round counter
+  a_round_step :
+  assert property (advance ##1 !stop && sched_valid |-> sched_round == $past(next_round))
+  else $error("schedule record skipped a round");
+
+  a_zero_inputs :
+  assert property (sched_valid && (sched_round < 6'(BlockWords)) |->
+      (sched_w2 == '0) && (sched_w7 == '0) && (sched_w15 == '0) && (sched_w16 == '0) &&
+      (sched_cw_lo == '0) && (sched_cw_hi == '0))
+  else $error("schedule inputs not zero in rounds 0 to 15");
+
+  // Batch stop
+  a_stop_quiet :
+  assert property (stop |-> !sched_valid && !chain_valid && blk_ready)
+  else $error("schedule active during batch stop");
+
+  a_stop_empty :
+  assert property (stop ##1 stop |-> empty)
+  else $error("schedule not empty during batch stop");
+
+endmodule
+
+bind gw_sched gw_sched_chk u_gw_sched_chk (
+  .clk             (clk),
+  .rst_n           (rst_n),
+  .stop            (cfg.stop),
+  .blk_valid       (blk.valid),
+  .blk_ready       (blk.ready),
+  .blk_kind        (blk.kind),
+  .blk_word        (blk.word),
+  .blk_first       (blk.first),
+  .blk_last        (blk.last),
+  .blk_cont        (blk.cont),
+  .blk_batch_last  (blk.batch_last),
+  .blk_slot        (blk.slot),
+  .sched_valid     (sched.valid),
+  .sched_ready     (sched.ready),
+  .sched_round     (sched.round),
+  .sched_w         (sched.w),
+  .sched_w2        (sched.w2),
+  .sched_w7        (sched.w7),
+  .sched_w15       (sched.w15),
+  .sched_w16       (sched.w16),
+  .sched_cw_lo     (sched.cw_lo),
+  .sched_cw_hi     (sched.cw_hi),
+  .sched_first     (sched.first),
+  .sched_last      (sched.last),
+  .sched_cont      (sched.cont),
+  .sched_batch_last(sched.batch_last),
+  .sched_slot      (sched.slot),
+  .chain_valid     (sched.chain_valid),
+  .chain_ready     (sched.chain_ready),
+  .chain_word      (sched.chain_word),
+  .empty           (empty)
+);
