@@ -1,0 +1,562 @@
+#include "checker.h"
+
+#include <cstdio>
+#include <sstream>
+
+namespace gw {
+
+namespace {
+
+// Cell positions of the round row
+struct Pair {
+  int group, lane;
+};
+constexpr Pair kA{0, 0}, kB{0, 2}, kC{0, 4}, kD{0, 6};
+constexpr Pair kE{4, 0}, kF{4, 2}, kG{4, 4}, kH{4, 6};
+constexpr Pair kW{12, 0}, kK{12, 2}, kNewA{12, 4}, kNewE{12, 6};
+constexpr Pair kW2{20, 0}, kW7{20, 2}, kW15{20, 4}, kW16{20, 6};
+constexpr Pair kBigSigma0{24, 0}, kBigSigma1{24, 2}, kCh{24, 4}, kMaj{24, 6};
+constexpr Pair kSmallSigma0{46, 0}, kSmallSigma1{46, 2};
+constexpr int kCarryGroup = 25;
+
+// Limb groups of plain words
+constexpr int kLimbsA = 2, kLimbsE = 6, kLimbsW15 = 8, kLimbsB = 10, kLimbsF = 14, kLimbsW2 = 16, kLimbsC = 18,
+              kLimbsG = 22;
+
+struct Split {
+  int source, s, lo, hi;
+};
+constexpr Split kSplits[] = {{kLimbsA, 2, 1, 26},    {kLimbsA, 1, 13, 28},   {kLimbsE, 2, 3, 30},
+                             {kLimbsE, 3, 17, 32},   {kLimbsE, 1, 27, 34},   {kLimbsW15, 3, 7, 36},
+                             {kLimbsW15, 2, 21, 38}, {kLimbsW2, 1, 11, 40},  {kLimbsW2, 3, 23, 42},
+                             {kLimbsW2, 2, 31, 44}};
+
+// An operand of a bitwise lookup: limbs of a group, or a rotated word read
+// through the split of its source
+struct Operand {
+  int group;      // limb group, or -1 for a rotation
+  int source;     // limb group of the rotated source
+  int r;          // rotate or shift amount
+  bool shift;
+};
+constexpr Operand limbs(int group) { return {group, 0, 0, false}; }
+constexpr Operand rot(int source, int r) { return {-1, source, r, false}; }
+constexpr Operand shr(int source, int r) { return {-1, source, r, true}; }
+
+enum Op { kXor, kAnd, kAndNot };
+struct Bitwise {
+  int group;
+  Op op;
+  Operand p, q;
+};
+constexpr Bitwise kBitwise[] = {
+    {5, kAnd, limbs(kLimbsE), limbs(kLimbsF)},
+    {9, kXor, limbs(kLimbsA), limbs(kLimbsB)},
+    {15, kAndNot, limbs(kLimbsE), limbs(kLimbsG)},
+    {19, kAnd, limbs(kLimbsA), limbs(kLimbsB)},
+    {29, kAnd, limbs(kLimbsC), limbs(9)},
+    {33, kXor, rot(kLimbsA, 2), rot(kLimbsA, 13)},
+    {35, kXor, rot(kLimbsE, 6), rot(kLimbsE, 11)},
+    {37, kXor, rot(kLimbsW15, 7), rot(kLimbsW15, 18)},
+    {39, kXor, rot(kLimbsW2, 17), rot(kLimbsW2, 19)},
+    {41, kXor, limbs(33), rot(kLimbsA, 22)},
+    {43, kXor, limbs(35), rot(kLimbsE, 25)},
+    {45, kXor, limbs(37), shr(kLimbsW15, 3)},
+    {47, kXor, limbs(39), shr(kLimbsW2, 10)},
+};
+
+// Groups a finalization row may use
+bool final_group(int g) { return g == 0 || g == 4 || g == 12 || g == 20 || g == 25 || g == 27 || g == kCtlGroup; }
+
+class Checker {
+ public:
+  explicit Checker(const CheckInput& input) : in_(input), cb_(input.geometry.cb()) {}
+  CheckReport run();
+
+ private:
+  bool fail(int64_t row, int group, int lane, const std::string& rule, const std::string& detail) {
+    report_.ok = false;
+    report_.row = row;
+    report_.group = group;
+    report_.lane = lane;
+    report_.rule = rule;
+    report_.detail = detail;
+    return false;
+  }
+
+  static uint32_t cell(const Row& row, int group, int lane) { return row[group * kLanes + lane]; }
+  static uint32_t cell(const Row& row, Pair p, int k = 0) { return cell(row, p.group, p.lane + k); }
+  static uint64_t value(const Row& row, Pair p) { return cell(row, p) | uint64_t{cell(row, p, 1)} << 16; }
+
+  bool load_row(uint64_t r, Row* row);
+  bool check_control(const Row& row, uint64_t r, int round, const Row& first);
+  bool check_round(const Row* rows, int t, uint64_t r0);
+  bool check_final(const Row* rows, uint64_t r0);
+  bool check_lookups(const Row& row, uint64_t r);
+  bool check_sum(const Row& row, uint64_t r, const std::vector<Pair>& terms, Pair result, Pair carries,
+                 const std::string& rule);
+  bool check_halves_limbs(const Row& row, uint64_t r, Pair half, int limb_group, const std::string& rule,
+                          int second_group = -1);
+  bool check_block(const Row* rows, uint64_t r0);
+  uint32_t rotated_limb(const Row& row, int source, int r, bool shift, int j) const;
+  void count(int index) { report_.recount[index]++; }
+
+  const CheckInput& in_;
+  const unsigned cb_;
+  CheckReport report_;
+  std::vector<uint8_t> bytes_;
+
+  // Between blocks
+  bool have_previous_ = false;
+  Row previous_final_{};
+  int64_t slot_ = -1;
+  uint64_t block_index_ = 0;
+};
+
+bool Checker::load_row(uint64_t r, Row* row) {
+  const TraceGeometry& g = in_.geometry;
+  bytes_.resize(kCells * cb_);
+  if (g.layout == kRowMajor) {
+    in_.memory->read(g.cell_addr(r, 0), bytes_.data(), bytes_.size());
+  } else {
+    for (int c = 0; c < kCells; c++) in_.memory->read(g.cell_addr(r, c), &bytes_[c * cb_], cb_);
+  }
+  for (int c = 0; c < kCells; c++) {
+    uint64_t encoded = 0, decoded = 0;
+    for (unsigned k = 0; k < cb_; k++) encoded |= uint64_t{bytes_[c * cb_ + k]} << (8 * k);
+    if (!decode_cell(g.field, g.montgomery, encoded, &decoded) || decoded >= 0x10000) {
+      char buf[64];
+      std::snprintf(buf, sizeof buf, "encoded value 0x%llx", static_cast<unsigned long long>(encoded));
+      return fail(static_cast<int64_t>(r), c / kLanes, c % kLanes, "cell range", buf);
+    }
+    (*row)[c] = static_cast<uint16_t>(decoded);
+  }
+  return true;
+}
+
+// Lane j of ROTR or SHR of a source word, read through the source's split
+uint32_t Checker::rotated_limb(const Row& row, int source, int r, bool shift, int j) const {
+  const int q = r / 4, s = r % 4;
+  int lo_group = -1, hi_group = -1;
+  for (const Split& split : kSplits) {
+    if (split.source == source && split.s == s) {
+      lo_group = split.lo;
+      hi_group = split.hi;
+    }
+  }
+  const int hi_index = j + q, lo_index = j + q + 1;
+  uint32_t hi = 0, lo = 0;
+  if (!shift || hi_index < kLanes) hi = cell(row, hi_group, hi_index % kLanes);
+  if (!shift || lo_index < kLanes) lo = cell(row, lo_group, lo_index % kLanes);
+  return hi + (lo << (4 - s));
+}
+
+bool Checker::check_lookups(const Row& row, uint64_t r) {
+  const int64_t rr = static_cast<int64_t>(r);
+  for (const Split& split : kSplits) {
+    for (int j = 0; j < kLanes; j++) {
+      const uint32_t x = cell(row, split.source, j), lo = cell(row, split.lo, j), hi = cell(row, split.hi, j);
+      if (x >= 16) return fail(rr, split.source, j, "limb range", "limb " + std::to_string(x));
+      if (lo != (x & ((1u << split.s) - 1))) {
+        return fail(rr, split.lo, j, "rotate split lookup",
+                    "s=" + std::to_string(split.s) + " x=" + std::to_string(x) + " lo=" + std::to_string(lo));
+      }
+      if (hi != x >> split.s) {
+        return fail(rr, split.hi, j, "rotate split lookup",
+                    "s=" + std::to_string(split.s) + " x=" + std::to_string(x) + " hi=" + std::to_string(hi));
+      }
+      count(kSplitBase + 16 * (split.s - 1) + static_cast<int>(x));
+    }
+  }
+  for (const Bitwise& b : kBitwise) {
+    for (int j = 0; j < kLanes; j++) {
+      const uint32_t p = b.p.group >= 0 ? cell(row, b.p.group, j) : rotated_limb(row, b.p.source, b.p.r, b.p.shift, j);
+      const uint32_t q = b.q.group >= 0 ? cell(row, b.q.group, j) : rotated_limb(row, b.q.source, b.q.r, b.q.shift, j);
+      const uint32_t z = cell(row, b.group, j);
+      uint32_t want = 0;
+      int base = 0;
+      switch (b.op) {
+        case kXor: want = p ^ q; base = kXorBase; break;
+        case kAnd: want = p & q; base = kAndBase; break;
+        case kAndNot: want = ~p & q & 15; base = kAndNotBase; break;
+      }
+      if (p >= 16 || q >= 16 || z != want) {
+        static const char* names[] = {"XOR lookup", "AND lookup", "AND-NOT lookup"};
+        return fail(rr, b.group, j, names[b.op],
+                    "p=" + std::to_string(p) + " q=" + std::to_string(q) + " z=" + std::to_string(z));
+      }
+      count(base + static_cast<int>(16 * p + q));
+    }
+  }
+  for (int lane = 0; lane < 6; lane++) {
+    const uint32_t c = cell(row, kCarryGroup, lane);
+    if (c >= 8) return fail(rr, kCarryGroup, lane, "carry range lookup", "carry " + std::to_string(c));
+    count(kCarryBase + static_cast<int>(c));
+  }
+  return true;
+}
+
+// lo and hi halves against the limb sums of one group, or the sums of the
+// limbs of two groups when second_group is given
+bool Checker::check_halves_limbs(const Row& row, uint64_t r, Pair half, int limb_group, const std::string& rule,
+                                 int second_group) {
+  for (int k = 0; k < 2; k++) {
+    uint64_t sum = 0;
+    for (int j = 3; j >= 0; j--) {
+      uint64_t limb = cell(row, limb_group, 4 * k + j);
+      if (second_group >= 0) limb += cell(row, second_group, 4 * k + j);
+      sum = sum * 16 + limb;
+    }
+    if (sum != cell(row, half, k)) {
+      return fail(static_cast<int64_t>(r), half.group, half.lane + k, rule,
+                  "half " + std::to_string(cell(row, half, k)) + " limbs give " + std::to_string(sum));
+    }
+  }
+  return true;
+}
+
+bool Checker::check_sum(const Row& row, uint64_t r, const std::vector<Pair>& terms, Pair result, Pair carries,
+                        const std::string& rule) {
+  uint64_t lo = 0, hi = 0;
+  for (Pair t : terms) {
+    lo += cell(row, t, 0);
+    hi += cell(row, t, 1);
+  }
+  const uint64_t carry_lo = cell(row, carries, 0), carry_hi = cell(row, carries, 1);
+  if (lo != cell(row, result, 0) + (carry_lo << 16)) {
+    return fail(static_cast<int64_t>(r), result.group, result.lane, rule,
+                "low halves sum " + std::to_string(lo) + ", result " + std::to_string(cell(row, result, 0)) +
+                    " carry " + std::to_string(carry_lo));
+  }
+  if (hi + carry_lo != cell(row, result, 1) + (carry_hi << 16)) {
+    return fail(static_cast<int64_t>(r), result.group, result.lane + 1, rule,
+                "high halves sum " + std::to_string(hi + carry_lo) + ", result " +
+                    std::to_string(cell(row, result, 1)) + " carry " + std::to_string(carry_hi));
+  }
+  return true;
+}
+
+// Control lanes of a real row. first, last, cont and slot must match the
+// block's first row.
+bool Checker::check_control(const Row& row, uint64_t r, int round, const Row& first) {
+  const int64_t rr = static_cast<int64_t>(r);
+  const bool final_row = round == kRoundRows;
+  auto expect = [&](int lane, uint32_t want, const char* rule) {
+    if (cell(row, kCtlGroup, lane) == want) return true;
+    return fail(rr, kCtlGroup, lane, rule,
+                "value " + std::to_string(cell(row, kCtlGroup, lane)) + ", expected " + std::to_string(want));
+  };
+  if (!expect(kCtlReal, 1, "real row inside a block")) return false;
+  if (!expect(kCtlRound, round, "round sequence")) return false;
+  if (!expect(kCtlFinal, final_row, "final flag")) return false;
+  if (!expect(kCtlSched, !final_row && round >= 16, "sched flag")) return false;
+  for (int lane : {kCtlFirst, kCtlLast, kCtlCont}) {
+    if (cell(row, kCtlGroup, lane) > 1) return fail(rr, kCtlGroup, lane, "flag range", "value above 1");
+  }
+  for (int lane : {kCtlFirst, kCtlLast, kCtlCont, kCtlSlot}) {
+    if (!expect(lane, cell(first, kCtlGroup, lane), "control constant in block")) return false;
+  }
+  return true;
+}
+
+bool Checker::check_round(const Row* rows, int t, uint64_t r0) {
+  const Row& row = rows[t];
+  const uint64_t r = r0 + t;
+  const int64_t rr = static_cast<int64_t>(r);
+  if (!check_control(row, r, t, rows[0])) return false;
+
+  // Reserved lanes
+  for (int lane = 4; lane < 8; lane++) {
+    if (cell(row, 46, lane)) return fail(rr, 46, lane, "reserved lane", "non-zero");
+  }
+  for (int lane = 6; lane < 8; lane++) {
+    if (cell(row, kCarryGroup, lane)) return fail(rr, kCarryGroup, lane, "reserved lane", "non-zero");
+  }
+
+  // Halves against limbs
+  if (!check_halves_limbs(row, r, kA, kLimbsA, "halves of a")) return false;
+  if (!check_halves_limbs(row, r, kB, kLimbsB, "halves of b")) return false;
+  if (!check_halves_limbs(row, r, kC, kLimbsC, "halves of c")) return false;
+  if (!check_halves_limbs(row, r, kE, kLimbsE, "halves of e")) return false;
+  if (!check_halves_limbs(row, r, kF, kLimbsF, "halves of f")) return false;
+  if (!check_halves_limbs(row, r, kG, kLimbsG, "halves of g")) return false;
+  if (!check_halves_limbs(row, r, kW15, kLimbsW15, "halves of w15")) return false;
+  if (!check_halves_limbs(row, r, kW2, kLimbsW2, "halves of w2")) return false;
+
+  if (!check_lookups(row, r)) return false;
+
+  // Function halves against their limbs
+  if (!check_halves_limbs(row, r, kBigSigma0, 41, "Sigma0 halves")) return false;
+  if (!check_halves_limbs(row, r, kBigSigma1, 43, "Sigma1 halves")) return false;
+  if (!check_halves_limbs(row, r, kSmallSigma0, 45, "sigma0 halves")) return false;
+  if (!check_halves_limbs(row, r, kSmallSigma1, 47, "sigma1 halves")) return false;
+  if (!check_halves_limbs(row, r, kCh, 5, "Ch halves", 15)) return false;
+  if (!check_halves_limbs(row, r, kMaj, 19, "Maj halves", 29)) return false;
+
+  // Round constant
+  if (value(row, kK) != kSha256K[t]) {
+    return fail(rr, kK.group, kK.lane, "round constant", "K halves do not match K[" + std::to_string(t) + "]");
+  }
+
+  // Additions
+  if (!check_sum(row, r, {kD, kH, kBigSigma1, kCh, kK, kW}, kNewE, {kCarryGroup, 0}, "new_e addition")) return false;
+  if (!check_sum(row, r, {kH, kBigSigma1, kCh, kK, kW, kBigSigma0, kMaj}, kNewA, {kCarryGroup, 2},
+                 "new_a addition")) {
+    return false;
+  }
+  if (t >= 16) {
+    if (!check_sum(row, r, {kSmallSigma1, kW7, kSmallSigma0, kW16}, kW, {kCarryGroup, 4}, "schedule addition")) {
+      return false;
+    }
+  } else {
+    for (int lane = 0; lane < 8; lane++) {
+      if (cell(row, kW2.group, lane)) return fail(rr, kW2.group, lane, "schedule inputs zero before round 16", "");
+      if (cell(row, kLimbsW2, lane)) return fail(rr, kLimbsW2, lane, "schedule inputs zero before round 16", "");
+      if (cell(row, kLimbsW15, lane)) return fail(rr, kLimbsW15, lane, "schedule inputs zero before round 16", "");
+    }
+    for (int lane = 4; lane < 6; lane++) {
+      if (cell(row, kCarryGroup, lane)) return fail(rr, kCarryGroup, lane, "schedule carry zero before round 16", "");
+    }
+  }
+
+  // Links to earlier rows of the block
+  if (t >= 1) {
+    const Row& prev = rows[t - 1];
+    const std::pair<Pair, Pair> links[] = {{kA, kNewA}, {kB, kA}, {kC, kB}, {kD, kC},
+                                           {kE, kNewE}, {kF, kE}, {kG, kF}, {kH, kG}};
+    for (const auto& link : links) {
+      for (int k = 0; k < 2; k++) {
+        if (cell(row, link.first, k) != cell(prev, link.second, k)) {
+          return fail(rr, link.first.group, link.first.lane + k, "state shift from previous row", "");
+        }
+      }
+    }
+  }
+  if (t >= 16) {
+    const std::pair<Pair, int> links[] = {{kW2, 2}, {kW7, 7}, {kW15, 15}, {kW16, 16}};
+    for (const auto& link : links) {
+      for (int k = 0; k < 2; k++) {
+        if (cell(row, link.first, k) != cell(rows[t - link.second], kW, k)) {
+          return fail(rr, link.first.group, link.first.lane + k, "schedule link",
+                      "W of row " + std::to_string(r - link.second));
+        }
+      }
+    }
+  }
+  return true;
+}
+
+bool Checker::check_final(const Row* rows, uint64_t r0) {
+  const Row& row = rows[kRoundRows];
+  const uint64_t r = r0 + kRoundRows;
+  const int64_t rr = static_cast<int64_t>(r);
+  if (!check_control(row, r, kRoundRows, rows[0])) return false;
+  for (int g = 0; g < kGroups; g++) {
+    if (final_group(g)) continue;
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (cell(row, g, lane)) return fail(rr, g, lane, "unused group of finalization row", "non-zero");
+    }
+  }
+  for (int g : {0, 4}) {
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (cell(row, g, lane) != cell(rows[0], g, lane)) {
+        return fail(rr, g, lane, "H_in equals the block's first state", "");
+      }
+    }
+  }
+  for (int g : {25, 27}) {
+    for (int lane = 0; lane < kLanes; lane++) {
+      const uint32_t c = cell(row, g, lane);
+      if (c >= 8) return fail(rr, g, lane, "carry range lookup", "carry " + std::to_string(c));
+      count(kCarryBase + static_cast<int>(c));
+    }
+  }
+  const Row& last = rows[kRoundRows - 1];
+  const Pair sources[8] = {kNewA, kA, kB, kC, kNewE, kE, kF, kG};
+  for (int i = 0; i < 8; i++) {
+    const int lane = 2 * (i % 4);
+    const Pair in{i < 4 ? 0 : 4, lane}, out{i < 4 ? 12 : 20, lane}, carry{i < 4 ? 25 : 27, lane};
+    uint64_t lo = cell(row, in, 0) + cell(last, sources[i], 0);
+    uint64_t hi = cell(row, in, 1) + cell(last, sources[i], 1);
+    const uint64_t carry_lo = cell(row, carry, 0), carry_hi = cell(row, carry, 1);
+    if (lo != cell(row, out, 0) + (carry_lo << 16) || hi + carry_lo != cell(row, out, 1) + (carry_hi << 16)) {
+      return fail(rr, out.group, out.lane, "H_out addition", "word " + std::to_string(i));
+    }
+  }
+  return true;
+}
+
+bool Checker::check_block(const Row* rows, uint64_t r0) {
+  const int64_t rr = static_cast<int64_t>(r0);
+  const Row& first_row = rows[0];
+  const bool first = cell(first_row, kCtlGroup, kCtlFirst) == 1;
+  const bool cont = cell(first_row, kCtlGroup, kCtlCont) == 1;
+  const uint32_t slot = cell(first_row, kCtlGroup, kCtlSlot);
+
+  for (int t = 0; t < kRoundRows; t++) {
+    if (!check_round(rows, t, r0)) return false;
+  }
+  if (!check_final(rows, r0)) return false;
+
+  // Between blocks
+  if (first) {
+    if (slot != static_cast<uint32_t>(slot_ + 1)) {
+      return fail(rr, kCtlGroup, kCtlSlot, "slot sequence",
+                  "slot " + std::to_string(slot) + ", expected " + std::to_string(slot_ + 1));
+    }
+    if (have_previous_ && cell(previous_final_, kCtlGroup, kCtlLast) != 1) {
+      return fail(rr - 1, kCtlGroup, kCtlLast, "last flag before a first block", "");
+    }
+    if (!cont) {
+      const Pair words[8] = {kA, kB, kC, kD, kE, kF, kG, kH};
+      for (int i = 0; i < 8; i++) {
+        if (value(first_row, words[i]) != kSha256Iv[i]) {
+          return fail(rr, words[i].group, words[i].lane, "initial value", "word " + std::to_string(i));
+        }
+      }
+    }
+    slot_ = slot;
+  } else {
+    if (!have_previous_) return fail(rr, kCtlGroup, kCtlFirst, "first flag of the batch's first block", "");
+    if (cell(previous_final_, kCtlGroup, kCtlLast) != 0) {
+      return fail(rr, kCtlGroup, kCtlFirst, "block after a last block has first 0", "");
+    }
+    if (cell(previous_final_, kCtlGroup, kCtlSlot) != slot || cell(previous_final_, kCtlGroup, kCtlCont) != cont) {
+      return fail(rr, kCtlGroup, kCtlSlot, "slot and cont continue from previous block", "");
+    }
+    for (int i = 0; i < 8; i++) {
+      const int lane = 2 * (i % 4);
+      const Pair state{i < 4 ? 0 : 4, lane}, out{i < 4 ? 12 : 20, lane};
+      if (value(first_row, state) != value(previous_final_, out)) {
+        return fail(rr, state.group, state.lane, "chaining from previous block", "word " + std::to_string(i));
+      }
+    }
+  }
+
+  // Values the trace leaves free, against the model
+  if (in_.model_blocks) {
+    if (block_index_ >= in_.model_blocks->size()) {
+      return fail(rr, kCtlGroup, kCtlReal, "block count against model", "more blocks than the model");
+    }
+    const Block& model = (*in_.model_blocks)[block_index_];
+    for (int t = 0; t < 16; t++) {
+      if (value(rows[t], kW) != model.m[t]) {
+        return fail(rr + t, kW.group, kW.lane, "message word against model", "W[" + std::to_string(t) + "]");
+      }
+    }
+    if (first && cont) {
+      const Pair words[8] = {kA, kB, kC, kD, kE, kF, kG, kH};
+      for (int i = 0; i < 8; i++) {
+        if (value(first_row, words[i]) != model.h_in[i]) {
+          return fail(rr, words[i].group, words[i].lane, "chaining state against model", "word " + std::to_string(i));
+        }
+      }
+    }
+  }
+
+  // Slot result so far
+  State h_out;
+  for (int i = 0; i < 8; i++) h_out[i] = static_cast<uint32_t>(value(rows[kRoundRows], {i < 4 ? 12 : 20, 2 * (i % 4)}));
+  if (first) report_.results.push_back(h_out);
+  report_.results.back() = h_out;
+
+  previous_final_ = rows[kRoundRows];
+  have_previous_ = true;
+  block_index_++;
+  return true;
+}
+
+CheckReport Checker::run() {
+  const uint64_t height = in_.geometry.height;
+  std::vector<Row> rows(kBlockRows);
+  uint64_t r = 0;
+  Row row;
+  while (r < height) {
+    if (!load_row(r, &rows[0])) return report_;
+    if (cell(rows[0], kCtlGroup, kCtlReal) == 0) break;
+    if (r + kBlockRows > height) {
+      fail(static_cast<int64_t>(r), kCtlGroup, kCtlReal, "block within height", "block runs past the last row");
+      return report_;
+    }
+    for (int k = 1; k < kBlockRows; k++) {
+      if (!load_row(r + k, &rows[k])) return report_;
+    }
+    if (!check_block(rows.data(), r)) return report_;
+    r += kBlockRows;
+  }
+  if (have_previous_ && cell(previous_final_, kCtlGroup, kCtlLast) != 1) {
+    fail(static_cast<int64_t>(r) - 1, kCtlGroup, kCtlLast, "last flag of the batch's last block", "");
+    return report_;
+  }
+  report_.blocks = r / kBlockRows;
+  report_.entries = report_.results.size();
+
+  // Padding rows
+  for (; r < height; r++) {
+    if (!load_row(r, &row)) return report_;
+    for (int c = 0; c < kCells; c++) {
+      if (row[c]) {
+        fail(static_cast<int64_t>(r), c / kLanes, c % kLanes, "padding row zero",
+             "value " + std::to_string(row[c]));
+        return report_;
+      }
+    }
+  }
+
+  if (in_.model_blocks && report_.blocks != in_.model_blocks->size()) {
+    fail(-1, -1, -1, "block count against model",
+         std::to_string(report_.blocks) + " blocks, model " + std::to_string(in_.model_blocks->size()));
+    return report_;
+  }
+
+  // Result slots
+  for (size_t m = 0; m < report_.results.size(); m++) {
+    uint8_t bytes[32];
+    in_.memory->read(in_.result_base + 32 * m, bytes, 32);
+    for (int i = 0; i < 8; i++) {
+      const uint32_t written = uint32_t{bytes[4 * i]} << 24 | uint32_t{bytes[4 * i + 1]} << 16 |
+                               uint32_t{bytes[4 * i + 2]} << 8 | bytes[4 * i + 3];
+      if (written != report_.results[m][i]) {
+        fail(-1, -1, -1, "result slot " + std::to_string(m),
+             "word " + std::to_string(i) + " written " + std::to_string(written) + ", trace H_out " +
+                 std::to_string(report_.results[m][i]));
+        return report_;
+      }
+    }
+  }
+
+  // Multiplicity table against the recount
+  const TraceGeometry& g = in_.geometry;
+  for (int i = 0; i < kTableEntries; i++) {
+    uint64_t encoded = 0, written = 0;
+    for (unsigned k = 0; k < cb_; k++) encoded |= uint64_t{in_.memory->byte(in_.mult_base + i * cb_ + k)} << (8 * k);
+    if (!decode_cell(g.field, g.montgomery, encoded, &written)) {
+      fail(-1, -1, -1, "table entry encoding", "entry " + std::to_string(i) + " not canonical");
+      return report_;
+    }
+    if (written != report_.recount[i]) {
+      fail(-1, -1, -1, "table entry against recount",
+           "entry " + std::to_string(i) + " written " + std::to_string(written) + ", recounted " +
+               std::to_string(report_.recount[i]));
+      return report_;
+    }
+  }
+  return report_;
+}
+
+}  // namespace
+
+std::string CheckReport::message() const {
+  if (ok) return "trace valid";
+  std::ostringstream os;
+  if (row >= 0) os << "row " << row << " ";
+  if (group >= 0) os << "group " << group << " ";
+  if (lane >= 0) os << "lane " << lane << " ";
+  os << "rule '" << rule << "'";
+  if (!detail.empty()) os << ": " << detail;
+  return os.str();
+}
+
+CheckReport check_trace(const CheckInput& input) { return Checker(input).run(); }
+
+}  // namespace gw

@@ -1,0 +1,188 @@
+// Transaction-level model of one Glasswort-SWE instance
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "memory.h"
+#include "trace.h"
+
+namespace gw {
+
+enum DescType { kDescStart = 1, kDescMessage = 2, kDescContinue = 3, kDescEnd = 4 };
+
+enum Status {
+  kStatusOk = 0,
+  kStatusReadError = 1,
+  kStatusWriteError = 2,
+  kStatusMalformed = 3,
+  kStatusOverflow = 4,
+  kStatusAborted = 5,
+  kStatusRecordWriteError = 6
+};
+
+enum Malformed {
+  kMalType = 1,
+  kMalReserved = 2,
+  kMalAlign = 3,
+  kMalLength = 4,
+  kMalHeight = 5,
+  kMalCount = 6,
+  kMalFieldEncoding = 7,
+  kMalChainRegion = 8,
+  kMalStride = 9
+};
+
+// Ring registers as the host programs them. Ring pointers carry the wrap bit
+// at bit log2.
+struct Rings {
+  uint64_t dring_base = 0;
+  unsigned dring_log2 = 0;
+  uint32_t dring_head = 0;
+  uint32_t dring_tail = 0;
+  uint64_t cring_base = 0;
+  unsigned cring_log2 = 0;
+  uint32_t cring_head = 0;
+  uint32_t cring_tail = 0;
+  bool halted = false;
+
+  uint32_t dring_size() const { return 1u << dring_log2; }
+  uint32_t dring_mask() const { return 2 * dring_size() - 1; }
+  uint32_t pending() const { return (dring_tail - dring_head) & dring_mask(); }
+  uint64_t desc_addr(uint32_t index) const { return dring_base + 32ull * (index & (dring_size() - 1)); }
+  uint32_t cring_size() const { return 1u << cring_log2; }
+  uint64_t record_addr() const { return cring_base + 32ull * (cring_tail & (cring_size() - 1)); }
+};
+
+struct BatchConfig {
+  int layout = kRowMajor;
+  int field = kBabyBear;
+  bool montgomery = false;
+  uint32_t count = 0;
+  uint32_t height = 0;
+  uint32_t stride = 0;
+  uint64_t trace_base = 0;
+  uint64_t result_base = 0;
+  uint64_t mult_base = 0;
+  uint16_t tag = 0;
+  bool irq = false;
+
+  TraceGeometry geometry() const {
+    TraceGeometry g;
+    g.field = field;
+    g.montgomery = montgomery;
+    g.layout = layout;
+    g.base = trace_base;
+    g.stride = stride;
+    g.height = height;
+    return g;
+  }
+};
+
+struct Entry {
+  bool cont = false;
+  uint64_t addr = 0;
+  uint64_t length = 0;  // bytes of a message
+  uint64_t blocks = 0;
+  uint64_t chain_addr = 0;
+  uint64_t first_block = 0;
+};
+
+// What the harness forces on a batch that the model cannot see in memory
+struct Injection {
+  bool abort = false;
+  bool write_error = false;
+  uint8_t write_resp = 2;
+  uint64_t write_addr = 0;
+  bool record_write_error = false;
+};
+
+// A byte range the running batch may write
+struct Region {
+  enum Kind { kTrace, kResult, kTable, kRecord } kind;
+  uint64_t base;
+  uint64_t bytes;     // for a column-major trace, the bytes of one column
+  uint64_t stride;    // column stride, 0 when the region is contiguous
+  uint32_t columns;   // columns of a column-major trace, else 1
+  bool contains(uint64_t addr, uint64_t n) const;
+};
+
+struct Batch {
+  uint32_t start_index = 0;
+  bool checked = false;     // the check pass found no fault, so writes may happen
+  BatchConfig config;
+  std::vector<Entry> entries;
+  std::vector<Block> blocks;
+  std::vector<State> results;
+  Counts counts{};
+
+  uint8_t status = kStatusOk;
+  uint8_t reason = 0;
+  uint16_t offset = 0;
+  uint8_t resp = 0;
+  uint64_t error_addr = 0;
+
+  // Completion record and the bits of each word the specification fixes
+  std::array<uint32_t, 8> record{};
+  std::array<uint32_t, 8> record_care{};
+  uint64_t record_addr = 0;
+
+  // Ring after the batch
+  uint32_t next_head = 0;
+  bool halts = false;
+  uint32_t irq_bits = 0;
+
+  uint64_t real_rows() const { return kBlockRows * blocks.size(); }
+  std::vector<Region> regions() const;
+  std::string describe() const;
+  std::string stimulus() const;
+};
+
+// Walks the descriptor ring the way the block does. next() handles the batch
+// at the ring head and moves the ring registers past it.
+class Model {
+ public:
+  // Read faults are taken from memory as the model reads, and a counted
+  // fault is used up by the model's own reads only.
+  explicit Model(const Memory& memory) : memory_(memory) {}
+
+  // Returns false when the ring holds no batch to run
+  bool next(Rings& rings, Batch* batch, const Injection& injection = {});
+
+  uint8_t instance_id = 0;
+
+ private:
+  bool read_desc(const Rings& rings, uint32_t index, std::array<uint32_t, 8>* words, uint8_t* resp);
+  uint8_t read_beat(uint64_t addr);
+  bool check_start(const std::array<uint32_t, 8>& w, const Rings& rings, Batch* batch);
+  uint8_t check_entry(const std::array<uint32_t, 8>& w, const Batch& batch, Entry* entry);
+  void run(Batch* batch);
+  void load_blocks(Batch* batch);
+  void resume(Rings& rings, Batch* batch, uint32_t s, uint32_t n, bool end_read);
+  void finish(Rings& rings, Batch* batch, const Injection& injection);
+
+  const Memory& memory_;
+  std::map<uint64_t, int> reads_;
+};
+
+// Every byte the batch writes, in address order within each region
+void for_each_write(const Batch& batch,
+                    const std::function<void(Region::Kind, uint64_t addr, const uint8_t* data, uint64_t n)>& sink);
+
+// Writes the batch's expected image into memory
+void write_image(const Batch& batch, Memory& memory);
+
+// Compares memory with the batch's expected image. Returns an empty string
+// when they agree, else the first difference.
+std::string compare_image(const Batch& batch, const Memory& memory);
+
+// Encodes a row for the batch layout
+void encode_row(const BatchConfig& config, const Row& row, uint8_t* out);
+
+std::string hex_state(const State& s);
+std::array<uint8_t, 32> state_bytes(const State& s);
+
+}  // namespace gw

@@ -1,0 +1,496 @@
+// Self-test of the reference model and the constraint checker
+#include <cstdio>
+#include <cstring>
+#include <functional>
+#include <string>
+
+#include "checker.h"
+#include "model.h"
+#include "stimulus.h"
+
+using namespace gw;
+
+namespace {
+
+int failures = 0;
+
+void report(const std::string& name, const std::string& error) {
+  if (error.empty()) {
+    std::printf("PASS %s\n", name.c_str());
+  } else {
+    std::printf("FAIL %s: %s\n", name.c_str(), error.c_str());
+    failures++;
+  }
+  std::fflush(stdout);
+}
+
+struct Bench {
+  Memory memory;
+  Stimulus stimulus;
+  Rings rings;
+  Model model;
+
+  explicit Bench(uint64_t seed) : stimulus(memory, seed), model(memory) {
+    rings.dring_log2 = 10;
+    rings.dring_base = stimulus.alloc().take(32 << rings.dring_log2, 32);
+    rings.cring_log2 = 4;
+    rings.cring_base = stimulus.alloc().take(32 << rings.cring_log2, 32);
+  }
+};
+
+CheckInput check_input(const Batch& batch, const Memory& memory) {
+  CheckInput in;
+  in.memory = &memory;
+  in.geometry = batch.config.geometry();
+  in.result_base = batch.config.result_base;
+  in.mult_base = batch.config.mult_base;
+  in.model_blocks = &batch.blocks;
+  return in;
+}
+
+// Model, image, checker, recount and OpenSSL on one good batch
+std::string run_good(uint64_t seed, const BatchSpec& spec) {
+  Bench bench(seed);
+  post(bench.memory, bench.rings, bench.stimulus.build(spec));
+  Batch batch;
+  if (!bench.model.next(bench.rings, &batch)) return "model ran no batch";
+  if (batch.status != kStatusOk) return batch.describe();
+  uint64_t blocks = 0;
+  for (const Entry& e : batch.entries) blocks += e.blocks;
+  if (blocks != batch.blocks.size()) return "block count";
+  uint64_t lookups = 0;
+  for (uint64_t c : batch.counts) lookups += c;
+  if (lookups != 12176 * blocks) return "lookup total " + std::to_string(lookups);
+
+  const std::string digests = check_digests(batch, bench.memory, nullptr);
+  if (!digests.empty()) return "OpenSSL: " + digests;
+  write_image(batch, bench.memory);
+  const std::string diff = compare_image(batch, bench.memory);
+  if (!diff.empty()) return "image: " + diff;
+  const std::string slots = check_digests(batch, bench.memory, &bench.memory);
+  if (!slots.empty()) return "OpenSSL: " + slots;
+
+  const CheckReport check = check_trace(check_input(batch, bench.memory));
+  if (!check.ok) return "checker: " + check.message();
+  if (check.recount != batch.counts) return "recount differs from the model table";
+  if (check.blocks != batch.blocks.size() || check.entries != batch.entries.size()) return "checker block count";
+  return "";
+}
+
+BatchSpec lengths_spec(std::initializer_list<uint64_t> lengths, int layout, int field, bool montgomery) {
+  BatchSpec spec;
+  spec.layout = layout;
+  spec.field = field;
+  spec.montgomery = montgomery;
+  for (uint64_t n : lengths) {
+    EntrySpec e;
+    e.length = n;
+    spec.entries.push_back(e);
+  }
+  return spec;
+}
+
+EntrySpec message(uint64_t length, int64_t offset = -1) {
+  EntrySpec e;
+  e.length = length;
+  e.offset = offset;
+  return e;
+}
+
+EntrySpec continuation(uint64_t blocks) {
+  EntrySpec e;
+  e.cont = true;
+  e.blocks = blocks;
+  return e;
+}
+
+void good_batches() {
+  const char* layouts[] = {"row", "col"};
+  const char* fields[] = {"babybear", "koalabear", "goldilocks"};
+  for (int field = 0; field < 3; field++) {
+    for (int layout = 0; layout < 2; layout++) {
+      for (int mont = 0; mont < (field == kGoldilocks ? 1 : 2); mont++) {
+        const std::string name = std::string("lengths_") + layouts[layout] + "_" + fields[field] + (mont ? "_mont" : "");
+        report(name, run_good(10 + field * 4 + layout * 2 + mont,
+                              lengths_spec({0, 55, 56, 63, 64, 119, 120, 1000, 4096}, layout, field, mont)));
+      }
+    }
+  }
+
+  BatchSpec mixed;
+  mixed.entries = {message(100), continuation(3), message(0), continuation(1), message(64), continuation(2)};
+  report("continuation_mixed", run_good(31, mixed));
+  mixed.layout = kColMajor;
+  mixed.montgomery = true;
+  report("continuation_mixed_col_mont", run_good(32, mixed));
+
+  BatchSpec empty;
+  empty.height = 64;
+  report("empty_batch", run_good(33, empty));
+  empty.height = 100;
+  empty.layout = kColMajor;
+  report("empty_batch_col", run_good(34, empty));
+
+  BatchSpec exact;
+  exact.entries = {message(55), message(56), message(200)};
+  exact.extra_rows = 0;
+  report("exact_fill", run_good(35, exact));
+  exact.extra_rows = 1;
+  report("one_padding_row", run_good(36, exact));
+
+  BatchSpec crossing;
+  crossing.entries = {message(100, 4096 - 3), message(4096, 4096 - 33), message(63, 4096 - 1)};
+  report("page_crossing_odd", run_good(37, crossing));
+
+  // Random batches on fixed seeds: one of the full size and smaller ones in
+  // every layout, field and encoding
+  {
+    Memory scratch;
+    Stimulus s(scratch, 1000);
+    report("random_full_1000", run_good(1000, s.random_spec(1, 200, 4096, kRowMajor, kBabyBear, false, 0.1)));
+  }
+  for (uint64_t seed = 1001; seed <= 1012; seed++) {
+    Memory scratch;
+    Stimulus s(scratch, seed);
+    const int field = seed % 3, layout = (seed / 3) % 2;
+    const bool mont = field != kGoldilocks && (seed / 6) % 2;
+    report("random_" + std::to_string(seed),
+           run_good(seed, s.random_spec(1, 40, 1024, layout, field, mont, 0.2)));
+  }
+}
+
+// Error classification of the model against the descriptor rules
+
+struct RingCase {
+  std::string name;
+  std::function<std::vector<Desc>(Stimulus&, Bench&)> build;
+  uint8_t status;
+  uint8_t reason;
+  uint16_t offset;
+};
+
+std::vector<Desc> good_descs(Stimulus& s, uint16_t tag) {
+  BatchSpec spec;
+  spec.entries = {message(10), message(70)};
+  spec.tag = tag;
+  return s.build(spec);
+}
+
+std::string run_ring_case(const RingCase& c) {
+  Bench bench(77);
+  const std::vector<Desc> bad = c.build(bench.stimulus, bench);
+  const uint32_t bad_start = bench.rings.dring_tail;
+  post(bench.memory, bench.rings, bad);
+  post(bench.memory, bench.rings, good_descs(bench.stimulus, 0x600d));
+  Batch batch;
+  if (!bench.model.next(bench.rings, &batch)) return "no batch";
+  char buf[160];
+  if (batch.status != c.status || batch.reason != c.reason || batch.offset != c.offset) {
+    std::snprintf(buf, sizeof buf, "expected status %d reason %d offset %d, model gives %s", c.status, c.reason,
+                  c.offset, batch.describe().c_str());
+    return buf;
+  }
+  if ((batch.record[1] & 0xffff) != bad_start) return "start index in record";
+  if (batch.status != kStatusOk) {
+    // The good batch must run next
+    Batch next;
+    if (!bench.model.next(bench.rings, &next)) return "no batch after the bad one";
+    if (next.status != kStatusOk || next.config.tag != 0x600d) return "after the bad batch: " + next.describe();
+  }
+  return "";
+}
+
+void ring_cases() {
+  auto with_start = [](std::function<void(BatchConfig&)> edit) {
+    return [edit](Stimulus& s, Bench&) {
+      BatchSpec spec;
+      spec.entries = {message(5)};
+      BatchConfig c;
+      std::vector<Desc> d = s.build(spec, &c);
+      edit(c);
+      d[0] = desc_start(c);
+      return d;
+    };
+  };
+  auto with_desc = [](int index, std::function<void(Desc&)> edit, std::vector<EntrySpec> entries = {message(5), message(9)}) {
+    return [index, edit, entries](Stimulus& s, Bench&) {
+      BatchSpec spec;
+      spec.entries = entries;
+      std::vector<Desc> d = s.build(spec);
+      edit(d[index]);
+      return d;
+    };
+  };
+
+  const std::vector<RingCase> cases = {
+      {"ring_good", with_start([](BatchConfig&) {}), kStatusOk, 0, 0},
+      {"ring_type_start", with_desc(0, [](Desc& w) { w[0] = (w[0] & ~15u) | 2; }), kStatusMalformed, kMalType, 0},
+      {"ring_type_entry", with_desc(2, [](Desc& w) { w[0] = (w[0] & ~15u) | 7; }), kStatusMalformed, kMalType, 2},
+      {"ring_reserved_start", with_desc(0, [](Desc& w) { w[1] |= 1u << 23; }), kStatusMalformed, kMalReserved, 0},
+      {"ring_reserved_message", with_desc(1, [](Desc& w) { w[6] = 1; }), kStatusMalformed, kMalReserved, 1},
+      {"ring_reserved_end", with_desc(3, [](Desc& w) { w[7] = 1; }), kStatusMalformed, kMalReserved, 3},
+      {"ring_align_trace", with_start([](BatchConfig& c) { c.trace_base += 32; }), kStatusMalformed, kMalAlign, 0},
+      {"ring_align_result", with_start([](BatchConfig& c) { c.result_base += 16; }), kStatusMalformed, kMalAlign, 0},
+      {"ring_align_chain", with_desc(1, [](Desc& w) { w[6] += 8; }, {continuation(1)}), kStatusMalformed, kMalAlign, 1},
+      {"ring_length", with_desc(2, [](Desc& w) { w[2] = 1; w[3] = 1; }), kStatusMalformed, kMalLength, 2},
+      {"ring_blocks_zero", with_desc(1, [](Desc& w) { w[2] = 0; }, {continuation(1)}), kStatusMalformed, kMalLength, 1},
+      {"ring_blocks_high", with_desc(1, [](Desc& w) { w[2] = (1u << 26) + 1; }, {continuation(1)}), kStatusMalformed,
+       kMalLength, 1},
+      {"ring_height_low", with_start([](BatchConfig& c) { c.height = 63; }), kStatusMalformed, kMalHeight, 0},
+      {"ring_height_high", with_start([](BatchConfig& c) { c.height = (1u << 22) + 1; }), kStatusMalformed,
+       kMalHeight, 0},
+      {"ring_count_one", with_start([](BatchConfig& c) { c.count = 1; }), kStatusMalformed, kMalCount, 0},
+      {"ring_count_above_ring", with_start([](BatchConfig& c) { c.count = 1025; }), kStatusMalformed, kMalCount, 0},
+      {"ring_count_short", with_desc(0, [](Desc& w) { w[0] -= 1u << 16; }), kStatusMalformed, kMalCount, 2},
+      {"ring_count_long", with_desc(0, [](Desc& w) { w[0] += 1u << 16; }), kStatusMalformed, kMalCount, 3},
+      {"ring_field_reserved", with_start([](BatchConfig& c) { c.field = 3; }), kStatusMalformed, kMalFieldEncoding, 0},
+      {"ring_goldilocks_mont", with_start([](BatchConfig& c) { c.field = kGoldilocks; c.montgomery = true; }),
+       kStatusMalformed, kMalFieldEncoding, 0},
+      {"ring_stride_unaligned", with_start([](BatchConfig& c) { c.layout = kColMajor; c.stride = 64 * 1024 + 32; }),
+       kStatusMalformed, kMalStride, 0},
+      {"ring_stride_short", with_start([](BatchConfig& c) { c.layout = kColMajor; c.stride = 64 * 3; }),
+       kStatusMalformed, kMalStride, 0},
+      {"ring_overflow", with_start([](BatchConfig& c) { c.height = 64; }), kStatusOverflow, 0, 0},
+      {"ring_chain_in_results",
+       [](Stimulus& s, Bench&) {
+         BatchSpec spec;
+         spec.entries = {message(5), continuation(1)};
+         BatchConfig c;
+         std::vector<Desc> d = s.build(spec, &c);
+         d[2][6] = static_cast<uint32_t>(c.result_base + 32);
+         d[2][7] = static_cast<uint32_t>(c.result_base >> 32);
+         return d;
+       },
+       kStatusMalformed, kMalChainRegion, 2},
+      {"ring_message_read_error",
+       [](Stimulus& s, Bench& b) {
+         BatchSpec spec;
+         spec.entries = {message(300)};
+         std::vector<Desc> d = s.build(spec);
+         b.memory.read_faults[(uint64_t{d[1][4]} + 100) & ~uint64_t{31}] = {2, -1};
+         return d;
+       },
+       kStatusReadError, 0, 0},
+      {"ring_start_read_error_once",
+       [](Stimulus& s, Bench& b) {
+         b.memory.read_faults[b.rings.desc_addr(b.rings.dring_tail)] = {3, 1};
+         return good_descs(s, 1);
+       },
+       kStatusReadError, 0, 0},
+  };
+  for (const RingCase& c : cases) report(c.name, run_ring_case(c));
+
+  // A batch-start that fails twice halts the ring
+  {
+    Bench bench(78);
+    bench.memory.read_faults[bench.rings.desc_addr(0)] = {2, -1};
+    post(bench.memory, bench.rings, good_descs(bench.stimulus, 1));
+    Batch batch;
+    std::string error;
+    if (!bench.model.next(bench.rings, &batch) || batch.status != kStatusReadError || !batch.halts ||
+        !bench.rings.halted || batch.config.tag != 0 || batch.irq_bits != 7) {
+      error = "expected a read error that halts the ring: " + batch.describe();
+    }
+    report("ring_start_read_error_twice", error);
+  }
+
+  // Completion record fields and the phase bit across a lap
+  {
+    Bench bench(79);
+    bench.rings.cring_log2 = 1;
+    std::string error;
+    for (int i = 0; i < 5 && error.empty(); i++) {
+      post(bench.memory, bench.rings, good_descs(bench.stimulus, static_cast<uint16_t>(i + 100)));
+      Batch batch;
+      bench.model.instance_id = 5;
+      if (!bench.model.next(bench.rings, &batch)) {
+        error = "no batch";
+        break;
+      }
+      const uint32_t phase = (i / 2) % 2 == 0 ? 1 : 0;
+      if (batch.record[0] != (5u << 8 | uint32_t(i + 100) << 16) || batch.record[1] != 4u * i % 1024 ||
+          batch.record[2] != 65 * 3 || batch.record[3] != 2 || batch.record[7] != phase ||
+          batch.record_addr != bench.rings.cring_base + 32 * (i % 2)) {
+        error = "record of batch " + std::to_string(i);
+      }
+    }
+    report("record_fields_and_phase", error);
+  }
+}
+
+// Corrupted traces the checker must reject
+
+struct Corruptible {
+  Bench bench{90};
+  Batch batch;
+  explicit Corruptible(int layout, int field, bool mont) {
+    BatchSpec spec;
+    spec.layout = layout;
+    spec.field = field;
+    spec.montgomery = mont;
+    spec.entries = {message(70), continuation(1), message(10)};
+    spec.extra_rows = 3;
+    post(bench.memory, bench.rings, bench.stimulus.build(spec));
+    bench.model.next(bench.rings, &batch);
+    write_image(batch, bench.memory);
+  }
+  uint64_t addr(uint64_t r, int c) const { return batch.config.geometry().cell_addr(r, c); }
+  unsigned cb() const { return cell_bytes(batch.config.field); }
+  uint64_t raw(uint64_t r, int c) const {
+    uint64_t v = 0;
+    for (unsigned k = 0; k < cb(); k++) v |= uint64_t{bench.memory.byte(addr(r, c) + k)} << (8 * k);
+    return v;
+  }
+  void set_raw(uint64_t r, int c, uint64_t v) {
+    for (unsigned k = 0; k < cb(); k++) {
+      const uint8_t b = static_cast<uint8_t>(v >> (8 * k));
+      bench.memory.write(addr(r, c) + k, &b, 1);
+    }
+  }
+  uint64_t cell(uint64_t r, int c) const {
+    uint64_t x = 0;
+    decode_cell(batch.config.field, batch.config.montgomery, raw(r, c), &x);
+    return x;
+  }
+  void set_cell(uint64_t r, int c, uint64_t x) {
+    set_raw(r, c, encode_cell(batch.config.field, batch.config.montgomery, x));
+  }
+  CheckReport check() const { return check_trace(check_input(batch, bench.memory)); }
+};
+
+// Applies one change, expects the checker to reject it, then undoes it
+std::string expect_reject(Corruptible& t, const std::string& what, std::function<void()> change) {
+  change();
+  const CheckReport r = t.check();
+  const std::string image = compare_image(t.batch, t.bench.memory);
+  if (r.ok) return what + ": checker accepted it";
+  if (image.empty()) return what + ": image compare accepted it";
+  return "";
+}
+
+void corruptions() {
+  Corruptible t(kRowMajor, kBabyBear, false);
+  {
+    const CheckReport r = t.check();
+    report("corrupt_baseline", r.ok ? "" : r.message());
+    if (!r.ok) return;
+  }
+
+  // Every group of round rows with and without the schedule, of a first
+  // round row and of a finalization row
+  const uint64_t rows[] = {65 + 20, 65 + 3, 130, 64, 65 + 64};
+  int rejected = 0, tried = 0;
+  std::string error;
+  for (uint64_t r : rows) {
+    for (int g = 0; g < kGroups; g++) {
+      const int c = g * kLanes + (g + static_cast<int>(r)) % kLanes;
+      const uint64_t old = t.cell(r, c);
+      const std::string what = "row " + std::to_string(r) + " group " + std::to_string(g);
+      const std::string e = expect_reject(t, what, [&] { t.set_cell(r, c, old ^ 1); });
+      t.set_cell(r, c, old);
+      tried++;
+      if (e.empty()) {
+        rejected++;
+      } else if (error.empty()) {
+        error = e;
+      }
+    }
+  }
+  report("corrupt_every_group (" + std::to_string(rejected) + " of " + std::to_string(tried) + ")", error);
+
+  auto single = [&](const std::string& name, uint64_t r, int c, uint64_t x) {
+    const uint64_t old = t.raw(r, c);
+    report(name, expect_reject(t, name, [&] { t.set_cell(r, c, x); }));
+    t.set_raw(r, c, old);
+  };
+  const uint64_t r = 65 + 30;
+  single("corrupt_carry_off_by_one", r, 25 * 8 + 0, t.cell(r, 25 * 8 + 0) + 1);
+  single("corrupt_carry_high_off_by_one", r, 25 * 8 + 3, t.cell(r, 25 * 8 + 3) ^ 1);
+  single("corrupt_padding_cell", t.batch.config.height - 1, 100, 1);
+  single("corrupt_control_slot", 65 * 2 + 10, kCtlGroup * 8 + kCtlSlot, 0);
+
+  // AND-NOT with its operands swapped: ~g & e instead of ~e & g
+  {
+    std::string name = "corrupt_swapped_operand";
+    bool done = false;
+    for (uint64_t row = 0; row < 64 && !done; row++) {
+      for (int j = 0; j < 8 && !done; j++) {
+        const uint64_t e = t.cell(row, 6 * 8 + j), g = t.cell(row, 22 * 8 + j);
+        const uint64_t swapped = ~g & e & 15;
+        if (swapped == t.cell(row, 15 * 8 + j)) continue;
+        single(name, row, 15 * 8 + j, swapped);
+        done = true;
+      }
+    }
+    if (!done) report(name, "no lane with distinct operands");
+  }
+
+  // Table entry off by one
+  {
+    const uint64_t addr = t.batch.config.mult_base + 4 * 300;
+    const uint32_t old = t.bench.memory.word(addr);
+    t.bench.memory.set_word(addr, old + 1);
+    const CheckReport rep = t.check();
+    report("corrupt_table_entry", rep.ok ? "checker accepted it" : (rep.rule.find("table") == 0 ? "" : rep.message()));
+    t.bench.memory.set_word(addr, old);
+  }
+
+  // Result slot off by one bit
+  {
+    const uint64_t addr = t.batch.config.result_base + 32 + 5;
+    uint8_t b = t.bench.memory.byte(addr);
+    const uint8_t flipped = b ^ 4;
+    t.bench.memory.write(addr, &flipped, 1);
+    const CheckReport rep = t.check();
+    report("corrupt_result_slot", rep.ok ? "checker accepted it" : "");
+    t.bench.memory.write(addr, &b, 1);
+  }
+
+  // Message word and chaining state that the trace itself allows
+  {
+    std::vector<Block> wrong = t.batch.blocks;
+    wrong[0].m[3] ^= 1;
+    CheckInput in = check_input(t.batch, t.bench.memory);
+    in.model_blocks = &wrong;
+    const CheckReport rep = check_trace(in);
+    report("corrupt_message_word_vs_model", rep.ok ? "checker accepted it" : "");
+    wrong = t.batch.blocks;
+    wrong[2].h_in[1] ^= 1;
+    in.model_blocks = &wrong;
+    const CheckReport rep2 = check_trace(in);
+    report("corrupt_chain_state_vs_model", rep2.ok ? "checker accepted it" : "");
+  }
+
+  // Encodings: a non-canonical Montgomery cell and a canonical cell where a
+  // Montgomery one belongs
+  {
+    Corruptible m(kColMajor, kKoalaBear, true);
+    const CheckReport base = m.check();
+    report("corrupt_mont_baseline", base.ok ? "" : base.message());
+    const uint64_t old = m.raw(5, 9);
+    m.set_raw(5, 9, old + field_prime(kKoalaBear));
+    report("corrupt_mont_noncanonical", m.check().ok ? "checker accepted it" : "");
+    m.set_raw(5, 9, m.cell(5, 9) + 1 < 0x10000 ? 0x12345 : 0);
+    report("corrupt_mont_range", m.check().ok ? "checker accepted it" : "");
+    m.set_raw(5, 9, old);
+  }
+  {
+    Corruptible g(kColMajor, kGoldilocks, false);
+    const CheckReport base = g.check();
+    report("corrupt_goldilocks_baseline", base.ok ? "" : base.message());
+    const uint64_t old = g.raw(70, 3);
+    g.set_raw(70, 3, old | uint64_t{1} << 40);
+    report("corrupt_goldilocks_range", g.check().ok ? "checker accepted it" : "");
+    g.set_raw(70, 3, old);
+  }
+}
+
+}  // namespace
+
+int main() {
+  good_batches();
+  ring_cases();
+  corruptions();
+  std::printf("%s model_selftest (%d failures)\n", failures ? "FAIL" : "PASS", failures);
+  return failures ? 1 : 0;
+}
