@@ -1,0 +1,31 @@
+# gw_pad unit tests, fed by gw_rdma. One testbench build serves every
+# scenario, and flock keeps parallel runs from building it twice.
+VERILATOR ?= verilator
+BUILD     ?= build
+
+PAD_TESTS := blocks stop
+PAD_DIR   := $(BUILD)/pad
+PAD_SIM   := $(PAD_DIR)/sim/tb_gw_pad
+PAD_SEEDS ?= 1 2 3
+
+PAD_SRC := rtl/gw_pkg.sv rtl/if/gw_cfg_if.sv rtl/if/gw_rdreq_if.sv rtl/if/gw_rddata_if.sv \
+           rtl/if/gw_job_if.sv rtl/if/gw_blk_if.sv rtl/ram/gw_ram_sp.sv \
+           dv/macros/fakeram7_64x256.sv rtl/gw_rdma_req.sv rtl/gw_rdma_align.sv rtl/gw_rdma.sv \
+           rtl/gw_pad.sv rtl/chk/gw_rdma_chk.sv rtl/chk/gw_pad_chk.sv dv/rdma/tb_rdma_pkg.sv \
+           dv/rdma/tb_axi_rd_slave.sv dv/pad/tb_gw_pad.sv
+PAD_VLT := $(wildcard rtl/lint/verilator.vlt rtl/lint/rdma.vlt)
+
+TESTS += $(addprefix pad_,$(PAD_TESTS))
+
+$(PAD_SIM): $(PAD_SRC) $(PAD_VLT) dv/pad/tests.mk
+	mkdir -p $(PAD_DIR)
+	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -O2 \
+	  --Mdir $(PAD_DIR)/sim --top-module tb_gw_pad -o tb_gw_pad $(PAD_VLT) $(PAD_SRC) \
+	  > $(PAD_DIR)/build.log 2>&1 || (cat $(PAD_DIR)/build.log; exit 1)
+
+$(addprefix test-pad_,$(PAD_TESTS)): test-pad_%:
+	mkdir -p $(PAD_DIR)
+	flock $(PAD_DIR)/.lock $(MAKE) --no-print-directory -f dv/pad/tests.mk $(PAD_SIM)
+	for seed in $(PAD_SEEDS); do \
+	  $(PAD_SIM) +test=$* +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed || exit 1; \
+	done

@@ -1,0 +1,142 @@
+// Assertions for gw_pad
+module gw_pad_chk
+  import gw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic stop,
+
+    input logic             job_valid,
+    input logic             job_ready,
+    input logic             pad_valid,
+    input logic             pad_ready,
+    input logic             blk_valid,
+    input logic             blk_ready,
+    input blk_kind_e        blk_kind,
+    input logic      [31:0] blk_word,
+    input logic             blk_first,
+    input logic             blk_last,
+    input logic             blk_cont,
+    input logic             blk_batch_last,
+    input slot_t            blk_slot,
+
+    input logic       idle,
+    input logic       consuming,
+    input logic       message,
+    input logic       data_word,
+    input logic       pad80_word,
+    input logic       last_block,
+    input logic [3:0] word_pos,
+    input logic       empty
+);
+
+  typedef struct packed {
+    logic  first;
+    logic  last;
+    logic  cont;
+    logic  batch_last;
+    slot_t slot;
+  } flags_t;
+
+  flags_t       flags;
+  flags_t       prev_flags;
+  logic   [3:0] chain_count;
+  logic   [4:0] block_words;
+  logic         blk_fire;
+
+  assign flags    = '{blk_first, blk_last, blk_cont, blk_batch_last, blk_slot};
+  assign blk_fire = blk_valid && blk_ready;
+
+  // Block structure as seen on the output
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop) begin
+      chain_count <= '0;
+      block_words <= '0;
+    end else if (blk_fire) begin
+      prev_flags <= flags;
+      if (blk_kind == BlkChainWord) begin
+        chain_count <= chain_count + 4'd1;
+      end else begin
+        chain_count <= '0;
+        block_words <= (block_words == 5'd15) ? 5'd0 : block_words + 5'd1;
+      end
+    end
+  end
+
+  // Output handshake
+  a_blk_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    blk_valid && !blk_ready |=> blk_valid && $stable(
+      blk_word
+  ) && $stable(
+      blk_kind
+  ) && $stable(
+      flags
+  ));
+  a_quiet_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n) stop && $past(stop) |-> !blk_valid);
+
+  // Eight chaining words open every job, only at a block boundary
+  a_chain_place :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    blk_fire && blk_kind == BlkChainWord |-> block_words == 5'd0 && chain_count < 4'd8
+                                             && blk_first);
+  a_chain_count :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    blk_fire && blk_kind == BlkMsgWord && block_words == 5'd0
+    |-> chain_count == (blk_first ? 4'd8 : 4'd0));
+  a_chain_flags :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    blk_fire && chain_count != 4'd0 |-> flags == prev_flags);
+  a_block_flags :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    blk_fire && blk_kind == BlkMsgWord && block_words != 5'd0 |-> flags == prev_flags);
+
+  // The length words of a last block are never taken by data or 0x80
+  a_length_room :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    message && last_block && (data_word || pad80_word) |-> word_pos < 4'd14);
+
+  // Inputs are taken only when they are needed
+  a_job_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || stop) job_valid && job_ready |-> idle);
+  a_beat_needed :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    pad_ready |-> pad_valid && consuming);
+  a_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) empty |-> !blk_valid && idle);
+
+  c_two_blocks_padding :
+  cover property (@(posedge clk) disable iff (!rst_n || stop)
+    message && pad80_word && word_pos >= 4'd14);
+  c_continuation :
+  cover property (@(posedge clk) disable iff (!rst_n || stop) blk_fire && blk_cont && blk_last);
+
+endmodule
+
+bind gw_pad gw_pad_chk u_gw_pad_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .stop          (cfg.stop),
+    .job_valid     (job.valid),
+    .job_ready     (job.ready),
+    .pad_valid     (pad_data.valid),
+    .pad_ready     (pad_data.ready),
+    .blk_valid     (blk.valid),
+    .blk_ready     (blk.ready),
+    .blk_kind      (blk.kind),
+    .blk_word      (blk.word),
+    .blk_first     (blk.first),
+    .blk_last      (blk.last),
+    .blk_cont      (blk.cont),
+    .blk_batch_last(blk.batch_last),
+    .blk_slot      (blk.slot),
+    .idle          (state == StIdle),
+    .consuming     (emit && need_beat),
+    .message       (kind == JobMessage),
+    .data_word     (emit && state == StData),
+    .pad80_word    (emit && state == StPad80),
+    .last_block    (last_block),
+    .word_pos      (word_pos),
+    .empty         (empty)
+);

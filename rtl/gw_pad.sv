@@ -1,0 +1,212 @@
+// SHA-256 padding in front of the hash core. Each job starts with eight
+// chaining words (the IV for a message, the stored state for a continuation)
+// and then streams 16 words per block, read one at a time straight out of
+// the realigned beat that gw_rdma holds, so only the output word is stored.
+// A message gets 0x80, zeros and its bit length after the data, and the
+// block count from its length marks the last block before it starts.
+module gw_pad
+  import gw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    gw_cfg_if.dst    cfg,
+    gw_job_if.dst    job,
+    gw_rddata_if.dst pad_data,
+    gw_blk_if.src    blk,
+
+    output logic empty
+);
+
+  localparam int unsigned BlockCountW = 27;
+
+  typedef enum logic [2:0] {
+    StIdle,
+    StLoad,
+    StChain,
+    StData,
+    StPad80,
+    StZero
+  } state_e;
+
+  state_e                      state;
+  job_kind_e                   kind;
+  logic      [           32:0] len;
+  logic      [           31:0] cont_blocks;
+  slot_t                       slot;
+  logic                        batch_last;
+  logic      [BlockCountW-1:0] blocks_after;
+  logic                        first_block;
+  logic      [            3:0] word_pos;
+  logic      [            2:0] beat_word;
+  logic                        last_block;
+
+  assign last_block = (blocks_after == '0);
+
+  // Word from the held beat, big-endian over its four bytes
+  logic [31:0] data_word;
+  logic [ 5:0] word_end;
+  logic [ 5:0] data_left;
+  logic        data_ends;
+  logic [31:0] end_word;
+
+  assign data_word = {
+    pad_data.data[32*beat_word+:8],
+    pad_data.data[32*beat_word+8+:8],
+    pad_data.data[32*beat_word+16+:8],
+    pad_data.data[32*beat_word+24+:8]
+  };
+  assign word_end = {beat_word, 2'b00} + 6'd4;
+  assign data_left = pad_data.bytes - {1'b0, beat_word, 2'b00};
+  assign data_ends = pad_data.last && pad_data.bytes <= word_end;
+
+  // The word holding the last message bytes carries the 0x80 right after them
+  always_comb begin
+    case (data_left[1:0])
+      2'd1:    end_word = {data_word[31:24], 24'h80_0000};
+      2'd2:    end_word = {data_word[31:16], 16'h8000};
+      2'd3:    end_word = {data_word[31:8], 8'h80};
+      default: end_word = data_word;
+    endcase
+  end
+
+  // Next word
+  logic        need_beat;
+  logic        can_emit;
+  logic        emit;
+  logic        release_beat;
+  logic [31:0] next_word;
+
+  assign need_beat = (state == StData) || (state == StChain && kind == JobContinue);
+  assign can_emit  = (state == StChain || state == StData || state == StPad80 || state == StZero)
+                     && (!need_beat || pad_data.valid);
+  assign emit = can_emit && (!blk.valid || blk.ready);
+
+  always_comb begin
+    next_word = '0;
+    case (state)
+      StChain: next_word = (kind == JobContinue) ? data_word : ShaIv[beat_word];
+      StData:  next_word = (kind == JobMessage && data_ends) ? end_word : data_word;
+      StPad80: next_word = 32'h8000_0000;
+      default: begin
+        if (last_block && word_pos == 4'd14) begin
+          next_word = {28'd0, len[32:29]};
+        end else if (last_block && word_pos == 4'd15) begin
+          next_word = {len[28:0], 3'b000};
+        end
+      end
+    endcase
+  end
+
+  assign release_beat = emit && need_beat
+                        && (beat_word == 3'd7 || (state == StData && kind == JobMessage && data_ends));
+  assign pad_data.ready = release_beat || cfg.stop;
+  assign job.ready = (state == StIdle) || cfg.stop;
+
+  // Sequencing
+  logic block_end;
+
+  assign block_end = emit && state != StChain && word_pos == 4'd15;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.stop) begin
+      state <= StIdle;
+    end else begin
+      case (state)
+        StIdle: begin
+          if (job.valid) begin
+            state <= StLoad;
+          end
+        end
+        StLoad:  state <= StChain;
+        StChain: begin
+          if (emit && beat_word == 3'd7) begin
+            if (kind == JobMessage && len == '0) begin
+              state <= StPad80;
+            end else begin
+              state <= StData;
+            end
+          end
+        end
+        StData: begin
+          if (emit && kind == JobMessage && data_ends) begin
+            state <= (data_left == 6'd4) ? StPad80 : StZero;
+          end else if (block_end && last_block) begin
+            state <= StIdle;
+          end
+        end
+        StPad80: begin
+          if (emit) begin
+            state <= StZero;
+          end
+        end
+        StZero: begin
+          if (block_end && last_block) begin
+            state <= StIdle;
+          end
+        end
+        default: state <= StIdle;
+      endcase
+    end
+  end
+
+  // Block count: a message of len bytes takes (len + 72) / 64 blocks
+  always_ff @(posedge clk) begin
+    if (state == StIdle && job.valid) begin
+      kind        <= job.kind;
+      len         <= job.len;
+      cont_blocks <= job.blocks;
+      slot        <= job.slot;
+      batch_last  <= job.batch_last;
+    end
+    if (state == StLoad) begin
+      if (kind == JobMessage) begin
+        blocks_after <= BlockCountW'((len + 33'd8) >> 6);
+      end else begin
+        blocks_after <= BlockCountW'(cont_blocks - 32'd1);
+      end
+      first_block <= 1'b1;
+      word_pos    <= '0;
+      beat_word   <= '0;
+    end
+    if (emit && (state == StChain || state == StData)) begin
+      beat_word <= beat_word + 3'd1;
+    end
+    if (emit && state != StChain) begin
+      word_pos <= word_pos + 4'd1;
+    end
+    if (block_end) begin
+      blocks_after <= blocks_after - 1'b1;
+      first_block  <= 1'b0;
+    end
+  end
+
+  // Output word
+  logic blk_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.stop) begin
+      blk_valid <= 1'b0;
+    end else if (emit) begin
+      blk_valid <= 1'b1;
+    end else if (blk.ready) begin
+      blk_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      blk.kind       <= (state == StChain) ? BlkChainWord : BlkMsgWord;
+      blk.word       <= next_word;
+      blk.first      <= first_block;
+      blk.last       <= last_block;
+      blk.cont       <= (kind == JobContinue);
+      blk.batch_last <= batch_last;
+      blk.slot       <= slot;
+    end
+  end
+
+  assign blk.valid = blk_valid;
+  assign empty     = (state == StIdle) && !blk_valid;
+
+endmodule
