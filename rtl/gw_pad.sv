@@ -201,7 +201,7 @@ module gw_pad
       blk.first      <= first_block;
       blk.last       <= last_block;
       blk.cont       <= (kind == JobContinue);
-      blk.batch_last <= batch_last;
+      blk.batch_last <= batch_last && last_block;
       blk.slot       <= slot;
     end
   end

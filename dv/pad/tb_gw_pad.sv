@@ -230,7 +230,7 @@ module tb_gw_pad;
     w.first      = (block == 0);
     w.last       = (block == blocks - 1);
     w.cont       = (j.kind == JobContinue);
-    w.batch_last = j.batch_last;
+    w.batch_last = j.batch_last && w.last;
     w.slot       = j.slot;
     if (j.kind == JobMessage) begin
       if (index < 8) begin

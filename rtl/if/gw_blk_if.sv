@@ -4,7 +4,8 @@ interface gw_blk_if;
 
   // The first block of an entry is preceded by eight chaining words (H0
   // first); every block is 16 message words (W0 first, big-endian). The
-  // flags describe the block the word belongs to and are stable over it.
+  // flags describe the block the word belongs to and are stable over it;
+  // batch_last marks only the batch's last block.
   logic valid;
   logic ready;
   blk_kind_e kind;

@@ -1,0 +1,21 @@
+# Multiplicity counter tests
+VERILATOR ?= verilator
+BUILD     ?= build
+VLT       ?= rtl/lint/verilator.vlt
+
+TESTS += mult_counts
+
+MULT_DIR  := $(BUILD)/mult/counts
+MULT_SRCS := rtl/lint/mult.vlt rtl/gw_pkg.sv rtl/if/gw_cfg_if.sv rtl/if/gw_lkp_if.sv \
+             rtl/if/gw_redc_if.sv rtl/if/gw_wsrc_if.sv rtl/ram/gw_ram_1r1w.sv \
+             dv/macros/fakeregfile_128x64.sv rtl/gw_mult_bank.sv rtl/gw_mult.sv \
+             rtl/chk/gw_mult_bank_chk.sv rtl/chk/gw_mult_chk.sv dv/mult/tb_gw_mult.sv
+MULT_SEEDS := 1 2
+
+.PHONY: test-mult_counts
+test-mult_counts:
+	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique $(VLT) \
+	  --Mdir $(MULT_DIR) -o sim --top-module tb_gw_mult -j 2 $(MULT_SRCS)
+	@for seed in $(MULT_SEEDS); do \
+	  $(MULT_DIR)/sim +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed || exit 1; \
+	done

@@ -1,0 +1,143 @@
+// One counter bank of gw_mult: a one-entry queue per event lane, a
+// round-robin pick of one increment a cycle, and a read-modify-write pipeline
+// over a 128-word register file whose add stage writes its sum back at once.
+// A read that met that write on its own line is replaced by the registered
+// sum, so the loop holds one add. The maintenance port serves the clearing,
+// encoding and flush passes, which run only while the bank is idle.
+module gw_mult_bank
+  import gw_pkg::*;
+#(
+    parameter int unsigned IncW = 3
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        kill,
+    // Lane queues
+    input  logic [     LkpLanes-1:0]                    push,
+    input  logic [     LkpLanes-1:0][MultBankAddrW-1:0] push_line,
+    input  logic [     LkpLanes-1:0][         IncW-1:0] push_count,   // count minus one
+    output logic [     LkpLanes-1:0]                    queued,
+    output logic [     LkpLanes-1:0]                    grant,
+    output logic                                        busy,
+    // Maintenance port
+    input  logic                                        maint_re,
+    input  logic [MultBankAddrW-1:0]                    maint_raddr,
+    input  logic                                        maint_we,
+    input  logic [MultBankAddrW-1:0]                    maint_waddr,
+    input  logic [       CountW-1:0]                    maint_wdata,
+    output logic [       CountW-1:0]                    rdata
+);
+
+  localparam int unsigned LaneW = $clog2(LkpLanes);
+  localparam int unsigned RamWidth = 64;
+
+  typedef logic [MultBankAddrW-1:0] line_t;
+  typedef logic [CountW-1:0] count_t;
+
+  // Lane queues
+  line_t  [LkpLanes-1:0]           queue_line;
+  logic   [LkpLanes-1:0][IncW-1:0] queue_count;
+  logic   [   LaneW-1:0]           last_lane;
+  logic   [   LaneW-1:0]           grant_lane;
+  logic   [LkpLanes-1:0]           upper_queued;
+  logic   [LkpLanes-1:0]           candidates;
+
+  // Pipeline stages
+  logic                            read_valid;
+  line_t                           read_line;
+  logic   [    IncW-1:0]           read_count;
+  logic                            add_valid;
+  line_t                           add_line;
+  logic   [    IncW-1:0]           add_count;
+  logic                            add_forward;
+  count_t                          add_base;
+  count_t                          add_sum;
+  count_t                          last_sum;
+
+  // RAM ports
+  logic                            ram_we;
+  line_t                           ram_waddr;
+  logic   [RamWidth-1:0]           ram_wdata;
+  logic                            ram_re;
+  line_t                           ram_raddr;
+  logic   [RamWidth-1:0]           ram_rdata;
+
+  // Round-robin pick: the lowest queued lane above the one served last, or
+  // else the lowest queued lane
+  assign upper_queued = queued & ({LkpLanes{1'b1}} << last_lane << 1);
+  assign candidates   = upper_queued != '0 ? upper_queued : queued;
+  assign grant        = candidates & (~candidates + 1'b1);
+
+  always_comb begin
+    grant_lane = '0;
+    for (int lane = 0; lane < LkpLanes; lane++) begin
+      if (grant[lane]) begin
+        grant_lane = LaneW'(lane);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill) begin
+      queued     <= '0;
+      last_lane  <= '0;
+      read_valid <= 1'b0;
+      add_valid  <= 1'b0;
+    end else begin
+      queued     <= push | (queued & ~grant);
+      read_valid <= |queued;
+      add_valid  <= read_valid;
+      if (|queued) begin
+        last_lane <= grant_lane;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LkpLanes; lane++) begin
+      if (push[lane]) begin
+        queue_line[lane]  <= push_line[lane];
+        queue_count[lane] <= push_count[lane];
+      end
+    end
+  end
+
+  // The read meets the write of the entry now in the add stage when both
+  // are on one line, so the adder takes that entry's sum next cycle.
+  always_ff @(posedge clk) begin
+    read_line   <= queue_line[grant_lane];
+    read_count  <= queue_count[grant_lane];
+    add_line    <= read_line;
+    add_count   <= read_count;
+    add_forward <= add_valid && add_line == read_line;
+    last_sum    <= add_sum;
+  end
+
+  // Add and write back
+  assign add_base = add_forward ? last_sum : ram_rdata[CountW-1:0];
+  assign add_sum  = add_base + CountW'({1'b0, add_count} + 1'b1);
+
+  // RAM
+  assign ram_re    = read_valid || maint_re;
+  assign ram_raddr = read_valid ? read_line : maint_raddr;
+  assign ram_we    = add_valid || maint_we;
+  assign ram_waddr = add_valid ? add_line : maint_waddr;
+  assign ram_wdata = RamWidth'(add_valid ? add_sum : maint_wdata);
+
+  gw_ram_1r1w #(
+      .DEPTH(MultBankDepth),
+      .WIDTH(RamWidth)
+  ) u_ram (
+      .clk  (clk),
+      .we   (ram_we),
+      .waddr(ram_waddr),
+      .wdata(ram_wdata),
+      .re   (ram_re),
+      .raddr(ram_raddr),
+      .rdata(ram_rdata)
+  );
+
+  assign rdata = ram_rdata[CountW-1:0];
+  assign busy  = |queued || read_valid || add_valid;
+
+endmodule
