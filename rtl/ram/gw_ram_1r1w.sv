@@ -45,7 +45,10 @@ module gw_ram_1r1w #(
     logic [MacroWidth-1:0] macro_wdata;
     logic [MacroWidth-1:0] macro_rdata;
 
-    assign macro_wdata = MacroWidth'(wdata);
+    always_comb begin
+      macro_wdata = '0;
+      macro_wdata[WIDTH-1:0] = wdata;
+    end
     assign rdata       = macro_rdata[WIDTH-1:0];
 
     fakeregfile_128x64 u_macro (

@@ -1,0 +1,492 @@
+// Write DMA, the only owner of the AW, W and B channels. Each of the four
+// sources has a cutter that offers one burst at a time, and a fixed-priority
+// arbiter (results, table, trace, completion) loads the AW register while
+// fewer than 32 bursts are out. W beats follow in AW order from a queue of
+// accepted bursts, and B responses return in the same order, so a second
+// queue entry per burst tells which source to report to and which address
+// failed.
+module gw_wdma
+  import gw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    gw_cfg_if.dst  cfg,
+    gw_wsrc_if.dst trace,
+    gw_wsrc_if.dst res,
+    gw_wsrc_if.dst table_src,
+    gw_wsrc_if.dst cpl,
+
+    // Write master
+    output logic        m_axi_awvalid,
+    input  logic        m_axi_awready,
+    output addr_t       m_axi_awaddr,
+    output logic  [7:0] m_axi_awlen,
+    output logic  [2:0] m_axi_awsize,
+    output logic  [1:0] m_axi_awburst,
+    output logic  [3:0] m_axi_awcache,
+    output logic  [2:0] m_axi_awprot,
+    output logic        m_axi_wvalid,
+    input  logic        m_axi_wready,
+    output data_t       m_axi_wdata,
+    output strb_t       m_axi_wstrb,
+    output logic        m_axi_wlast,
+    input  logic        m_axi_bvalid,
+    output logic        m_axi_bready,
+    input  logic  [1:0] m_axi_bresp,
+
+    // Status
+    output logic        idle,
+    output logic        wr_err,
+    output logic  [1:0] wr_err_resp,
+    output addr_t       wr_err_addr,
+    output logic        beat_sent,
+    output logic        empty
+);
+
+  localparam int unsigned Sources = 4;
+  localparam int unsigned LenW = $clog2(MaxBurstBeats);
+  localparam int unsigned OutstandingW = $clog2(MaxWriteOutstanding) + 1;
+  localparam int unsigned WQueueW = $clog2(MaxWriteOutstanding);
+  localparam int unsigned BeatShift = $clog2(BeatBytes);
+  localparam int unsigned BeatAddrW = AddrW - BeatShift;
+
+  // The B queue is kept in the 128-entry register-file macro to save flops.
+  // The outstanding limit keeps at most 32 of its entries live.
+  localparam int unsigned BQueueDepth = 128;
+  localparam int unsigned BQueueW = $clog2(BQueueDepth);
+
+  localparam logic [2:0] SizeBeat = 3'(BeatShift);
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam logic [3:0] CacheModifiable = 4'b0011;
+
+  typedef enum logic [1:0] {
+    SrcTrace  = 2'd0,
+    SrcResult = 2'd1,
+    SrcTable  = 2'd2,
+    SrcCpl    = 2'd3
+  } source_e;
+
+  typedef struct packed {
+    source_e         source;
+    logic [LenW-1:0] len;
+  } w_entry_t;
+
+  typedef struct packed {
+    source_e              source;
+    logic                 last;
+    logic [BeatAddrW-1:0] addr;
+  } b_entry_t;
+
+  // Source ports gathered by index
+  logic     [     Sources-1:0] cmd_valid;
+  logic     [     Sources-1:0] cmd_ready;
+  addr_t                       cmd_addr       [            Sources];
+  logic     [            31:0] cmd_beats      [            Sources];
+  logic     [     Sources-1:0] data_valid;
+  logic     [     Sources-1:0] data_ready;
+  data_t                       data           [            Sources];
+  strb_t                       strb           [            Sources];
+  logic     [     Sources-1:0] done;
+  logic     [     Sources-1:0] done_err;
+
+  // Cutters and arbitration
+  logic     [     Sources-1:0] flush;
+  logic     [     Sources-1:0] burst_valid;
+  addr_t                       burst_addr     [            Sources];
+  logic     [        LenW-1:0] burst_len      [            Sources];
+  logic     [     Sources-1:0] burst_last;
+  logic     [     Sources-1:0] committed;
+  logic     [     Sources-1:0] may_issue;
+  logic     [     Sources-1:0] eligible;
+  logic     [     Sources-1:0] grant;
+  source_e                     select;
+  logic     [OutstandingW-1:0] w_owed         [            Sources];
+
+  // AW register and slot counts
+  logic                        aw_valid;
+  addr_t                       aw_addr;
+  logic     [        LenW-1:0] aw_len;
+  source_e                     aw_source;
+  logic                        aw_last;
+  logic                        aw_load;
+  logic                        aw_taken;
+  logic     [OutstandingW-1:0] reserved;
+  logic     [OutstandingW-1:0] batch_reserved;
+
+  // W order queue and beat builder
+  w_entry_t                    w_queue        [MaxWriteOutstanding];
+  logic     [     WQueueW-1:0] w_head;
+  logic     [     WQueueW-1:0] w_tail;
+  logic     [OutstandingW-1:0] w_count;
+  w_entry_t                    w_front;
+  logic     [        LenW-1:0] w_beat;
+  logic                        w_fill;
+  logic                        w_take;
+  logic                        w_end;
+
+  // W output register and skid
+  logic                        out_valid;
+  data_t                       out_data;
+  strb_t                       out_strb;
+  logic                        out_last;
+  logic                        skid_valid;
+  data_t                       skid_data;
+  strb_t                       skid_strb;
+  logic                        skid_last;
+  logic                        out_pop;
+  data_t                       beat_data;
+  strb_t                       beat_strb;
+
+  // B queue and responses
+  logic                        bready;
+  logic     [     BQueueW-1:0] b_head;
+  logic     [     BQueueW-1:0] b_tail;
+  logic     [     BQueueW-1:0] b_read_addr;
+  b_entry_t                    b_write_entry;
+  b_entry_t                    b_front;
+  logic                        b_taken;
+  logic                        b_error;
+  logic     [     Sources-1:0] err_acc;
+
+  // Source ports
+  assign cmd_valid[SrcTrace]   = trace.cmd_valid;
+  assign cmd_valid[SrcResult]  = res.cmd_valid;
+  assign cmd_valid[SrcTable]   = table_src.cmd_valid;
+  assign cmd_valid[SrcCpl]     = cpl.cmd_valid;
+  assign cmd_addr[SrcTrace]    = trace.cmd_addr;
+  assign cmd_addr[SrcResult]   = res.cmd_addr;
+  assign cmd_addr[SrcTable]    = table_src.cmd_addr;
+  assign cmd_addr[SrcCpl]      = cpl.cmd_addr;
+  assign cmd_beats[SrcTrace]   = trace.cmd_beats;
+  assign cmd_beats[SrcResult]  = res.cmd_beats;
+  assign cmd_beats[SrcTable]   = table_src.cmd_beats;
+  assign cmd_beats[SrcCpl]     = cpl.cmd_beats;
+  assign data_valid[SrcTrace]  = trace.valid;
+  assign data_valid[SrcResult] = res.valid;
+  assign data_valid[SrcTable]  = table_src.valid;
+  assign data_valid[SrcCpl]    = cpl.valid;
+  assign data[SrcTrace]        = trace.data;
+  assign data[SrcResult]       = res.data;
+  assign data[SrcTable]        = table_src.data;
+  assign data[SrcCpl]          = cpl.data;
+  assign strb[SrcTrace]        = trace.strb;
+  assign strb[SrcResult]       = res.strb;
+  assign strb[SrcTable]        = table_src.strb;
+  assign strb[SrcCpl]          = cpl.strb;
+
+  assign trace.cmd_ready       = cmd_ready[SrcTrace];
+  assign res.cmd_ready         = cmd_ready[SrcResult];
+  assign table_src.cmd_ready   = cmd_ready[SrcTable];
+  assign cpl.cmd_ready         = cmd_ready[SrcCpl];
+  assign trace.ready           = data_ready[SrcTrace];
+  assign res.ready             = data_ready[SrcResult];
+  assign table_src.ready       = data_ready[SrcTable];
+  assign cpl.ready             = data_ready[SrcCpl];
+  assign trace.done            = done[SrcTrace];
+  assign res.done              = done[SrcResult];
+  assign table_src.done        = done[SrcTable];
+  assign cpl.done              = done[SrcCpl];
+  assign trace.err             = done_err[SrcTrace];
+  assign res.err               = done_err[SrcResult];
+  assign table_src.err         = done_err[SrcTable];
+  assign cpl.err               = done_err[SrcCpl];
+
+  // Batch stop drops every source but the completion
+  assign flush                 = {1'b0, {(Sources - 1) {cfg.stop}}};
+
+  for (genvar s = 0; s < Sources; s++) begin : g_cut
+    gw_wdma_cut u_cut (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .flush      (flush[s]),
+        .cmd_valid  (cmd_valid[s]),
+        .cmd_ready  (cmd_ready[s]),
+        .cmd_addr   (cmd_addr[s]),
+        .cmd_beats  (cmd_beats[s]),
+        .burst_valid(burst_valid[s]),
+        .burst_grant(grant[s]),
+        .burst_addr (burst_addr[s]),
+        .burst_len  (burst_len[s]),
+        .burst_last (burst_last[s])
+    );
+  end
+
+  // Trace bursts go out ahead of their data. Any other source issues only
+  // once the data of its command is on offer with nothing of its own ahead in
+  // the W queue, because a burst whose data waits on the rows behind it
+  // would block the W channel for good.
+  always_comb begin
+    for (int s = 0; s < Sources; s++) begin
+      may_issue[s] = committed[s] || (w_owed[s] == '0 && data_valid[s]);
+    end
+    may_issue[SrcTrace] = 1'b1;
+  end
+
+  assign eligible = burst_valid & ~flush & may_issue;
+
+  always_comb begin
+    if (eligible[SrcResult]) begin
+      select = SrcResult;
+    end else if (eligible[SrcTable]) begin
+      select = SrcTable;
+    end else if (eligible[SrcTrace]) begin
+      select = SrcTrace;
+    end else begin
+      select = SrcCpl;
+    end
+  end
+
+  assign aw_taken = aw_valid && m_axi_awready;
+  assign aw_load  = (!aw_valid || m_axi_awready) && eligible != '0
+                 && reserved < OutstandingW'(MaxWriteOutstanding);
+  assign grant = aw_load ? (Sources'(1) << select) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      committed <= '0;
+    end else begin
+      for (int s = 0; s < Sources; s++) begin
+        if (flush[s] || (grant[s] && burst_last[s])) begin
+          committed[s] <= 1'b0;
+        end else if (burst_valid[s] && w_owed[s] == '0 && data_valid[s]) begin
+          committed[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // AW register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_valid <= 1'b0;
+    end else if (aw_load) begin
+      aw_valid <= 1'b1;
+    end else if (aw_taken) begin
+      aw_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_load) begin
+      aw_addr   <= burst_addr[select];
+      aw_len    <= burst_len[select];
+      aw_source <= select;
+      aw_last   <= burst_last[select];
+    end
+  end
+
+  // Slots are taken when the AW register loads and given back with the B
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserved       <= '0;
+      batch_reserved <= '0;
+    end else begin
+      reserved <= reserved + OutstandingW'(aw_load) - OutstandingW'(b_taken);
+      batch_reserved <= batch_reserved + OutstandingW'(aw_load && select != SrcCpl)
+                      - OutstandingW'(b_taken && b_front.source != SrcCpl);
+    end
+  end
+
+  // Bursts per source whose beats are not all built yet
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < Sources; s++) begin
+        w_owed[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < Sources; s++) begin
+        w_owed[s] <= w_owed[s] + OutstandingW'(grant[s])
+                   - OutstandingW'(w_take && w_end && w_front.source == source_e'(s));
+      end
+    end
+  end
+
+  // W order queue
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_head  <= '0;
+      w_tail  <= '0;
+      w_count <= '0;
+    end else begin
+      if (aw_taken) begin
+        w_tail <= w_tail + 1'b1;
+      end
+      if (w_take && w_end) begin
+        w_head <= w_head + 1'b1;
+      end
+      w_count <= w_count + OutstandingW'(aw_taken) - OutstandingW'(w_take && w_end);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_taken) begin
+      w_queue[w_tail] <= '{source: aw_source, len: aw_len};
+    end
+  end
+
+  // Beat builder. During batch stop a burst of the batch is finished with
+  // WSTRB zero instead of waiting for data that will never come.
+  assign w_front = w_queue[w_head];
+  assign w_fill  = flush[w_front.source];
+  assign w_end   = w_beat == w_front.len;
+  assign w_take  = w_count != '0 && !skid_valid && (w_fill || data_valid[w_front.source]);
+
+  always_comb begin
+    for (int s = 0; s < Sources; s++) begin
+      data_ready[s] = flush[s] || (w_count != '0 && !skid_valid && w_front.source == source_e'(s));
+    end
+  end
+
+  assign beat_data = data[w_front.source];
+  assign beat_strb = w_fill ? '0 : strb[w_front.source];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_beat <= '0;
+    end else if (w_take) begin
+      w_beat <= w_end ? '0 : w_beat + 1'b1;
+    end
+  end
+
+  // W output register with a one-beat skid, so source ready never waits on
+  // WREADY
+  assign out_pop = out_valid && m_axi_wready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid  <= 1'b0;
+      skid_valid <= 1'b0;
+    end else if (!out_valid || out_pop) begin
+      out_valid  <= skid_valid || w_take;
+      skid_valid <= 1'b0;
+    end else if (w_take) begin
+      skid_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!out_valid || out_pop) begin
+      if (skid_valid) begin
+        out_data <= skid_data;
+        out_strb <= skid_strb;
+        out_last <= skid_last;
+      end else begin
+        out_data <= beat_data;
+        out_strb <= beat_strb;
+        out_last <= w_end;
+      end
+    end
+    if (w_take) begin
+      skid_data <= beat_data;
+      skid_strb <= beat_strb;
+      skid_last <= w_end;
+    end
+  end
+
+  // B queue. The head entry is read again every cycle. A read that meets the
+  // write of the same entry returns undefined data, but the B of that burst
+  // comes at least three cycles after the write (its W goes through the output
+  // register first), so the entry has been read back cleanly by then.
+  assign b_write_entry = '{source: aw_source, last: aw_last, addr: aw_addr[AddrW-1:BeatShift]};
+  assign b_read_addr   = b_head + BQueueW'(b_taken);
+
+  gw_ram_1r1w #(
+      .DEPTH(BQueueDepth),
+      .WIDTH($bits(b_entry_t))
+  ) u_b_queue (
+      .clk  (clk),
+      .we   (aw_taken),
+      .waddr(b_tail),
+      .wdata(b_write_entry),
+      .re   (1'b1),
+      .raddr(b_read_addr),
+      .rdata(b_front)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b_head <= '0;
+      b_tail <= '0;
+    end else begin
+      if (aw_taken) begin
+        b_tail <= b_tail + 1'b1;
+      end
+      if (b_taken) begin
+        b_head <= b_head + 1'b1;
+      end
+    end
+  end
+
+  // Responses
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bready <= 1'b0;
+    end else begin
+      bready <= 1'b1;
+    end
+  end
+
+  assign b_taken = m_axi_bvalid && m_axi_bready;
+  assign b_error = m_axi_bresp[1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_acc  <= '0;
+      done     <= '0;
+      done_err <= '0;
+    end else begin
+      done <= '0;
+      if (b_taken) begin
+        err_acc[b_front.source]  <= !b_front.last && (err_acc[b_front.source] || b_error);
+        done[b_front.source]     <= b_front.last;
+        done_err[b_front.source] <= err_acc[b_front.source] || b_error;
+      end
+    end
+  end
+
+  // First error of the batch; the completion reports its own
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_err <= 1'b0;
+    end else if (b_taken && b_error && !wr_err && b_front.source != SrcCpl) begin
+      wr_err <= 1'b1;
+    end else if (cfg.start) begin
+      wr_err <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_taken && b_error && !wr_err && b_front.source != SrcCpl) begin
+      wr_err_resp <= m_axi_bresp;
+      wr_err_addr <= {b_front.addr, BeatShift'(0)};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_sent <= 1'b0;
+    end else begin
+      beat_sent <= out_pop;
+    end
+  end
+
+  // AXI outputs, all VALID and READY low while in reset
+  assign m_axi_awvalid = aw_valid && rst_n;
+  assign m_axi_awaddr = aw_addr;
+  assign m_axi_awlen = 8'(aw_len);
+  assign m_axi_awsize = SizeBeat;
+  assign m_axi_awburst = BurstIncr;
+  assign m_axi_awcache = CacheModifiable;
+  assign m_axi_awprot = '0;
+  assign m_axi_wvalid = out_valid && rst_n;
+  assign m_axi_wdata = out_data;
+  assign m_axi_wstrb = out_strb;
+  assign m_axi_wlast = out_last;
+  assign m_axi_bready = bready && rst_n;
+
+  assign idle = reserved == '0 && burst_valid == '0;
+  assign empty = batch_reserved == '0 && !burst_valid[SrcTrace] && !burst_valid[SrcResult]
+              && !burst_valid[SrcTable];
+
+endmodule
