@@ -9,11 +9,11 @@ BUILD     := build
 RTL_F   := rtl/gw.f
 MACRO_F := dv/macros/macros.f
 CHK_F   := rtl/chk/gw_chk.f
-VLT     := rtl/lint/verilator.vlt
+VLT     := $(wildcard rtl/lint/*.vlt)
 MACROS  := $(basename $(notdir $(shell cat $(MACRO_F))))
 
 # Tops to check, each written as top:-Gname=value:...
-LINT_TOPS ?= gw_ram_sp:-GDEPTH=16:-GWIDTH=32 gw_ram_sp:-GDEPTH=64:-GWIDTH=256 \
+LINT_TOPS ?= gw_top gw_top:-GINSTANCE_ID=7 gw_ram_sp:-GDEPTH=16:-GWIDTH=32 gw_ram_sp:-GDEPTH=64:-GWIDTH=256 \
              gw_ram_1r1w:-GDEPTH=32:-GWIDTH=46 gw_ram_1r1w:-GDEPTH=128:-GWIDTH=40
 RTL_FILES := $(shell cat $(RTL_F))
 ELAB_TOPS ?= $(if $(filter rtl/gw_top.sv,$(RTL_FILES)),gw_top,$(LINT_TOPS))
@@ -25,7 +25,7 @@ SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 TESTS :=
 include $(wildcard dv/*/tests.mk)
 
-.PHONY: lint elab test clean
+.PHONY: lint elab test synth sta clean
 
 lint:
 	@for entry in $(LINT_TOPS); do \
@@ -63,6 +63,37 @@ elab:
 
 test:
 	@JOBS=$(JOBS) bash dv/scripts/run_tests.sh $(TESTS)
+
+# Synthesis with the stock OpenROAD flow. Every product goes under
+# build/syn, and the flow reruns from scratch because it does not track
+# changes to syn/config.mk.
+FLOW_HOME ?= /opt/orfs/flow
+PYTHON    ?= python3
+STA       ?= sta
+SYN_HOME  := $(abspath $(BUILD)/syn)
+SYN_FLOW  := $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+             DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_HOME)
+SYN_OUT   := $(SYN_HOME)/results/asap7/gw_top/base
+SYN_RPT   := $(SYN_HOME)/reports/asap7/gw_top/base
+
+synth:
+	@mkdir -p $(SYN_HOME)
+	@$(SYN_FLOW) clean_synth > /dev/null
+	@start=$$(date +%s); \
+	  TMPDIR=/tmp $(SYN_FLOW) synth > $(SYN_HOME)/flow.log 2>&1 \
+	    || { tail -n 30 $(SYN_HOME)/flow.log; exit 1; }; \
+	  echo "synthesis took $$(( $$(date +%s) - start )) s, log in $(SYN_HOME)/flow.log"
+	@$(PYTHON) syn/report.py $(SYN_RPT)/synth_stat.txt
+
+sta:
+	@test -f $(SYN_OUT)/1_2_yosys.v || { echo "sta: no netlist, run make synth first"; exit 1; }
+	@mkdir -p $(SYN_HOME)/sta
+	@libs="$$($(SYN_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')"; \
+	  GW_LIBS="$$libs" GW_NETLIST=$(SYN_OUT)/1_2_yosys.v GW_SDC=$(abspath syn/constraint.sdc) \
+	  GW_REPORT=$(SYN_HOME)/sta/paths.rpt \
+	  $(STA) -no_init -no_splash -exit syn/sta.tcl > $(SYN_HOME)/sta/sta.log 2>&1; \
+	  status=$$?; cat $(SYN_HOME)/sta/sta.log; \
+	  echo "full paths in $(SYN_HOME)/sta/paths.rpt"; exit $$status
 
 clean:
 	rm -rf $(BUILD)

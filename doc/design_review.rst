@@ -5,8 +5,9 @@ The architecture plan was reviewed before design work by working concrete
 cases through it, recomputing its budgets, and keeping only faults that could
 be shown with a failing case. Each fault below changed the plan, and no
 requirement was eased. DR-12 to DR-15 came from later cases and were reviewed
-the same way. None of the covering tests exists yet, and the last column
-names the test or run that will cover each fault.
+the same way. The last column names the tests of ``make test`` and the make
+targets that cover each fault. Where a run does not exist yet, the entry says
+so.
 
 .. list-table::
    :header-rows: 1
@@ -28,8 +29,11 @@ names the test or run that will cover each fault.
      - Batch stop, a level held from the first error until the completion is
        posted. Every stage that holds batch data discards it and reports
        empty, and the completion waits for all of them.
-     - ``top_abort_outstanding``, ``top_read_error_midblock``,
-       ``top_write_error_table``, ``wdma_stop``
+     - ``top_abort`` (32 bursts outstanding, then KoalaBear Montgomery and
+       Goldilocks batches), ``top_read_error`` (a message beat in mid-block
+       and a chaining state, each followed by a good batch),
+       ``top_write_error`` (a trace burst and a table burst),
+       ``top_errors_random``, ``wdma_stop``
    * - DR-02
      - medium
      - A readable but malformed batch-start (Goldilocks with Montgomery)
@@ -40,8 +44,9 @@ names the test or run that will cover each fault.
        batch-end, otherwise search forward. An unreadable batch-start is read
        once more, and the ring halts only when that read or a search read
        fails.
-     - ``top_malformed_start``, ``top_count_short``, ``top_count_long``,
-       ``top_start_read_error``
+     - ``top_malformed`` (Goldilocks with Montgomery, count one short and
+       one long, each followed by a good batch), ``top_start_error`` (read
+       error on the batch-start once and twice), ``desc_batches``
    * - DR-03
      - medium
      - An error B on a completion record. The pointer moves and the host
@@ -50,7 +55,7 @@ names the test or run that will cover each fault.
      - The record's B is tracked on its own and the next batch waits for it.
        On an error the pointer stays, status 6 is logged, ERROR and HALT are
        set and the ring halts until restarted.
-     - ``top_cpl_write_error``, ``desc_cpl_write_error``
+     - ``top_record_error``, ``desc_errors``
    * - DR-04
      - medium
      - One instance is reset in mid-burst on a shared fabric. Its owed W
@@ -60,15 +65,14 @@ names the test or run that will cover each fault.
      - ``rst_n`` is a system reset, applied together with the instance's
        fabric port. Recovery without a reset is an abort and a ring restart,
        which drain every transfer.
-     - ``top_reset_midtraffic``, ``top_reset_first_access``,
-       ``top_two_instances``
+     - ``top_reset_mid``, ``top_first_cycle``, ``top_two_instances``
    * - DR-05
      - high
      - gw_fenc built as eight 16 x 31 Montgomery multiply-reduce lanes costs
        22k to 31k cells, taking the instance to 62k to 72k.
      - Trace cells are below 2^16, so each lane uses the closed form. One
        pipelined multiply-reduce encodes the counts at the end of the batch.
-     - ``fenc_cells``, ``fenc_redc``, ``synth``
+     - ``fenc_cells``, ``fenc_redc``, ``make synth``
    * - DR-06
      - high
      - gw_mult accumulating encoded counts (modular adders, encoded
@@ -76,7 +80,8 @@ names the test or run that will cover each fault.
      - Counts are plain integers with plain adders, in one-entry queues per
        lane and bank. Encoding is the end-of-batch pass of DR-05. The budget
        is 7.5k.
-     - ``mult_counts``, ``formal_mult``, ``synth``
+     - ``mult_counts``, ``make synth``; the proof of no lost or duplicated
+       increment is not run yet
    * - DR-07
      - medium
      - A register loaded under an enable costs 2 cells, since the library has
@@ -85,7 +90,7 @@ names the test or run that will cover each fault.
      - gw_desc parses one descriptor beat at a time, gw_pad streams into
        gw_sched's window with no block copy, and the budget counts loaded
        flops at 2 cells.
-     - ``synth``
+     - ``make synth`` (the budget is missed, see the README's known issues)
    * - DR-08
      - medium
      - The counter clear after reset (about 130 cycles) holds the doorbell.
@@ -102,16 +107,16 @@ names the test or run that will cover each fault.
      - The target binds every layout. The whole batch is checked first, so
        the real-row total is known, and padding rows are written first (in
        column-major, the tiles that hold only padding).
-     - ``top_latency`` in row-major and column-major, both encodings and
-       Goldilocks
+     - ``top_latency``, ``top_latency_mont``, ``top_latency_col``,
+       ``top_latency_koalabear``, ``top_latency_goldilocks``
    * - DR-10
      - medium
      - With the height given as a log2, a batch that exactly fills its height
        cannot be built, because ``65 * blocks`` is never a power of two.
      - The height is a row count from 64 to 2^22. A short last tile in
        column-major is written with shorter bursts and partial strobes.
-     - ``top_exact_fill`` (heights 130 and 1,040, row-major and
-       column-major), ``top_overflow`` (one block over)
+     - ``top_exact_fill``, ``top_exact_fill_col`` (heights 130 and 1,040),
+       ``top_one_pad_row``, ``top_malformed`` (overflow by one block)
    * - DR-11
      - medium
      - Continuation C0 writes result slot 0 and continuation C1 of the same
@@ -121,7 +126,8 @@ names the test or run that will cover each fault.
      - A chaining state inside the batch's result region is a malformed
        descriptor (reason 8). Other overlaps of a batch's sources with its
        own regions are stated as order-free.
-     - ``top_chain_in_result``, ``desc_malformed``
+     - ``top_malformed`` (chaining state in the result region),
+       ``desc_batches``
    * - DR-12
      - medium
      - Batch A's batch-end is corrupt and batch B follows. The forward search
@@ -129,7 +135,7 @@ names the test or run that will cover each fault.
        runs. The same happens when A's count reaches exactly B's batch-end.
      - The search also stops at a batch-start and resumes there. Skipping by
        count is done only when no batch-start was read within the count.
-     - ``top_skip_next_start``, ``desc_skip_next_start``
+     - ``top_skip_cases``, ``desc_batches``
    * - DR-13
      - medium
      - In row-major Montgomery batches all padding went first and the real
@@ -137,7 +143,7 @@ names the test or run that will cover each fault.
        last trace beat and was exposed in the latency case.
      - Up to 18 padding rows (882 beats in a 32-bit field) are held back and
        written after the last real row, covering the pass.
-     - ``top_latency``, row-major Montgomery
+     - ``top_latency_mont``
    * - DR-14
      - high
      - An abort arrives while the completion record is being written. Batch
@@ -147,14 +153,14 @@ names the test or run that will cover each fault.
      - Requesting the record write is a commit point. After it an abort has
        no effect and batch stop is not newly raised until the record's B
        returns.
-     - ``desc_abort_commit``, ``top_abort_commit``
+     - ``top_abort_commit``, ``desc_errors``
    * - DR-15
      - high
      - The completion ring had no read pointer. A host slower than the block
        loses records, which are overwritten on the next lap.
      - ``CRING_HEAD`` is written by the host, a batch starts only when a slot
        is free, and the wrap bits tell a full ring from an empty one.
-     - ``desc_cring_full``, ``top_cring_full``
+     - ``top_cring_full``, ``desc_errors``
 
 Two notes from the review are not faults. Heights below 65 hold only an
 empty batch, and the column-major write ceiling with two-beat bursts is about

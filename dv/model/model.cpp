@@ -303,14 +303,10 @@ void Model::finish(Rings& rings, Batch* batch, const Injection& injection) {
   r[7] = phase;
   batch->record_care.fill(0xffffffff);
   if (!ok) {
-    // The entry count of a failed batch and the address of an overflow or an
-    // abort are not fixed.
+    // The model keeps only the entries it has parsed, so the entry count of a
+    // failed batch is not compared, nor the offset of a read error.
     batch->record_care[3] = 0;
     if (batch->status == kStatusReadError) batch->record_care[4] = 0xffff0000;
-    if (batch->status == kStatusOverflow || batch->status == kStatusAborted) {
-      batch->record_care[5] = 0;
-      batch->record_care[6] = 0;
-    }
   }
 
   batch->irq_bits = 0;
@@ -363,6 +359,7 @@ bool Model::next(Rings& rings, Batch* batch, const Injection& injection) {
 
   // Check pass
   bool end_read = false;
+  uint64_t blocks = 0;
   for (uint32_t k = 1; k < n; k++) {
     const uint32_t index = (s + k) & mask;
     if (!read_desc(rings, index, &w, &resp)) {
@@ -387,7 +384,10 @@ bool Model::next(Rings& rings, Batch* batch, const Injection& injection) {
     } else {
       Entry entry;
       reason = check_entry(w, *batch, &entry);
-      if (!reason) batch->entries.push_back(entry);
+      if (!reason) {
+        batch->entries.push_back(entry);
+        blocks += entry.blocks;
+      }
     }
     if (reason) {
       batch->status = kStatusMalformed;
@@ -396,12 +396,13 @@ bool Model::next(Rings& rings, Batch* batch, const Injection& injection) {
       batch->error_addr = rings.desc_addr(index);
       break;
     }
-  }
-
-  if (batch->status == kStatusOk) {
-    uint64_t blocks = 0;
-    for (const Entry& e : batch->entries) blocks += e.blocks;
-    if (blocks * kBlockRows > batch->config.height) batch->status = kStatusOverflow;
+    // The pass stops at the entry that takes the rows over the height
+    if (blocks * kBlockRows > batch->config.height) {
+      batch->status = kStatusOverflow;
+      batch->offset = static_cast<uint16_t>(k);
+      batch->error_addr = rings.desc_addr(index);
+      break;
+    }
   }
   if (batch->status == kStatusOk) {
     batch->checked = true;

@@ -250,7 +250,7 @@ void ring_cases() {
        kStatusMalformed, kMalStride, 0},
       {"ring_stride_short", with_start([](BatchConfig& c) { c.layout = kColMajor; c.stride = 64 * 3; }),
        kStatusMalformed, kMalStride, 0},
-      {"ring_overflow", with_start([](BatchConfig& c) { c.height = 64; }), kStatusOverflow, 0, 0},
+      {"ring_overflow", with_start([](BatchConfig& c) { c.height = 64; }), kStatusOverflow, 0, 1},
       {"ring_chain_in_results",
        [](Stimulus& s, Bench&) {
          BatchSpec spec;

@@ -1,0 +1,12 @@
+rtl/chk/gw_decomp_chk.sv
+rtl/chk/gw_desc_chk.sv
+rtl/chk/gw_fenc_chk.sv
+rtl/chk/gw_mult_bank_chk.sv
+rtl/chk/gw_mult_chk.sv
+rtl/chk/gw_pad_chk.sv
+rtl/chk/gw_rdma_chk.sv
+rtl/chk/gw_regs_chk.sv
+rtl/chk/gw_round_chk.sv
+rtl/chk/gw_sched_chk.sv
+rtl/chk/gw_tile_chk.sv
+rtl/chk/gw_wdma_chk.sv

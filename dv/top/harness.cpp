@@ -1,0 +1,806 @@
+#include "harness.h"
+
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <sstream>
+
+namespace gw {
+
+TestInfo g_test;
+
+std::string hex(uint64_t v) {
+  char buf[24];
+  std::snprintf(buf, sizeof buf, "0x%llx", static_cast<unsigned long long>(v));
+  return buf;
+}
+
+void fail(const std::string& what, const std::string& stimulus, const std::string& expected,
+          const std::string& seen) {
+  std::printf("FAIL %s seed=%llu cycle=%llu: %s\n", g_test.name.c_str(), static_cast<unsigned long long>(g_test.seed),
+              static_cast<unsigned long long>(g_test.cycle), what.c_str());
+  if (!stimulus.empty()) {
+    std::printf("  stimulus:\n%s%s", stimulus.c_str(), stimulus.back() == '\n' ? "" : "\n");
+  }
+  if (!expected.empty()) std::printf("  expected: %s\n", expected.c_str());
+  if (!seen.empty()) std::printf("  seen:     %s\n", seen.c_str());
+  std::fflush(stdout);
+  std::exit(1);
+}
+
+namespace {
+
+std::string record_text(const uint32_t* w) {
+  std::string out;
+  char buf[16];
+  for (int i = 0; i < 8; i++) {
+    std::snprintf(buf, sizeof buf, "%s%08x", i ? " " : "", w[i]);
+    out += buf;
+  }
+  return out;
+}
+
+void check_burst(const char* channel, uint64_t addr, unsigned len, unsigned size, unsigned burst, unsigned cache,
+                 unsigned max_beats) {
+  std::string error;
+  if (size != 5) error = "size is not 32 bytes";
+  if (burst != 1) error = "burst is not INCR";
+  if (cache != 3) error = "cache is not 4'b0011";
+  if (len + 1 > max_beats) error = "more than " + std::to_string(max_beats) + " beats";
+  if (addr % 32) error = "address not 32-byte aligned";
+  if (addr % 4096 + 32ull * (len + 1) > 4096) error = "burst crosses a 4 KiB boundary";
+  if (!error.empty()) {
+    fail(std::string(channel) + " " + error, "",
+         "", std::string("addr ") + hex(addr) + " len " + std::to_string(len) + " size " + std::to_string(size) +
+                 " burst " + std::to_string(burst) + " cache " + std::to_string(cache));
+  }
+}
+
+}  // namespace
+
+// Byte tracking
+
+int64_t ByteSet::set(uint64_t beat_addr, uint32_t strb) {
+  auto& page = pages_[beat_addr / 4096];
+  const uint64_t offset = beat_addr % 4096;
+  uint64_t& word = page[offset / 64];
+  const uint64_t mask = uint64_t{strb} << (offset % 64);
+  const uint64_t again = word & mask;
+  word |= mask;
+  if (!again) return -1;
+  return static_cast<int64_t>(beat_addr - offset % 64 + __builtin_ctzll(again));
+}
+
+bool ByteSet::test(uint64_t addr) const {
+  auto it = pages_.find(addr / 4096);
+  if (it == pages_.end()) return false;
+  return (it->second[addr % 4096 / 64] >> (addr % 64)) & 1;
+}
+
+bool ByteSet::full_line(uint64_t addr) const {
+  auto it = pages_.find(addr / 4096);
+  return it != pages_.end() && it->second[addr % 4096 / 64] == ~uint64_t{0};
+}
+
+// AXI4 read slave
+
+void ReadSlave::reset() {
+  bursts_.clear();
+  r_valid_ = false;
+  ar_wait_ = false;
+  ready_ = false;
+}
+
+void ReadSlave::drive(uint64_t cycle) {
+  if (!*port_.rst_n) {
+    *port_.arready = 0;
+    *port_.rvalid = 0;
+    return;
+  }
+  ready_ = timing_.fixed || chance(timing_.ready);
+  if (!r_valid_ && !bursts_.empty()) {
+    Burst& b = bursts_.front();
+    if (b.due <= cycle && (timing_.fixed || !chance(timing_.gap))) {
+      const uint64_t addr = b.addr + 32ull * b.beats;
+      uint8_t bytes[32];
+      memory_.read(addr, bytes, 32);
+      for (int k = 0; k < 8; k++) {
+        (*port_.rdata)[k] = bytes[4 * k] | bytes[4 * k + 1] << 8 | bytes[4 * k + 2] << 16 |
+                            static_cast<uint32_t>(bytes[4 * k + 3]) << 24;
+      }
+      *port_.rresp = memory_.take_read_fault(addr);
+      *port_.rlast = b.beats == b.len;
+      r_valid_ = true;
+    }
+  }
+  *port_.arready = ready_;
+  *port_.rvalid = r_valid_;
+}
+
+void ReadSlave::sample(uint64_t cycle) {
+  if (!*port_.rst_n) return;
+  const bool arvalid = *port_.arvalid;
+  if (ar_wait_ && (!arvalid || *port_.araddr != ar_addr_ || *port_.arlen != ar_len_)) {
+    fail("ARVALID dropped or AR payload changed before ARREADY", "", "addr " + hex(ar_addr_),
+         arvalid ? "addr " + hex(*port_.araddr) : "ARVALID low");
+  }
+  if (arvalid && ready_) {
+    check_burst("AR", *port_.araddr, *port_.arlen, *port_.arsize, *port_.arburst, *port_.arcache, 8);
+    if (*port_.arprot != 0) fail("ARPROT is not 3'b000");
+    Burst b;
+    b.addr = *port_.araddr;
+    b.len = *port_.arlen;
+    b.accepted = cycle;
+    b.due = cycle + (timing_.fixed ? timing_.latency
+                                   : std::uniform_int_distribution<unsigned>(timing_.min_latency,
+                                                                             timing_.max_latency)(rng_));
+    bursts_.push_back(b);
+    if (bursts_.size() > 8) fail("more than 8 reads outstanding");
+  }
+  ar_wait_ = arvalid && !ready_;
+  ar_addr_ = *port_.araddr;
+  ar_len_ = *port_.arlen;
+
+  if (r_valid_ && *port_.rready) {
+    Burst& b = bursts_.front();
+    b.beats++;
+    beats++;
+    if (b.beats == b.len + 1u) bursts_.pop_front();
+    r_valid_ = false;
+  }
+}
+
+// AXI4 write slave
+
+void WriteSlave::reset() {
+  bursts_.clear();
+  beats = 0;
+  b_valid_ = false;
+  aw_wait_ = false;
+  w_wait_ = false;
+  aw_ready_ = false;
+  w_ready_ = false;
+}
+
+void WriteSlave::drive(uint64_t cycle) {
+  if (!*port_.rst_n) {
+    *port_.awready = 0;
+    *port_.wready = 0;
+    *port_.bvalid = 0;
+    return;
+  }
+  aw_ready_ = timing_.fixed || chance(timing_.ready);
+  w_ready_ = timing_.fixed || chance(timing_.ready);
+  if (!b_valid_ && !bursts_.empty()) {
+    const Burst& b = bursts_.front();
+    if (b.beats == b.len + 1u && b.due <= cycle && cycle > b.last_beat && !(hold_b && hold_b()) &&
+        (timing_.fixed || !chance(timing_.gap))) {
+      b_valid_ = true;
+    }
+  }
+  *port_.awready = aw_ready_;
+  *port_.wready = w_ready_;
+  *port_.bvalid = b_valid_;
+  *port_.bresp = b_valid_ ? bursts_.front().resp : 0;
+}
+
+void WriteSlave::sample(uint64_t cycle) {
+  if (!*port_.rst_n) return;
+
+  // AW
+  const bool awvalid = *port_.awvalid;
+  if (aw_wait_ && (!awvalid || *port_.awaddr != aw_addr_ || *port_.awlen != aw_len_)) {
+    fail("AWVALID dropped or AW payload changed before AWREADY", "", "addr " + hex(aw_addr_),
+         awvalid ? "addr " + hex(*port_.awaddr) : "AWVALID low");
+  }
+  if (awvalid && aw_ready_) {
+    check_burst("AW", *port_.awaddr, *port_.awlen, *port_.awsize, *port_.awburst, *port_.awcache, 16);
+    Burst b;
+    b.addr = *port_.awaddr;
+    b.len = *port_.awlen;
+    b.accepted = cycle;
+    b.due = cycle + (timing_.fixed ? timing_.latency
+                                   : std::uniform_int_distribution<unsigned>(timing_.min_latency,
+                                                                             timing_.max_latency)(rng_));
+    b.resp = bresp ? bresp(b) : 0;
+    bursts_.push_back(b);
+    max_outstanding = std::max(max_outstanding, bursts_.size());
+    if (bursts_.size() > 32) fail("more than 32 writes outstanding");
+    if (watch_aw) watch_aw(bursts_.back(), cycle);
+    host_.on_burst(bursts_.back(), cycle);
+  }
+  aw_wait_ = awvalid && !aw_ready_;
+  aw_addr_ = *port_.awaddr;
+  aw_len_ = *port_.awlen;
+
+  // W
+  const bool wvalid = *port_.wvalid;
+  if (w_wait_) {
+    bool same = wvalid && *port_.wstrb == w_strb_ && (*port_.wlast != 0) == w_last_;
+    for (int k = 0; k < 8 && same; k++) same = (*port_.wdata)[k] == w_data_[k];
+    if (!same) fail("WVALID dropped or W payload changed before WREADY");
+  }
+  if (wvalid && w_ready_) {
+    Burst* target = nullptr;
+    for (Burst& b : bursts_) {
+      if (b.beats < b.len + 1u) {
+        target = &b;
+        break;
+      }
+    }
+    if (!target) fail("W beat with no accepted AW waiting for data");
+    const bool last = *port_.wlast;
+    if (last != (target->beats == target->len)) {
+      fail("WLAST does not mark beat awlen", "", "WLAST " + std::to_string(target->beats == target->len),
+           "WLAST " + std::to_string(last) + " on beat " + std::to_string(target->beats) + " of burst at " +
+               hex(target->addr) + " len " + std::to_string(target->len));
+    }
+    uint32_t data[8];
+    for (int k = 0; k < 8; k++) data[k] = (*port_.wdata)[k];
+    if (watch_w) watch_w(target->addr + 32ull * target->beats, data, *port_.wstrb, cycle);
+    host_.on_write(target->addr + 32ull * target->beats, data, *port_.wstrb, cycle);
+    target->beats++;
+    if (target->beats == target->len + 1u) target->last_beat = cycle;
+    beats++;
+  }
+  w_wait_ = wvalid && !w_ready_;
+  for (int k = 0; k < 8; k++) w_data_[k] = (*port_.wdata)[k];
+  w_strb_ = *port_.wstrb;
+  w_last_ = *port_.wlast;
+
+  // B
+  if (b_valid_ && *port_.bready) {
+    const Burst b = bursts_.front();
+    bursts_.pop_front();
+    b_valid_ = false;
+    host_.on_b(b, cycle);
+  }
+}
+
+// AXI4-Lite master
+
+void AxilMaster::reset() {
+  active_ = false;
+  aw_pending_ = w_pending_ = ar_pending_ = false;
+  b_wait_ = r_wait_ = false;
+}
+
+void AxilMaster::start(const Access& access, uint64_t cycle) {
+  access_ = access;
+  result_ = Result();
+  active_ = true;
+  aw_pending_ = w_pending_ = access.write;
+  ar_pending_ = access.read;
+  b_done_ = r_done_ = false;
+  started_ = cycle;
+}
+
+void AxilMaster::drive() {
+  *port_.axil_awvalid = aw_pending_;
+  *port_.axil_awaddr = static_cast<SData>(access_.waddr);
+  *port_.axil_awprot = 0;
+  *port_.axil_wvalid = w_pending_;
+  *port_.axil_wdata = access_.wdata;
+  *port_.axil_wstrb = access_.wstrb;
+  *port_.axil_arvalid = ar_pending_;
+  *port_.axil_araddr = static_cast<SData>(access_.raddr);
+  *port_.axil_arprot = 0;
+  b_ready_ = ready >= 1.0 || std::uniform_real_distribution<double>(0, 1)(rng_) < ready;
+  r_ready_ = ready >= 1.0 || std::uniform_real_distribution<double>(0, 1)(rng_) < ready;
+  *port_.axil_bready = b_ready_;
+  *port_.axil_rready = r_ready_;
+}
+
+void AxilMaster::sample(uint64_t cycle) {
+  if (!*port_.rst_n) return;
+  const bool bvalid = *port_.axil_bvalid, rvalid = *port_.axil_rvalid;
+  if (b_wait_ && (!bvalid || *port_.axil_bresp != b_resp_seen_)) fail("s_axil BVALID dropped before BREADY");
+  if (r_wait_ && (!rvalid || *port_.axil_rdata != r_data_seen_)) {
+    fail("s_axil RVALID dropped or RDATA changed before RREADY");
+  }
+  const bool write_accepted = access_.write && !aw_pending_ && !w_pending_;
+  const bool read_accepted = access_.read && !ar_pending_;
+  if (bvalid && (!active_ || !write_accepted || b_done_)) fail("s_axil BVALID without an accepted write");
+  if (rvalid && (!active_ || !read_accepted || r_done_)) fail("s_axil RVALID without an accepted read");
+  if (!active_) return;
+
+  if (aw_pending_ && *port_.axil_awready) {
+    aw_pending_ = false;
+    result_.aw_cycle = cycle;
+  }
+  if (w_pending_ && *port_.axil_wready) w_pending_ = false;
+  if (access_.write && !aw_pending_ && !w_pending_ && !result_.write_cycle) result_.write_cycle = cycle;
+  if (bvalid && b_ready_) {
+    b_done_ = true;
+    result_.bresp = *port_.axil_bresp;
+  }
+  b_wait_ = bvalid && !b_ready_;
+  b_resp_seen_ = *port_.axil_bresp;
+
+  if (ar_pending_ && *port_.axil_arready) {
+    ar_pending_ = false;
+    result_.ar_cycle = cycle;
+  }
+  if (rvalid && r_ready_) {
+    r_done_ = true;
+    result_.rresp = *port_.axil_rresp;
+    result_.rdata = *port_.axil_rdata;
+    result_.r_cycle = cycle;
+    result_.irq_at_r = *port_.irq;
+  }
+  r_wait_ = rvalid && !r_ready_;
+  r_data_seen_ = *port_.axil_rdata;
+
+  if ((!access_.write || b_done_) && (!access_.read || r_done_)) active_ = false;
+  if (active_ && cycle - started_ > 2000) {
+    fail("register access not completed in 2000 cycles", "",
+         "", (access_.write ? "write " + hex(access_.waddr) : std::string()) +
+                 (access_.read ? " read " + hex(access_.raddr) : std::string()));
+  }
+}
+
+// Host
+
+Host::Host(Harness& harness, int id) : model(harness.memory), h_(harness), id_(id) {
+  model.instance_id = static_cast<uint8_t>(id);
+}
+
+void Host::configure(uint64_t dring_base, unsigned dring_log2, uint64_t cring_base, unsigned cring_log2) {
+  rings = Rings();
+  rings.dring_base = dring_base;
+  rings.dring_log2 = dring_log2;
+  rings.cring_base = cring_base;
+  rings.cring_log2 = cring_log2;
+  model_rings = rings;
+  records_acked_ = consumed_ = 0;
+  h_.write_reg(id_, kRegDringBaseLo, static_cast<uint32_t>(dring_base));
+  h_.write_reg(id_, kRegDringBaseHi, static_cast<uint32_t>(dring_base >> 32));
+  h_.write_reg(id_, kRegDringSize, dring_log2);
+  h_.write_reg(id_, kRegCringBaseLo, static_cast<uint32_t>(cring_base));
+  h_.write_reg(id_, kRegCringBaseHi, static_cast<uint32_t>(cring_base >> 32));
+  h_.write_reg(id_, kRegCringSize, cring_log2);
+  h_.write_reg(id_, kRegIrqEnable, 7);
+}
+
+void Host::enable(bool on) { h_.write_reg(id_, kRegCtrl, on ? uint32_t{kCtrlEnable} : 0u); }
+
+void Host::post(const std::vector<Desc>& descs, const Injection& injection) {
+  // Wait for room in the descriptor ring
+  while (rings.pending() + descs.size() > rings.dring_size()) {
+    h_.run(poll_interval);
+    service();
+    rings.dring_head = h_.read_reg(id_, kRegDringHead);
+  }
+  gw::post(h_.memory, rings, descs);
+  model_rings.dring_tail = rings.dring_tail;
+  Batch batch;
+  while (model.next(model_rings, &batch, injection)) {
+    Expected x;
+    x.stimulus = batch.stimulus();
+    x.injection = injection;
+    x.batch = std::move(batch);
+    expected.push_back(std::move(x));
+  }
+}
+
+void Host::doorbell() {
+  const AxilMaster::Access a{true, false, kRegDringTail, rings.dring_tail, 0xf, 0};
+  doorbell_cycle = h_.access(id_, a).write_cycle;
+}
+
+void Host::restart() {
+  h_.write_reg(id_, kRegCtrl, kCtrlEnable | kCtrlRestart);
+  model_rings.halted = false;
+  Batch batch;
+  while (model.next(model_rings, &batch)) {
+    Expected x;
+    x.stimulus = batch.stimulus();
+    x.batch = std::move(batch);
+    expected.push_back(std::move(x));
+  }
+}
+
+void Host::on_reset() {
+  expected.clear();
+  done.clear();
+  written_.clear();
+  irq_due_.clear();
+  records_acked_ = consumed_ = 0;
+  rings = Rings();
+  model_rings = Rings();
+}
+
+void Host::on_burst(const Burst& burst, uint64_t) {
+  if (expected.empty()) fail("AW with no batch running", "", "", "AW at " + hex(burst.addr));
+  Expected& x = expected.front();
+  if (burst.addr == x.batch.record_addr && h_.writer(id_).outstanding() != 1) {
+    fail("completion record issued before every B of the batch returned", x.stimulus, "no write outstanding",
+         std::to_string(h_.writer(id_).outstanding() - 1) + " writes outstanding");
+  }
+}
+
+void Host::on_write(uint64_t addr, const uint32_t* data, uint32_t strb, uint64_t cycle) {
+  uint8_t bytes[32];
+  for (int k = 0; k < 32; k++) bytes[k] = static_cast<uint8_t>(data[k / 4] >> (8 * (k % 4)));
+  if (strb == 0) return;
+  if (expected.empty()) fail("write with no batch running", "", "", "W beat at " + hex(addr) + " strobe " + hex(strb));
+  Expected& x = expected.front();
+  const std::vector<Region> regions = x.batch.regions();
+
+  // Every run of enabled bytes must fall in one region of the running batch
+  for (int k = 0; k < 32;) {
+    if (!((strb >> k) & 1)) {
+      k++;
+      continue;
+    }
+    int end = k;
+    while (end < 32 && ((strb >> end) & 1)) end++;
+    bool inside = false;
+    for (const Region& r : regions) inside = inside || r.contains(addr + k, end - k);
+    for (const Region& r : foreign) {
+      if (r.contains(addr + k, 1)) fail("write into another instance's region", x.stimulus, "", hex(addr + k));
+    }
+    if (!inside) {
+      fail("write outside the running batch's regions", x.stimulus, x.batch.describe(),
+           "W beat at " + hex(addr) + " strobe " + hex(strb) + " bytes " + std::to_string(k) + ".." +
+               std::to_string(end - 1));
+    }
+    k = end;
+  }
+
+  const int64_t again = written_.set(addr, strb);
+  const bool ok_expected = x.batch.status == kStatusOk;
+  if (again >= 0 && ok_expected) {
+    fail("byte written twice in one batch", x.stimulus, x.batch.describe(), "byte " + hex(again));
+  }
+  if (addr == x.batch.record_addr) {
+    if (strb != 0xffffffff) fail("completion record written with a partial strobe", x.stimulus, "", hex(strb));
+    if (x.record_seen && ok_expected) fail("completion record written twice", x.stimulus);
+    std::memcpy(x.record, data, 32);
+    x.record_seen = true;
+    x.record_cycle = cycle;
+  } else {
+    x.beats++;
+  }
+  for (int k = 0; k < 32; k++) {
+    if ((strb >> k) & 1) h_.memory.write(addr + k, &bytes[k], 1);
+  }
+  if (addr == x.batch.record_addr && records_acked_ - consumed_ >= rings.cring_size()) {
+    fail("completion record written into a full completion ring", x.stimulus, "",
+         std::to_string(records_acked_ - consumed_) + " records not yet consumed");
+  }
+}
+
+void Host::on_b(const Burst& burst, uint64_t cycle) {
+  if (expected.empty()) fail("B with no batch running");
+  Expected& x = expected.front();
+  if (burst.addr == x.batch.record_addr && x.record_seen) {
+    if (burst.resp != 0) {
+      if (!x.injection.record_write_error) fail("unexpected error response on the completion record");
+      // The ring halts and the same batch runs again after a restart
+      std::printf("batch %zu: completion record B error injected at cycle %llu\n", checked,
+                  static_cast<unsigned long long>(cycle));
+      record_errors++;
+      expected.pop_front();
+      written_.clear();
+      return;
+    }
+    verify(x, cycle);
+    irq_due_.push_back({records_acked_, cycle, x.batch.irq_bits});
+    records_acked_++;
+    x.batch.blocks.clear();
+    x.batch.blocks.shrink_to_fit();
+    done.push_back(std::move(x));
+    expected.pop_front();
+    written_.clear();
+    return;
+  }
+  if (burst.resp != 0 && !x.error_injected) {
+    // The first failing B fixes the error fields of the record
+    x.error_injected = true;
+    if (!x.injection.write_error) fail("B error injected without a write error expected", x.stimulus);
+    x.batch.record[4] = (x.batch.record[4] & ~(3u << 24)) | uint32_t{burst.resp} << 24;
+    x.batch.record[5] = static_cast<uint32_t>(burst.addr);
+    x.batch.record[6] = static_cast<uint32_t>(burst.addr >> 32) & 0xffff;
+  }
+}
+
+void Host::verify(Expected& x, uint64_t cycle) {
+  const Batch& b = x.batch;
+  if (!x.record_seen) fail("B of the completion record without its W beat", x.stimulus);
+  for (int i = 0; i < 8; i++) {
+    if ((x.record[i] ^ b.record[i]) & b.record_care[i]) {
+      fail("completion record word " + std::to_string(i) + " differs", x.stimulus,
+           record_text(b.record.data()) + " (" + b.describe() + ")", record_text(x.record));
+    }
+  }
+  if (b.status == kStatusOk) {
+    // Every byte of the regions written
+    for (const Region& r : b.regions()) {
+      for (uint32_t col = 0; col < r.columns; col++) {
+        const uint64_t base = r.base + col * r.stride;
+        for (uint64_t a = base; a < base + r.bytes; a++) {
+          if (a % 64 == 0 && a + 64 <= base + r.bytes && written_.full_line(a)) {
+            a += 63;
+            continue;
+          }
+          if (!written_.test(a)) fail("byte of the batch's regions never written", x.stimulus, b.describe(), hex(a));
+        }
+      }
+    }
+    CheckInput in;
+    in.memory = &h_.memory;
+    in.geometry = b.config.geometry();
+    in.result_base = b.config.result_base;
+    in.mult_base = b.config.mult_base;
+    in.model_blocks = &b.blocks;
+    const CheckReport report = check_trace(in);
+    if (!report.ok) fail("constraint checker rejects the emitted trace", x.stimulus, "valid trace", report.message());
+    if (report.recount != b.counts) fail("recounted multiplicities differ from the model", x.stimulus);
+    const std::string image = compare_image(b, h_.memory);
+    if (!image.empty()) fail("memory differs from the model", x.stimulus, "model image", image);
+
+    const std::string digests = check_digests(b, h_.memory, &h_.memory);
+    if (!digests.empty()) fail("digest differs from OpenSSL", x.stimulus, "OpenSSL SHA-256", digests);
+  }
+  std::printf("batch %zu ok: %s, %llu W beats, record at cycle %llu\n", checked, b.describe().c_str(),
+              static_cast<unsigned long long>(x.beats), static_cast<unsigned long long>(cycle));
+  std::fflush(stdout);
+  checked++;
+
+  // The trace is checked, so its pages can go
+  const TraceGeometry g = b.config.geometry();
+  if (b.checked) {
+    h_.memory.release(g.base, g.layout == kRowMajor ? uint64_t{kCells} * g.cb() * g.height : uint64_t{kCells} * g.stride);
+  }
+}
+
+// IRQ_STATUS must hold the DONE and ERROR bits of every completion already
+// seen through CRING_TAIL when it was read. HALT is left out: after an
+// unreadable batch-start the ring halts only once the re-read that follows the
+// record has failed, so the tests check it through STATUS.HALTED.
+void Host::check_irq(uint32_t status, const AxilMaster::Result& r) {
+  if ((status & 7) && !r.irq_at_r) fail("irq low while IRQ_STATUS has an enabled bit", "", "irq high", hex(status));
+  while (!irq_due_.empty() && irq_due_.front().record < consumed_) {
+    const uint32_t bits = irq_due_.front().bits & 3u;
+    if ((status & bits) != bits) fail("IRQ_STATUS misses the bits of a posted completion", "", hex(bits), hex(status));
+    irq_due_.pop_front();
+  }
+}
+
+void Host::service() {
+  const uint32_t tail = h_.read_reg(id_, kRegCringTail);
+  const uint32_t mask = 2 * rings.cring_size() - 1;
+  if ((tail & ~mask) != 0) fail("CRING_TAIL has bits above the wrap bit", "", "", hex(tail));
+  unsigned consumed = 0;
+  while (rings.cring_head != tail && consumed < consume_limit) {
+    const uint64_t addr = rings.cring_base + 32ull * (rings.cring_head & (rings.cring_size() - 1));
+    const uint32_t phase = ((rings.cring_head >> rings.cring_log2) & 1) ^ 1;
+    const uint32_t w7 = h_.memory.word(addr + 28);
+    if ((w7 & 1) != phase) fail("completion record phase bit", "", std::to_string(phase), hex(w7));
+    rings.cring_head = (rings.cring_head + 1) & mask;
+    consumed++;
+  }
+  if (consumed) {
+    const AxilMaster::Access a{true, false, kRegCringHead, rings.cring_head, 0xf, 0};
+    h_.access(id_, a);
+    consumed_ += consumed;
+  }
+  const AxilMaster::Result r = h_.access(id_, {false, true, 0, 0, 0xf, kRegIrqStatus});
+  check_irq(r.rdata, r);
+  if (r.rdata & 7) {
+    const AxilMaster::Result c = h_.access(id_, {true, false, kRegIrqStatus, r.rdata & 7, 0xf, 0});
+    // Completions posted before the clear landed may have lost their bits to it
+    while (!irq_due_.empty() && irq_due_.front().cycle <= c.write_cycle) irq_due_.pop_front();
+  }
+}
+
+void Host::drain(uint64_t limit_cycles) {
+  const uint64_t end = h_.cycle + limit_cycles;
+  while (!expected.empty() || rings.cring_head != model_rings.cring_tail) {
+    if (h_.cycle > end) {
+      std::string waiting = expected.empty() ? "records not yet seen through CRING_TAIL" : expected.front().batch.describe();
+      if (!expected.empty()) {
+        const uint32_t status = h_.read_reg(id_, kRegStatus);
+        waiting += "; " + std::to_string(expected.front().beats) + " W beats of it so far, " +
+                   std::to_string(h_.writer(id_).outstanding()) + " writes and " +
+                   std::to_string(h_.reader(id_).outstanding()) + " reads outstanding, STATUS " + hex(status) +
+                   ", DRING_HEAD " + hex(h_.read_reg(id_, kRegDringHead));
+      }
+      fail("batch not completed within " + std::to_string(limit_cycles) + " cycles",
+           expected.empty() ? "" : expected.front().stimulus, "completion record", "waiting for " + waiting);
+    }
+    h_.run(poll_interval);
+    service();
+  }
+}
+
+// Harness
+
+#define GW_BIND(P, X)                                \
+  P.rst_n = &top_->X##_rst_n;                        \
+  P.axil_awvalid = &top_->X##_s_axil_awvalid;        \
+  P.axil_awready = &top_->X##_s_axil_awready;        \
+  P.axil_awaddr = &top_->X##_s_axil_awaddr;          \
+  P.axil_awprot = &top_->X##_s_axil_awprot;          \
+  P.axil_wvalid = &top_->X##_s_axil_wvalid;          \
+  P.axil_wready = &top_->X##_s_axil_wready;          \
+  P.axil_wdata = &top_->X##_s_axil_wdata;            \
+  P.axil_wstrb = &top_->X##_s_axil_wstrb;            \
+  P.axil_bvalid = &top_->X##_s_axil_bvalid;          \
+  P.axil_bready = &top_->X##_s_axil_bready;          \
+  P.axil_bresp = &top_->X##_s_axil_bresp;            \
+  P.axil_arvalid = &top_->X##_s_axil_arvalid;        \
+  P.axil_arready = &top_->X##_s_axil_arready;        \
+  P.axil_araddr = &top_->X##_s_axil_araddr;          \
+  P.axil_arprot = &top_->X##_s_axil_arprot;          \
+  P.axil_rvalid = &top_->X##_s_axil_rvalid;          \
+  P.axil_rready = &top_->X##_s_axil_rready;          \
+  P.axil_rdata = &top_->X##_s_axil_rdata;            \
+  P.axil_rresp = &top_->X##_s_axil_rresp;            \
+  P.arvalid = &top_->X##_m_axi_arvalid;              \
+  P.arready = &top_->X##_m_axi_arready;              \
+  P.araddr = &top_->X##_m_axi_araddr;                \
+  P.arlen = &top_->X##_m_axi_arlen;                  \
+  P.arsize = &top_->X##_m_axi_arsize;                \
+  P.arburst = &top_->X##_m_axi_arburst;              \
+  P.arcache = &top_->X##_m_axi_arcache;              \
+  P.arprot = &top_->X##_m_axi_arprot;                \
+  P.rvalid = &top_->X##_m_axi_rvalid;                \
+  P.rready = &top_->X##_m_axi_rready;                \
+  P.rdata = &top_->X##_m_axi_rdata;                  \
+  P.rresp = &top_->X##_m_axi_rresp;                  \
+  P.rlast = &top_->X##_m_axi_rlast;                  \
+  P.awvalid = &top_->X##_m_axi_awvalid;              \
+  P.awready = &top_->X##_m_axi_awready;              \
+  P.awaddr = &top_->X##_m_axi_awaddr;                \
+  P.awlen = &top_->X##_m_axi_awlen;                  \
+  P.awsize = &top_->X##_m_axi_awsize;                \
+  P.awburst = &top_->X##_m_axi_awburst;              \
+  P.awcache = &top_->X##_m_axi_awcache;              \
+  P.awprot = &top_->X##_m_axi_awprot;                \
+  P.wvalid = &top_->X##_m_axi_wvalid;                \
+  P.wready = &top_->X##_m_axi_wready;                \
+  P.wdata = &top_->X##_m_axi_wdata;                  \
+  P.wstrb = &top_->X##_m_axi_wstrb;                  \
+  P.wlast = &top_->X##_m_axi_wlast;                  \
+  P.bvalid = &top_->X##_m_axi_bvalid;                \
+  P.bready = &top_->X##_m_axi_bready;                \
+  P.bresp = &top_->X##_m_axi_bresp;                  \
+  P.irq = &top_->X##_irq;
+
+Harness::Harness(const std::string& test, uint64_t seed, int instances, const Timing& timing) : rng(seed) {
+  g_test.name = test;
+  g_test.seed = seed;
+  g_test.cycle = 0;
+  std::printf("test %s seed %llu\n", test.c_str(), static_cast<unsigned long long>(seed));
+  context_ = std::make_unique<VerilatedContext>();
+  context_->fatalOnError(false);
+  context_->randSeed(static_cast<int>(seed & 0x7fffffff));
+  context_->randReset(2);
+  top_ = std::make_unique<Vgw_harness>(context_.get());
+  for (int i = 0; i < instances; i++) {
+    auto in = std::make_unique<Instance>();
+    if (i == 0) {
+      GW_BIND(in->port, i0)
+    } else {
+      GW_BIND(in->port, i1)
+    }
+    in->host = std::make_unique<Host>(*this, i);
+    in->reader = std::make_unique<ReadSlave>(in->port, memory, timing, seed * 4 + 1 + 100 * i);
+    in->writer = std::make_unique<WriteSlave>(in->port, *in->host, timing, seed * 4 + 2 + 100 * i);
+    in->axil = std::make_unique<AxilMaster>(in->port, seed * 4 + 3 + 100 * i);
+    in->axil->ready = timing.fixed ? 1.0 : 0.7;
+    *in->port.rst_n = 0;
+    inst_.push_back(std::move(in));
+  }
+  top_->i1_rst_n = 0;
+  top_->clk = 0;
+  top_->eval();
+}
+
+Harness::~Harness() { top_->final(); }
+
+void Harness::check_reset_outputs(Instance& in) {
+  const Port& p = in.port;
+  const std::pair<const char*, bool> outputs[] = {
+      {"s_axil_awready", *p.axil_awready != 0}, {"s_axil_wready", *p.axil_wready != 0},
+      {"s_axil_bvalid", *p.axil_bvalid != 0},   {"s_axil_arready", *p.axil_arready != 0},
+      {"s_axil_rvalid", *p.axil_rvalid != 0},   {"m_axi_arvalid", *p.arvalid != 0},
+      {"m_axi_rready", *p.rready != 0},         {"m_axi_awvalid", *p.awvalid != 0},
+      {"m_axi_wvalid", *p.wvalid != 0},         {"m_axi_bready", *p.bready != 0}};
+  for (const auto& o : outputs) {
+    if (o.second) fail(std::string(o.first) + " high during reset");
+  }
+}
+
+void Harness::step() {
+  for (auto& in : inst_) {
+    in->reader->drive(cycle);
+    in->writer->drive(cycle);
+    in->axil->drive();
+  }
+  top_->clk = 0;
+  top_->eval();
+  context_->timeInc(1);
+  for (auto& in : inst_) {
+    if (!*in->port.rst_n) {
+      if (in->was_reset) check_reset_outputs(*in);
+      continue;
+    }
+    in->reader->sample(cycle);
+    in->writer->sample(cycle);
+    in->axil->sample(cycle);
+  }
+  top_->clk = 1;
+  top_->eval();
+  context_->timeInc(1);
+  if (context_->gotError()) fail("assertion failed in the design (see the message above)");
+  for (auto& in : inst_) in->was_reset = !*in->port.rst_n;
+  cycle++;
+  g_test.cycle = cycle;
+  if (cycle > watchdog) fail("watchdog: test ran past " + std::to_string(watchdog) + " cycles");
+}
+
+void Harness::run(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles; i++) step();
+}
+
+void Harness::run_until(const std::function<bool()>& done, uint64_t limit, const std::string& what) {
+  const uint64_t end = cycle + limit;
+  while (!done()) {
+    if (cycle >= end) fail("timed out waiting for " + what);
+    step();
+  }
+}
+
+void Harness::reset(int i, unsigned cycles) {
+  Instance& in = *inst_[i];
+  *in.port.rst_n = 0;
+  in.reader->reset();
+  in.writer->reset();
+  in.axil->reset();
+  in.host->on_reset();
+  run(cycles);
+  *in.port.rst_n = 1;
+}
+
+void Harness::reset_all(unsigned cycles) {
+  for (auto& in : inst_) {
+    *in->port.rst_n = 0;
+    in->reader->reset();
+    in->writer->reset();
+    in->axil->reset();
+    in->host->on_reset();
+  }
+  run(cycles);
+  for (auto& in : inst_) *in->port.rst_n = 1;
+}
+
+void Harness::start_access(int i, const AxilMaster::Access& access) {
+  AxilMaster& m = *inst_[i]->axil;
+  while (m.busy()) step();
+  m.start(access, cycle);
+}
+
+AxilMaster::Result Harness::access(int i, const AxilMaster::Access& access) {
+  start_access(i, access);
+  AxilMaster& m = *inst_[i]->axil;
+  while (m.busy()) step();
+  const AxilMaster::Result& r = m.result();
+  if (access.write && r.bresp != 0) fail("register write answered with BRESP " + std::to_string(r.bresp), "", "OKAY", hex(access.waddr));
+  if (access.read && r.rresp != 0) fail("register read answered with RRESP " + std::to_string(r.rresp), "", "OKAY", hex(access.raddr));
+  return r;
+}
+
+uint32_t Harness::read_reg(int i, uint32_t addr) { return access(i, {false, true, 0, 0, 0xf, addr}).rdata; }
+
+void Harness::write_reg(int i, uint32_t addr, uint32_t data, uint8_t strb) { access(i, {true, false, addr, data, strb, 0}); }
+
+void Harness::pass(const std::string& summary) {
+  std::printf("PASS %s seed=%llu cycles=%llu %s\n", g_test.name.c_str(), static_cast<unsigned long long>(g_test.seed),
+              static_cast<unsigned long long>(cycle), summary.c_str());
+  std::fflush(stdout);
+}
+
+}  // namespace gw

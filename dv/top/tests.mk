@@ -1,0 +1,97 @@
+# Top-level tests of gw_top on the C++ harness
+ifndef GW_TOP_MK
+GW_TOP_MK := 1
+
+include dv/model/tests.mk
+
+VERILATOR ?= verilator
+RTL_F     ?= rtl/gw.f
+MACRO_F   ?= dv/macros/macros.f
+CHK_F     ?= rtl/chk/gw_chk.f
+VLT       ?= rtl/lint/verilator.vlt
+
+# One harness build per instance count: top1 for one gw_top, top2 for two
+TOP_SOURCES ?= -f $(RTL_F) -f $(MACRO_F) -f $(CHK_F)
+TOP_RTL     := $(wildcard $(shell cat $(RTL_F) $(MACRO_F) $(CHK_F) 2>/dev/null)) dv/top/gw_harness.sv
+TOP_CPP     := dv/top/harness.cpp dv/top/tests.cpp
+TOP_EXTRA   ?=
+TOP_CFLAGS  := -std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/top
+TOP_VFLAGS  := --cc --exe --build -j $(VERIF_JOBS) --assert --x-assign unique --x-initial unique \
+               -Wno-fatal --top-module gw_harness $(wildcard $(VLT)) dv/top/gw_harness.vlt
+
+# Verilator's own make does not see the model library, so the old binary goes
+# first to force the link.
+$(VERIF_BUILD)/top%/Vgw_harness: $(MODEL_LIB) $(TOP_CPP) dv/top/harness.h $(TOP_RTL) $(TOP_EXTRA)
+	rm -f $@
+	$(VERILATOR) $(TOP_VFLAGS) --Mdir $(@D) -GINSTANCES=$* $(TOP_SOURCES) dv/top/gw_harness.sv \
+	  $(abspath $(TOP_CPP) $(TOP_EXTRA)) -CFLAGS "$(TOP_CFLAGS)" -LDFLAGS "$(abspath $(MODEL_LIB)) -lcrypto"
+
+# Every test has its own fixed seed. The acceptance runs in CI are sized to
+# keep the whole suite within a few minutes; top_long below runs the full
+# range of the requirements.
+TOP_TESTS := accept accept_mont lengths page_cross exact_fill exact_fill_col one_pad_row continuation empty \
+             back_to_back latency latency_mont latency_col latency_koalabear latency_goldilocks first_cycle \
+             reset_mid accept_koalabear accept_goldilocks accept_col read_error write_error malformed \
+             start_error abort record_error cring_full errors_random two_instances occupancy_row occupancy_col \
+             skip_cases abort_commit abort_outstanding_field reset_regs
+
+top_accept_ARGS             := +test=accept +seed=101 +batch=1:200:96 +batch=1:6:4096 +batch=1:3:1024
+top_accept_mont_ARGS        := +test=accept +seed=102 +mont +batch=1:200:96 +batch=1:6:4096 +tag=_mont
+top_lengths_ARGS            := +test=lengths +seed=103
+top_page_cross_ARGS         := +test=page_cross +seed=104
+top_exact_fill_ARGS         := +test=exact_fill +seed=105
+top_exact_fill_col_ARGS     := +test=exact_fill +seed=106 +layout=col +tag=_col
+top_one_pad_row_ARGS        := +test=one_pad_row +seed=107
+top_continuation_ARGS       := +test=continuation +seed=108
+top_empty_ARGS              := +test=empty +seed=109
+top_back_to_back_ARGS       := +test=back_to_back +seed=110
+top_latency_ARGS            := +test=latency +seed=111 +fixed
+top_latency_mont_ARGS       := +test=latency +seed=112 +fixed +mont +tag=_mont
+top_latency_col_ARGS        := +test=latency +seed=113 +fixed +layout=col +tag=_col
+top_latency_koalabear_ARGS  := +test=latency +seed=114 +fixed +field=koalabear +tag=_koalabear
+top_latency_goldilocks_ARGS := +test=latency +seed=115 +fixed +field=goldilocks +tag=_goldilocks
+top_first_cycle_ARGS        := +test=first_cycle +seed=116
+top_reset_mid_ARGS          := +test=reset_mid +seed=117
+top_accept_koalabear_ARGS   := +test=accept +seed=118 +field=koalabear +mont +batch=1:40:128 +batch=1:3:2048 \
+                               +tag=_koalabear
+top_accept_goldilocks_ARGS  := +test=accept +seed=119 +field=goldilocks +batch=1:30:128 +batch=1:2:1024 \
+                               +tag=_goldilocks
+top_accept_col_ARGS         := +test=accept +seed=120 +layout=col +batch=1:40:128 +batch=1:3:2048 +tag=_col
+top_read_error_ARGS         := +test=read_error +seed=121
+top_write_error_ARGS        := +test=write_error +seed=122
+top_malformed_ARGS          := +test=malformed +seed=123
+top_start_error_ARGS        := +test=start_error +seed=124
+top_abort_ARGS              := +test=abort +seed=125
+top_record_error_ARGS       := +test=record_error +seed=126
+top_cring_full_ARGS         := +test=cring_full +seed=127
+top_errors_random_ARGS      := +test=errors_random +seed=128 +rounds=10
+top_two_instances_ARGS      := +test=two_instances +seed=129 +rounds=3
+top_two_instances_BUILD     := 2
+top_occupancy_row_ARGS      := +test=occupancy +seed=130 +fixed +target=90 +tag=_row
+top_occupancy_col_ARGS      := +test=occupancy +seed=131 +fixed +layout=col +target=80 +tag=_col
+top_skip_cases_ARGS         := +test=skip_cases +seed=132
+top_abort_commit_ARGS       := +test=abort_commit +seed=133 +fixed
+top_abort_outstanding_field_ARGS := +test=abort_outstanding_field +seed=134
+top_reset_regs_ARGS         := +test=reset_regs +seed=135
+
+TESTS += $(addprefix top_,$(TOP_TESTS))
+
+# Parallel tests share one build, so the build goes through one lock
+$(addprefix test-top_,$(TOP_TESTS)): test-top_%:
+	@mkdir -p $(VERIF_BUILD)
+	flock $(VERIF_LOCK) $(VERIF_MAKE) $(VERIF_BUILD)/top$(or $(top_$*_BUILD),1)/Vgw_harness
+	$(VERIF_BUILD)/top$(or $(top_$*_BUILD),1)/Vgw_harness $(top_$*_ARGS)
+
+# Long acceptance run, outside make test: the full 1 to 200 messages of 0 to
+# 4 KiB on several seeds, canonical and Montgomery, far past the CI budget.
+TOP_LONG_SEEDS ?= 1 2 3 4
+.PHONY: test-top_long
+test-top_long:
+	@mkdir -p $(VERIF_BUILD)
+	flock $(VERIF_LOCK) $(VERIF_MAKE) $(VERIF_BUILD)/top1/Vgw_harness
+	set -e; for seed in $(TOP_LONG_SEEDS); do \
+	  $(VERIF_BUILD)/top1/Vgw_harness +test=accept +seed=$$seed +batches=3 +cont +tag=_long; \
+	  $(VERIF_BUILD)/top1/Vgw_harness +test=accept +seed=$$seed +batches=3 +mont +tag=_long_mont; \
+	done
+
+endif

@@ -1,0 +1,246 @@
+// Assertions on batch control and the completion writer, bound into every gw_desc
+module gw_desc_chk
+  import gw_pkg::*;
+#(
+    parameter int unsigned NumUnits = 9
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic cfg_start,
+    input logic cfg_active,
+    input logic cfg_stop,
+
+    input logic         desc_req_valid,
+    input logic         desc_req_ready,
+    input addr_t        desc_req_addr,
+    input logic  [32:0] desc_req_len,
+    input logic         desc_data_valid,
+    input logic         desc_data_ready,
+    input logic  [ 5:0] desc_data_bytes,
+    input logic         desc_data_last,
+
+    input logic         msg_req_valid,
+    input logic         msg_req_ready,
+    input addr_t        msg_req_addr,
+    input logic  [32:0] msg_req_len,
+
+    input logic             job_valid,
+    input logic             job_ready,
+    input job_kind_e        job_kind,
+    input logic      [32:0] job_len,
+    input slot_t            job_slot,
+    input logic             job_batch_last,
+
+    input logic     cpl_cmd_valid,
+    input logic     cpl_cmd_ready,
+    input addr_t    cpl_cmd_addr,
+    input logic     cpl_valid,
+    input logic     cpl_ready,
+    input cpl_rec_t cpl_record,
+    input logic     cpl_done,
+
+    input logic [NumUnits-1:0] unit_empty,
+    input logic                wr_idle,
+    input logic [        31:0] entries
+);
+
+  localparam int unsigned LineFifoDepth = 16;
+
+  logic desc_req_fire;
+  logic desc_beat_fire;
+  logic job_fire;
+  logic cmd_fire;
+
+  assign desc_req_fire = desc_req_valid && desc_req_ready;
+  assign desc_beat_fire = desc_data_valid && desc_data_ready;
+  assign job_fire = job_valid && job_ready;
+  assign cmd_fire = cpl_cmd_valid && cpl_cmd_ready;
+
+  // Handshakes hold their payload until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_req_valid && !desc_req_ready |=> desc_req_valid && $stable(
+      desc_req_addr
+  ) && $stable(
+      desc_req_len
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    msg_req_valid && !msg_req_ready |=> msg_req_valid && $stable(
+      msg_req_addr
+  ) && $stable(
+      msg_req_len
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && !job_ready |=> job_valid && $stable(
+      job_kind
+  ) && $stable(
+      job_len
+  ) && $stable(
+      job_slot
+  ) && $stable(
+      job_batch_last
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_cmd_valid && !cpl_cmd_ready |=> cpl_cmd_valid && $stable(
+      cpl_cmd_addr
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && !cpl_ready |=> cpl_valid && $stable(
+      cpl_record
+  ));
+
+  // Descriptor lines: aligned, whole descriptors, at most eight
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_req_valid |-> desc_req_addr[4:0] == '0 && desc_req_len[4:0] == '0
+      && desc_req_len != '0 && desc_req_len <= 33'd256);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_data_valid |-> desc_data_bytes == 6'd32);
+
+  // The last flag closes each line. Batch stop drops every line in flight.
+  logic [3:0] line_beats [LineFifoDepth];
+  logic [3:0] line_wr;
+  logic [3:0] line_rd;
+  logic [4:0] line_count;
+  logic [3:0] beats_seen;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg_stop) begin
+      line_wr <= '0;
+      line_rd <= '0;
+      line_count <= '0;
+      beats_seen <= '0;
+    end else begin
+      if (desc_req_fire) begin
+        line_beats[line_wr] <= 4'(desc_req_len[32:5]);
+        line_wr <= line_wr + 4'd1;
+      end
+      if (desc_beat_fire && line_count != '0) begin
+        if (beats_seen + 4'd1 == line_beats[line_rd]) begin
+          beats_seen <= '0;
+          line_rd <= line_rd + 4'd1;
+        end else begin
+          beats_seen <= beats_seen + 4'd1;
+        end
+      end
+      line_count <= line_count + 5'(desc_req_fire)
+                    - 5'(desc_beat_fire && line_count != '0
+                         && beats_seen + 4'd1 == line_beats[line_rd]);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || cfg_stop)
+    desc_beat_fire |-> line_count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || cfg_stop)
+    desc_beat_fire && line_count != '0
+      |-> desc_data_last == (beats_seen + 4'd1 == line_beats[line_rd]));
+  assert property (@(posedge clk) disable iff (!rst_n) line_count <= 5'(LineFifoDepth));
+
+  // Batch stop is held until the completion is posted and falls only then
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_stop && !cpl_done |=> cfg_stop);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      cfg_stop
+  ) && !cfg_stop |-> $past(
+      cpl_done
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_stop |-> cfg_active);
+
+  // One batch at a time, with exactly one completion request
+  logic        batch_open;
+  logic [ 1:0] batch_cmds;
+  logic        cpl_open;
+  logic [31:0] jobs;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      batch_open <= 1'b0;
+      batch_cmds <= '0;
+      cpl_open <= 1'b0;
+      jobs <= '0;
+    end else begin
+      if (cfg_start) begin
+        batch_open <= 1'b1;
+        batch_cmds <= '0;
+        jobs <= '0;
+      end else begin
+        if (cpl_done) begin
+          batch_open <= 1'b0;
+        end
+        if (cmd_fire && batch_cmds != 2'd3) begin
+          batch_cmds <= batch_cmds + 2'd1;
+        end
+        if (job_fire) begin
+          jobs <= jobs + 32'd1;
+        end
+      end
+      if (cmd_fire) begin
+        cpl_open <= 1'b1;
+      end else if (cpl_done) begin
+        cpl_open <= 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cfg_start |-> !batch_open && !cpl_open && !$past(
+      cfg_active
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_active && !cfg_start |-> batch_open);
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_fire |-> !cpl_open);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    batch_open && cpl_done |-> batch_cmds == 2'd1);
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_done |-> cpl_open);
+
+  // The record of a batch that ran is requested only once every unit is empty
+  // and every B is back
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_cmd_valid && !$past(
+      cpl_cmd_valid
+  ) && cfg_active |-> &unit_empty && wr_idle);
+
+  // Jobs: never more than the entries, and all of them for an OK batch
+  assert property (@(posedge clk) disable iff (!rst_n) job_fire |-> batch_open && jobs < entries);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_fire |-> job_slot == slot_t'(jobs) && job_batch_last == (jobs + 32'd1 == entries));
+  assert property (@(posedge clk) disable iff (!rst_n) batch_open && cpl_cmd_valid && !$past(
+      cpl_cmd_valid
+  ) && cpl_record.status == StatusOk |-> jobs == entries);
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid || msg_req_valid |-> cfg_active);
+
+endmodule
+
+bind gw_desc gw_desc_chk #(
+    .NumUnits(NumUnits)
+) u_gw_desc_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cfg_start      (cfg.start),
+    .cfg_active     (cfg.active),
+    .cfg_stop       (cfg.stop),
+    .desc_req_valid (desc_req.valid),
+    .desc_req_ready (desc_req.ready),
+    .desc_req_addr  (desc_req.addr),
+    .desc_req_len   (desc_req.len),
+    .desc_data_valid(desc_data.valid),
+    .desc_data_ready(desc_data.ready),
+    .desc_data_bytes(desc_data.bytes),
+    .desc_data_last (desc_data.last),
+    .msg_req_valid  (msg_req.valid),
+    .msg_req_ready  (msg_req.ready),
+    .msg_req_addr   (msg_req.addr),
+    .msg_req_len    (msg_req.len),
+    .job_valid      (job.valid),
+    .job_ready      (job.ready),
+    .job_kind       (job.kind),
+    .job_len        (job.len),
+    .job_slot       (job.slot),
+    .job_batch_last (job.batch_last),
+    .cpl_cmd_valid  (cpl.cmd_valid),
+    .cpl_cmd_ready  (cpl.cmd_ready),
+    .cpl_cmd_addr   (cpl.cmd_addr),
+    .cpl_valid      (cpl.valid),
+    .cpl_ready      (cpl.ready),
+    .cpl_record     (record),
+    .cpl_done       (cpl.done),
+    .unit_empty     (unit_empty),
+    .wr_idle        (wr_idle),
+    .entries        (entries)
+);

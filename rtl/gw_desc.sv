@@ -1,0 +1,642 @@
+// Descriptor fetch, batch control and completion writer
+//
+// A batch is handled in two passes. The check pass reads its descriptors from
+// the batch-start to the batch-end through gw_desc_check, and only a clean
+// batch raises cfg.start. The run pass reads the entries again and turns each
+// into its read requests and a job for gw_pad, one descriptor beat at a time,
+// so the next message is read while the current one is hashed. When the back
+// end has written everything, or after an error when every unit is empty, the
+// completion record is written, and a failed batch is followed by the search
+// for the next batch-start.
+module gw_desc
+  import gw_pkg::*;
+#(
+    parameter int unsigned INSTANCE_ID = 0,
+    parameter int unsigned NumUnits = 9
+) (
+    input logic clk,
+    input logic rst_n,
+
+    gw_ctl_if.desc   ctl,
+    gw_cfg_if.src    cfg,
+    gw_rdreq_if.src  desc_req,
+    gw_rddata_if.dst desc_data,
+    gw_rdreq_if.src  msg_req,
+    gw_job_if.src    job,
+    gw_wsrc_if.src   cpl,
+    gw_wsrc_if.mon   res_mon,
+
+    input logic [1:0] desc_resp,
+
+    input logic  [NumUnits-1:0] unit_empty,
+    input logic                 trace_done,
+    input logic                 table_done,
+    input logic                 wr_idle,
+    input logic                 wr_err,
+    input logic  [         1:0] wr_err_resp,
+    input addr_t                wr_err_addr,
+    input logic                 rd_err,
+    input logic  [         1:0] rd_err_resp,
+    input addr_t                rd_err_addr,
+
+    input logic      dring_head_write,
+    input ring_ptr_t dring_head_value,
+    input logic      cring_reset
+);
+
+  typedef enum logic [3:0] {
+    StIdle,
+    StHead,
+    StSetup,
+    StBody,
+    StCheckEnd,
+    StStart,
+    StRun,
+    StDrain,
+    StPrep,
+    StAddr,
+    StPost,
+    StReread,
+    StSearch,
+    StSearchEnd,
+    StHalted
+  } state_e;
+
+  state_e state;
+
+  // Ring geometry
+  function automatic ring_ptr_t index_mask(input logic [4:0] log2);
+    return ring_ptr_t'(((RingPtrW + 1)'(1) << log2) - (RingPtrW + 1)'(1));
+  endfunction
+
+  function automatic logic ring_on(input logic [4:0] log2);
+    return log2 != 5'd0 && log2 <= 5'(RingLog2Max);
+  endfunction
+
+  ring_ptr_t dring_index;
+  ring_ptr_t dring_full;
+  ring_ptr_t cring_index;
+  ring_ptr_t cring_full;
+
+  assign dring_index = index_mask(ctl.dring_log2);
+  assign dring_full  = {dring_index[RingPtrW-2:0], 1'b1};
+  assign cring_index = index_mask(ctl.cring_log2);
+  assign cring_full  = {cring_index[RingPtrW-2:0], 1'b1};
+
+  // Ring pointers owned here
+  ring_ptr_t head;
+  ring_ptr_t cring_tail;
+  ring_ptr_t cring_used;
+  logic      cring_room;
+  logic      can_start;
+
+  assign cring_used = (cring_tail - ctl.cring_head) & cring_full;
+  assign cring_room = (cring_used & ~cring_index) == '0;
+  assign can_start = state == StIdle && ctl.enable && !dring_head_write && ring_on(
+      ctl.dring_log2
+  ) && ring_on(
+      ctl.cring_log2
+  ) && head != ctl.dring_tail && cring_room;
+
+  // Descriptor beats
+  logic beat_ready;
+  logic beat_fire;
+  logic [3:0] beat_type;
+
+  assign beat_fire = desc_data.valid && beat_ready;
+  assign beat_type = desc_data.data[3:0];
+  assign desc_data.ready = beat_ready;
+
+  // Line reader
+  logic              fetch_go;
+  ring_ptr_t         fetch_go_ptr;
+  logic              fetch_go_bounded;
+  logic       [15:0] fetch_go_limit;
+  logic              fetch_set_limit;
+  logic              fetch_halt;
+  logic              fetch_idle;
+  logic              fetch_starved;
+  logic              stop_q;
+  logic              drain_settled;
+
+  // Check pass
+  logic              check_clear;
+  logic              check_beat;
+  logic              header_done;
+  logic              header_ok;
+  logic              check_idle;
+  logic              check_fault;
+  status_e           check_status;
+  malformed_e        check_reason;
+  logic       [15:0] check_offset;
+  logic       [ 1:0] check_resp;
+  logic              start_err;
+  logic              start_valid;
+  logic              end_found;
+  logic              end_irq;
+  logic       [31:0] entries;
+  rows_t             real_rows;
+  logic       [15:0] count;
+  logic       [15:0] tag;
+  logic       [15:0] offset;
+
+  assign check_beat = beat_fire && (state == StHead || (state == StBody && offset < count));
+
+  gw_desc_fetch u_fetch (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ring_base (ctl.dring_base),
+      .ring_log2 (ctl.dring_log2),
+      .ring_tail (ctl.dring_tail),
+      .go        (fetch_go),
+      .go_ptr    (fetch_go_ptr),
+      .go_bounded(fetch_go_bounded),
+      .go_limit  (fetch_go_limit),
+      .set_limit (fetch_set_limit),
+      .limit     (count),
+      .halt      (fetch_halt),
+      .stop      (stop_q),
+      .beat      (beat_fire && !stop_q),
+      .desc_req  (desc_req),
+      .idle      (fetch_idle),
+      .starved   (fetch_starved)
+  );
+
+  gw_desc_check u_check (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (check_clear),
+      .ring_log2   (ctl.dring_log2),
+      .beat_valid  (check_beat),
+      .beat_data   (desc_data.data),
+      .beat_err    (desc_data.err),
+      .beat_resp   (desc_resp),
+      .beat_offset (offset),
+      .header_done (header_done),
+      .header_ok   (header_ok),
+      .idle        (check_idle),
+      .fault       (check_fault),
+      .fault_status(check_status),
+      .fault_reason(check_reason),
+      .fault_offset(check_offset),
+      .fault_resp  (check_resp),
+      .start_err   (start_err),
+      .start_valid (start_valid),
+      .end_found   (end_found),
+      .end_irq     (end_irq),
+      .entries     (entries),
+      .real_rows   (real_rows),
+      .count       (count),
+      .layout      (cfg.layout),
+      .field       (cfg.field),
+      .encoding    (cfg.encoding),
+      .height      (cfg.height),
+      .col_stride  (cfg.col_stride),
+      .trace_base  (cfg.trace_base),
+      .result_base (cfg.result_base),
+      .mult_base   (cfg.mult_base),
+      .tag         (tag)
+  );
+
+  // Batch registers
+  ring_ptr_t         start_ptr;
+  ring_ptr_t         start_next;
+  ring_ptr_t         next_head;
+  ring_ptr_t         search_ptr;
+  logic              search_halt;
+  logic              abort_seen;
+  logic              active_q;
+  logic       [15:0] results;
+
+  logic              err_set;
+  status_e           err_status;
+  malformed_e        err_reason;
+  logic       [15:0] err_offset;
+  logic       [ 1:0] err_resp;
+  addr_t             err_addr;
+  logic              err_from_desc;
+  ring_ptr_t         err_index;
+  addr_t             cpl_addr;
+  logic              cmd_valid;
+  logic              data_valid;
+
+  // Run pass signals
+  logic              run_ready;
+  logic              run_first_step;
+  logic       [15:0] run_slot;
+  logic              dispatch_done;
+  logic              run_busy;
+
+  // Errors of a running batch, where a read or write error beats an abort
+  logic              run_phase;
+  logic              desc_fault;
+  logic              run_fault;
+  logic              run_abort;
+  logic              finish;
+  logic              all_empty;
+  logic              ends_armed;
+
+  assign all_empty = &unit_empty;
+  assign run_phase = state == StStart || state == StRun;
+  assign desc_fault = state == StRun && run_first_step && desc_data.valid && desc_data.err;
+  assign run_fault = (run_phase && rd_err) || desc_fault || (state == StRun && wr_err);
+  assign run_abort = run_phase && ctl.abort;
+  assign finish = state == StRun && ends_armed && dispatch_done && trace_done && table_done
+                  && results == entries[15:0] && wr_idle && all_empty && !run_fault;
+
+  // Run pass
+  gw_desc_run u_run (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (state == StStart),
+      .run       (state == StRun),
+      .hold      (run_fault || run_abort),
+      .entries   (entries[15:0]),
+      .beat_valid(desc_data.valid),
+      .beat_data (desc_data.data),
+      .beat_ready(run_ready),
+      .first_step(run_first_step),
+      .slot      (run_slot),
+      .done      (dispatch_done),
+      .busy      (run_busy),
+      .msg_req   (msg_req),
+      .job       (job)
+  );
+
+  // Posting
+  logic posted;
+  logic post_failed;
+  logic search_halted;
+  logic skip_by_count;
+
+  assign posted = state == StPost && cpl.done && !cpl.err;
+  assign post_failed = state == StPost && cpl.done && cpl.err;
+  assign search_halted = state == StSearchEnd && fetch_idle && search_halt;
+  assign skip_by_count = !err_set || end_found;
+
+  always_comb begin
+    case (state)
+      StSetup: beat_ready = 1'b0;
+      StRun:   beat_ready = run_ready;
+      default: beat_ready = 1'b1;
+    endcase
+  end
+
+  // Line reader commands
+  always_comb begin
+    fetch_go = 1'b0;
+    fetch_go_ptr = head;
+    fetch_go_bounded = 1'b0;
+    fetch_go_limit = '0;
+    case (state)
+      StIdle:  fetch_go = can_start;
+      StStart: begin
+        fetch_go = 1'b1;
+        fetch_go_ptr = start_next;
+        fetch_go_bounded = 1'b1;
+        fetch_go_limit = entries[15:0];
+      end
+      StPost: begin
+        fetch_go = posted && !skip_by_count;
+        fetch_go_ptr = start_err ? start_ptr : start_next;
+        fetch_go_bounded = start_err;
+        fetch_go_limit = 16'd1;
+      end
+      StReread: begin
+        fetch_go = beat_fire && !desc_data.err;
+        fetch_go_ptr = start_next;
+      end
+      default: ;
+    endcase
+  end
+
+  assign fetch_set_limit = state == StSetup && header_done && header_ok && !abort_seen;
+  assign fetch_halt = state == StCheckEnd || state == StDrain || state == StSearchEnd
+                      || (state == StRun && (run_fault || run_abort));
+  assign check_clear = can_start;
+
+  // Batch state machine
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= StIdle;
+      head <= '0;
+      cring_tail <= '0;
+      stop_q <= 1'b0;
+      active_q <= 1'b0;
+      abort_seen <= 1'b0;
+      search_halt <= 1'b0;
+      err_set <= 1'b0;
+      cmd_valid <= 1'b0;
+      data_valid <= 1'b0;
+    end else begin
+      if (cmd_valid && cpl.cmd_ready) begin
+        cmd_valid <= 1'b0;
+      end
+      if (data_valid && cpl.ready) begin
+        data_valid <= 1'b0;
+      end
+
+      // A batch runs from its batch-start on, so an abort counts from there
+      if (ctl.abort && (state == StSetup || state == StBody || state == StCheckEnd)) begin
+        abort_seen <= 1'b1;
+      end
+
+      case (state)
+        StIdle: begin
+          if (dring_head_write) begin
+            head <= dring_head_value;
+          end else if (can_start) begin
+            state <= StHead;
+          end
+          if (cring_reset) begin
+            cring_tail <= '0;
+          end
+          abort_seen <= 1'b0;
+          search_halt <= 1'b0;
+          err_set <= 1'b0;
+        end
+
+        StHead: begin
+          if (beat_fire) begin
+            state <= StSetup;
+          end
+        end
+
+        StSetup: begin
+          if (header_done) begin
+            state <= header_ok && !abort_seen && !ctl.abort ? StBody : StCheckEnd;
+          end
+        end
+
+        StBody: begin
+          if (check_fault || ctl.abort || offset == count) begin
+            state <= StCheckEnd;
+          end
+        end
+
+        // Beats still in flight are dropped and the pipeline settles
+        StCheckEnd: begin
+          if (fetch_idle && check_idle) begin
+            if (check_fault) begin
+              state   <= StPrep;
+              err_set <= 1'b1;
+            end else if (abort_seen || ctl.abort) begin
+              state   <= StPrep;
+              err_set <= 1'b1;
+            end else begin
+              state <= StStart;
+              active_q <= 1'b1;
+            end
+          end
+        end
+
+        StStart, StRun: begin
+          if (finish) begin
+            state <= StPrep;
+          end else if (run_fault || run_abort) begin
+            state   <= StDrain;
+            stop_q  <= 1'b1;
+            err_set <= 1'b1;
+          end else begin
+            state <= StRun;
+          end
+        end
+
+        StDrain: begin
+          if (drain_settled && all_empty && wr_idle && fetch_idle && !run_busy) begin
+            state <= StPrep;
+          end
+        end
+
+        // Commit point: nothing below reacts to an abort
+        StPrep: state <= StAddr;
+
+        StAddr: begin
+          state <= StPost;
+          cmd_valid <= 1'b1;
+          data_valid <= 1'b1;
+        end
+
+        StPost: begin
+          if (cpl.done) begin
+            stop_q   <= 1'b0;
+            active_q <= 1'b0;
+            if (cpl.err) begin
+              state <= StHalted;
+            end else begin
+              cring_tail <= (cring_tail + ring_ptr_t'(1)) & cring_full;
+              if (skip_by_count) begin
+                state <= StIdle;
+                head  <= next_head;
+              end else if (start_err) begin
+                state <= StReread;
+              end else begin
+                state <= StSearch;
+              end
+            end
+          end
+        end
+
+        StReread: begin
+          if (beat_fire) begin
+            if (desc_data.err) begin
+              state <= StSearchEnd;
+              search_halt <= 1'b1;
+            end else begin
+              state <= StSearch;
+            end
+          end
+        end
+
+        // First batch-start or batch-end after the failed batch-start
+        StSearch: begin
+          if (beat_fire) begin
+            if (desc_data.err) begin
+              state <= StSearchEnd;
+              search_halt <= 1'b1;
+            end else if (beat_type == DescBatchStart) begin
+              state <= StSearchEnd;
+              head  <= search_ptr;
+            end else if (beat_type == DescBatchEnd) begin
+              state <= StSearchEnd;
+              head  <= (search_ptr + ring_ptr_t'(1)) & dring_full;
+            end
+          end else if (fetch_starved && fetch_idle) begin
+            state <= StSearchEnd;
+            search_halt <= 1'b1;
+            head <= search_ptr;
+          end
+        end
+
+        StSearchEnd: begin
+          if (fetch_idle) begin
+            state <= search_halt ? StHalted : StIdle;
+          end
+        end
+
+        StHalted: begin
+          if (dring_head_write) begin
+            head <= dring_head_value;
+          end
+          if (cring_reset) begin
+            cring_tail <= '0;
+          end
+          if (ctl.restart) begin
+            state <= StIdle;
+          end
+        end
+
+        default: state <= StIdle;
+      endcase
+    end
+  end
+
+  // Offset of the next check pass beat from the batch-start
+  always_ff @(posedge clk) begin
+    if (!rst_n || can_start) begin
+      offset <= '0;
+    end else if (check_beat) begin
+      offset <= offset + 16'd1;
+    end
+  end
+
+  // Pointers and the error record
+  always_ff @(posedge clk) begin
+    if (can_start) begin
+      start_ptr <= head;
+      err_status <= StatusOk;
+      err_reason <= MalNone;
+      err_offset <= '0;
+      err_resp <= '0;
+      err_addr <= '0;
+      err_from_desc <= 1'b0;
+    end
+
+    if (state == StHead) begin
+      start_next <= (start_ptr + ring_ptr_t'(1)) & dring_full;
+    end
+
+    if (state == StCheckEnd && fetch_idle && check_idle && check_fault) begin
+      err_status <= check_status;
+      err_reason <= check_reason;
+      err_offset <= check_offset;
+      err_resp <= check_resp;
+      err_from_desc <= 1'b1;
+    end else if (state == StCheckEnd && fetch_idle && check_idle && (abort_seen || ctl.abort)) begin
+      err_status <= StatusAborted;
+    end
+
+    if (run_phase && !finish) begin
+      if (rd_err) begin
+        err_status <= StatusReadErr;
+        err_resp   <= rd_err_resp;
+        err_addr   <= rd_err_addr;
+      end else if (desc_fault) begin
+        err_status <= StatusReadErr;
+        err_offset <= run_slot + 16'd1;
+        err_resp <= desc_resp;
+        err_from_desc <= 1'b1;
+      end else if (state == StRun && wr_err) begin
+        err_status <= StatusWriteErr;
+        err_resp   <= wr_err_resp;
+        err_addr   <= wr_err_addr;
+      end else if (run_abort) begin
+        err_status <= StatusAborted;
+      end
+    end
+
+    if (state == StPrep) begin
+      err_index <= (start_ptr + ring_ptr_t'(err_offset)) & dring_index;
+      next_head <= (start_ptr + ring_ptr_t'(count)) & dring_full;
+    end
+
+    if (state == StAddr && err_from_desc) begin
+      err_addr <= ctl.dring_base + addr_t'({err_index, 5'd0});
+    end
+
+    if (state == StPost) begin
+      search_ptr <= start_next;
+    end else if (state == StSearch && beat_fire) begin
+      search_ptr <= (search_ptr + ring_ptr_t'(1)) & dring_full;
+    end
+  end
+
+  // Results counted on the result source. The done levels of the previous
+  // batch only count once both have been seen low in this one.
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == StStart) begin
+      results <= '0;
+      ends_armed <= 1'b0;
+    end else begin
+      if (res_mon.cmd_valid && res_mon.cmd_ready) begin
+        results <= results + 16'd1;
+      end
+      if (!trace_done && !table_done) begin
+        ends_armed <= 1'b1;
+      end
+    end
+  end
+
+  // Completion record
+  cpl_rec_t record;
+
+  always_comb begin
+    record = '0;
+    record.status = err_set ? err_status : StatusOk;
+    record.instance_id = 3'(INSTANCE_ID);
+    record.tag = start_valid ? tag : '0;
+    record.start_index = 16'(start_ptr & dring_index);
+    record.real_rows = err_set ? '0 : real_rows;
+    record.entries = entries;
+    record.err_offset = err_from_desc ? err_offset : '0;
+    record.err_reason = err_reason;
+    record.err_resp = err_resp;
+    record.err_addr_lo = err_addr[31:0];
+    record.err_addr_hi = err_addr[47:32];
+    record.phase = (cring_tail & ~cring_index) == '0;
+  end
+
+  assign cpl.cmd_valid = cmd_valid;
+  assign cpl.cmd_addr = cpl_addr;
+
+  // The ring registers cannot change while the block is busy, so the slot
+  // address holds for as long as it is needed
+  assign cpl_addr = ctl.cring_base + addr_t'({cring_tail & cring_index, 5'd0});
+  assign cpl.cmd_beats = 32'd1;
+  assign cpl.valid = data_valid;
+  assign cpl.data = data_t'(record);
+  assign cpl.strb = '1;
+
+  // Batch configuration
+  assign cfg.start = state == StStart;
+  assign cfg.active = active_q;
+  // The units answer batch stop from the cycle after it rises, so their empty
+  // flags are not sampled in the first drain cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_settled <= 1'b0;
+    end else begin
+      drain_settled <= state == StDrain;
+    end
+  end
+
+  assign cfg.stop = stop_q;
+  assign cfg.real_rows = real_rows;
+
+  // Pointers, status and events for gw_regs
+  assign ctl.dring_head = head;
+  assign ctl.cring_tail = cring_tail;
+  assign ctl.busy = !(state == StIdle || state == StHalted) || !wr_idle;
+  assign ctl.halted = state == StHalted;
+  assign ctl.ev_done = posted && (err_set || end_irq);
+  assign ctl.ev_error = (posted && err_set) || post_failed;
+  assign ctl.ev_halt = post_failed || search_halted;
+  assign ctl.err_valid = (posted && err_set) || post_failed;
+  assign ctl.err_code = post_failed ? StatusCplWriteErr : err_status;
+  assign ctl.err_reason = post_failed ? MalNone : err_reason;
+  assign ctl.err_index = post_failed ? '0 : err_offset;
+  assign ctl.err_addr = post_failed ? cpl_addr : err_addr;
+  assign ctl.cnt_batch = posted;
+  assign ctl.cnt_error = posted && err_set;
+
+endmodule

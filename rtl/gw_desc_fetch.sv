@@ -1,0 +1,170 @@
+// Descriptor line reader for gw_desc
+//
+// Reads the ring forward from a start pointer in lines of up to 8
+// descriptors, each line stopping at the tail, at the end of the ring and,
+// when bounded, at the limit. It keeps at most 16 descriptors in flight and
+// counts them back as gw_desc takes the beats. Batch stop makes gw_rdma drop
+// every descriptor read, so the count is cleared while stop is high.
+module gw_desc_fetch
+  import gw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input addr_t           ring_base,
+    input logic      [4:0] ring_log2,
+    input ring_ptr_t       ring_tail,
+
+    input logic             go,
+    input ring_ptr_t        go_ptr,
+    input logic             go_bounded,
+    input logic      [15:0] go_limit,
+    input logic             set_limit,
+    input logic      [15:0] limit,
+    input logic             halt,
+    input logic             stop,
+    input logic             beat,
+
+    gw_rdreq_if.src desc_req,
+
+    output logic idle,
+    output logic starved
+);
+
+  localparam int unsigned LineMax = 8;
+  localparam int unsigned InFlightMax = 16;
+  localparam int unsigned PtrCountW = RingPtrW;
+
+  typedef enum logic [1:0] {
+    LineWait,
+    LineSize,
+    LineIssue
+  } line_state_e;
+
+  typedef logic [PtrCountW-1:0] count_t;
+
+  line_state_e        state;
+  logic               active;
+  logic               bounded;
+  ring_ptr_t          ptr;
+  count_t             requested;
+  logic        [15:0] limit_q;
+  logic        [ 4:0] in_flight;
+
+  logic        [ 3:0] avail;
+  logic        [ 3:0] to_end;
+  logic        [ 3:0] left;
+  logic               req_valid;
+  addr_t              req_addr;
+  logic        [ 3:0] req_count;
+
+  ring_ptr_t          full_mask;
+  ring_ptr_t          index_mask;
+  count_t             ring_size;
+
+  assign ring_size  = count_t'((PtrCountW + 1)'(1) << ring_log2);
+  assign index_mask = ring_ptr_t'(ring_size - count_t'(1));
+  assign full_mask  = {index_mask[RingPtrW-2:0], 1'b1};
+
+  function automatic logic [3:0] clip(input count_t value);
+    return value >= count_t'(LineMax) ? 4'(LineMax) : value[3:0];
+  endfunction
+
+  function automatic logic [3:0] smaller(input logic [3:0] a, input logic [3:0] b);
+    return a < b ? a : b;
+  endfunction
+
+  logic       more;
+  logic       room;
+  logic [3:0] line_count;
+  logic       issue;
+
+  assign more = !bounded || requested < count_t'(limit_q);
+  assign room = in_flight <= 5'(InFlightMax - LineMax);
+  assign line_count = smaller(smaller(avail, to_end), left);
+  assign issue = state == LineSize && active && !halt && !stop && line_count != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= LineWait;
+      active <= 1'b0;
+      bounded <= 1'b0;
+      ptr <= '0;
+      requested <= '0;
+      limit_q <= '0;
+      starved <= 1'b0;
+      req_valid <= 1'b0;
+    end else begin
+      if (go) begin
+        active <= 1'b1;
+        bounded <= go_bounded;
+        limit_q <= go_limit;
+        ptr <= go_ptr;
+        requested <= '0;
+        starved <= 1'b0;
+      end else if (halt) begin
+        active <= 1'b0;
+      end else if (set_limit) begin
+        bounded <= 1'b1;
+        limit_q <= limit;
+      end
+
+      case (state)
+        LineWait: begin
+          if (active && !go && !halt && !stop && more && room) begin
+            state <= LineSize;
+          end
+        end
+        LineSize: begin
+          if (issue) begin
+            state <= LineIssue;
+            req_valid <= 1'b1;
+            ptr <= (ptr + ring_ptr_t'(line_count)) & full_mask;
+            requested <= requested + count_t'(line_count);
+            starved <= 1'b0;
+          end else begin
+            state   <= LineWait;
+            starved <= active && avail == '0;
+          end
+        end
+        LineIssue: begin
+          if (desc_req.ready) begin
+            state <= LineWait;
+            req_valid <= 1'b0;
+          end
+        end
+        default: state <= LineWait;
+      endcase
+    end
+  end
+
+  // Line bounds, each clipped to a line, one cycle ahead of the issue. The
+  // address is only loaded while no request is out.
+  always_ff @(posedge clk) begin
+    if (state == LineWait) begin
+      avail <= clip((ring_tail - ptr) & full_mask);
+      to_end <= clip(ring_size - count_t'(ptr & index_mask));
+      left <= bounded ? clip(count_t'(limit_q) - requested) : 4'(LineMax);
+      req_addr <= ring_base + addr_t'({ptr & index_mask, 5'd0});
+    end
+    if (issue) begin
+      req_count <= line_count;
+    end
+  end
+
+  // Descriptors in flight
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop) begin
+      in_flight <= '0;
+    end else begin
+      in_flight <= in_flight + (issue ? 5'(line_count) : 5'd0) - 5'(beat);
+    end
+  end
+
+  assign desc_req.valid = req_valid;
+  assign desc_req.addr = req_addr;
+  assign desc_req.len = 33'({req_count, 5'd0});
+
+  assign idle = state == LineWait && in_flight == '0 && !req_valid;
+
+endmodule

@@ -1,0 +1,365 @@
+// AXI4-Lite register file: ring registers, doorbell, interrupts, error log, counters
+//
+// The slave takes one access at a time. A write needs its address and data
+// together and is performed in the cycle it is accepted, so a read taken in
+// the next cycle already sees it, and when a read and a write arrive together
+// the write goes first. DRING_HEAD and CRING_TAIL live in gw_desc, which moves
+// them while a batch runs, and host writes reach it as one-cycle requests.
+module gw_regs
+  import gw_pkg::*;
+#(
+    parameter int unsigned INSTANCE_ID = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                 s_axil_awvalid,
+    output logic                 s_axil_awready,
+    input  logic [AxilAddrW-1:0] s_axil_awaddr,
+    input  logic [          2:0] s_axil_awprot,
+    input  logic                 s_axil_wvalid,
+    output logic                 s_axil_wready,
+    input  logic [AxilDataW-1:0] s_axil_wdata,
+    input  logic [          3:0] s_axil_wstrb,
+    output logic                 s_axil_bvalid,
+    input  logic                 s_axil_bready,
+    output logic [          1:0] s_axil_bresp,
+    input  logic                 s_axil_arvalid,
+    output logic                 s_axil_arready,
+    input  logic [AxilAddrW-1:0] s_axil_araddr,
+    input  logic [          2:0] s_axil_arprot,
+    output logic                 s_axil_rvalid,
+    input  logic                 s_axil_rready,
+    output logic [AxilDataW-1:0] s_axil_rdata,
+    output logic [          1:0] s_axil_rresp,
+
+    gw_ctl_if.regs ctl,
+
+    output logic      dring_head_write,
+    output ring_ptr_t dring_head_value,
+    output logic      cring_reset,
+
+    input logic cnt_block,
+    input logic cnt_beat,
+    input logic clearing,
+
+    output logic irq
+);
+
+  localparam int unsigned WordAddrW = AxilAddrW - 2;
+  localparam int unsigned IrqBits = 3;
+
+  typedef logic [WordAddrW-1:0] word_addr_t;
+
+  function automatic word_addr_t word(input logic [AxilAddrW-1:0] offset);
+    return offset[AxilAddrW-1:2];
+  endfunction
+
+  function automatic logic ring_enabled(input logic [4:0] log2);
+    return log2 != 5'd0 && log2 <= 5'(RingLog2Max);
+  endfunction
+
+  function automatic ring_ptr_t ring_mask(input logic [4:0] log2);
+    return ring_ptr_t'((RingPtrW + 1)'(2) << log2) - ring_ptr_t'(1);
+  endfunction
+
+  // State
+  logic                     bvalid;
+  logic                     rvalid;
+  logic       [       31:0] rdata;
+
+  logic                     enable;
+  logic                     abort_pulse;
+  logic                     restart_pulse;
+  logic       [       47:5] dring_base;
+  logic       [        4:0] dring_log2;
+  ring_ptr_t                dring_tail;
+  logic       [       47:5] cring_base;
+  logic       [        4:0] cring_log2;
+  ring_ptr_t                cring_head;
+
+  logic       [IrqBits-1:0] irq_status;
+  logic       [IrqBits-1:0] irq_enable;
+
+  logic                     err_valid;
+  logic       [        7:0] err_code;
+  logic       [        7:0] err_reason;
+  addr_t                    err_addr;
+
+  logic       [       31:0] cnt_batches;
+  logic       [       31:0] cnt_errors;
+  logic       [       31:0] cnt_blocks;
+  logic       [       31:0] cnt_beats;
+
+  // Access acceptance
+  logic                     responses_free;
+  logic                     write_accept;
+  logic                     read_accept;
+  word_addr_t               write_word;
+  logic       [       31:0] strobe_mask;
+  logic                     strobe_any;
+
+  assign responses_free = (!bvalid || s_axil_bready) && (!rvalid || s_axil_rready);
+  assign write_accept = rst_n && s_axil_awvalid && s_axil_wvalid && responses_free;
+  assign read_accept = rst_n && s_axil_arvalid && responses_free
+                       && !(s_axil_awvalid && s_axil_wvalid);
+
+  assign s_axil_awready = write_accept;
+  assign s_axil_wready = write_accept;
+  assign s_axil_arready = read_accept;
+  assign s_axil_bvalid = rst_n && bvalid;
+  assign s_axil_bresp = RespOkay;
+  assign s_axil_rvalid = rst_n && rvalid;
+  assign s_axil_rdata = rdata;
+  assign s_axil_rresp = RespOkay;
+
+  assign write_word = word(s_axil_awaddr);
+  assign strobe_any = |s_axil_wstrb;
+
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      strobe_mask[8*i+:8] = {8{s_axil_wstrb[i]}};
+    end
+  end
+
+  // Write strobes per register
+  logic hit_ctrl;
+  logic hit_dring_base_lo;
+  logic hit_dring_base_hi;
+  logic hit_dring_size;
+  logic hit_dring_head;
+  logic hit_dring_tail;
+  logic hit_cring_base_lo;
+  logic hit_cring_base_hi;
+  logic hit_cring_size;
+  logic hit_cring_head;
+  logic hit_irq_status;
+  logic hit_irq_enable;
+  logic hit_err_log;
+  logic ring_config_open;
+
+  // Ring geometry and the head are fixed while a batch runs
+  assign ring_config_open = !ctl.busy;
+
+  logic write_live;
+
+  assign write_live = write_accept && strobe_any;
+
+  always_comb begin
+    hit_ctrl = write_live && write_word == word(RegCtrl);
+    hit_dring_base_lo = write_live && ring_config_open && write_word == word(RegDringBaseLo);
+    hit_dring_base_hi = write_live && ring_config_open && write_word == word(RegDringBaseHi);
+    hit_dring_size = write_live && ring_config_open && write_word == word(RegDringSize);
+    hit_dring_head = write_live && ring_config_open && ring_enabled(dring_log2) &&
+        write_word == word(RegDringHead);
+    hit_dring_tail = write_live && ring_enabled(dring_log2) && write_word == word(RegDringTail);
+    hit_cring_base_lo = write_live && ring_config_open && write_word == word(RegCringBaseLo);
+    hit_cring_base_hi = write_live && ring_config_open && write_word == word(RegCringBaseHi);
+    hit_cring_size = write_live && ring_config_open && write_word == word(RegCringSize);
+    hit_cring_head = write_live && ring_enabled(cring_log2) && write_word == word(RegCringHead);
+    hit_irq_status = write_live && write_word == word(RegIrqStatus);
+    hit_irq_enable = write_live && write_word == word(RegIrqEnable);
+    hit_err_log = write_live && write_word == word(RegErrLog);
+  end
+
+  // Every register keeps the bytes whose strobe is clear
+  logic [31:0] written;
+  logic [31:0] kept;
+
+  assign written = s_axil_wdata & strobe_mask;
+  assign kept = ~strobe_mask;
+
+  // Pointer writes that land in gw_desc
+  ring_ptr_t head_value;
+
+  assign head_value = (ctl.dring_head & kept[RingPtrW-1:0]) | written[RingPtrW-1:0];
+  assign dring_head_write = hit_dring_head || hit_dring_size;
+  assign dring_head_value = hit_dring_size ? '0 : head_value & ring_mask(dring_log2);
+  assign cring_reset = hit_cring_size;
+
+  // Control and ring registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable <= 1'b0;
+      abort_pulse <= 1'b0;
+      restart_pulse <= 1'b0;
+      dring_base <= '0;
+      dring_log2 <= '0;
+      dring_tail <= '0;
+      cring_base <= '0;
+      cring_log2 <= '0;
+      cring_head <= '0;
+      irq_enable <= '0;
+    end else begin
+      abort_pulse   <= hit_ctrl && written[CtrlAbort];
+      restart_pulse <= hit_ctrl && written[CtrlRestart];
+      if (hit_ctrl) begin
+        enable <= (enable & kept[CtrlEnable]) | written[CtrlEnable];
+      end
+      if (hit_dring_base_lo) begin
+        dring_base[31:5] <= (dring_base[31:5] & kept[31:5]) | written[31:5];
+      end
+      if (hit_dring_base_hi) begin
+        dring_base[47:32] <= (dring_base[47:32] & kept[15:0]) | written[15:0];
+      end
+      if (hit_dring_size) begin
+        dring_log2 <= (dring_log2 & kept[4:0]) | written[4:0];
+        dring_tail <= '0;
+      end else if (hit_dring_tail) begin
+        dring_tail <= ((dring_tail & kept[RingPtrW-1:0]) | written[RingPtrW-1:0]) &
+            ring_mask(dring_log2);
+      end
+      if (hit_cring_base_lo) begin
+        cring_base[31:5] <= (cring_base[31:5] & kept[31:5]) | written[31:5];
+      end
+      if (hit_cring_base_hi) begin
+        cring_base[47:32] <= (cring_base[47:32] & kept[15:0]) | written[15:0];
+      end
+      if (hit_cring_size) begin
+        cring_log2 <= (cring_log2 & kept[4:0]) | written[4:0];
+        cring_head <= '0;
+      end else if (hit_cring_head) begin
+        cring_head <= ((cring_head & kept[RingPtrW-1:0]) | written[RingPtrW-1:0]) &
+            ring_mask(cring_log2);
+      end
+      if (hit_irq_enable) begin
+        irq_enable <= (irq_enable & kept[IrqBits-1:0]) | written[IrqBits-1:0];
+      end
+    end
+  end
+
+  // Interrupt status: a new event wins over a clear in the same cycle
+  logic [IrqBits-1:0] irq_events;
+  logic [IrqBits-1:0] irq_clear;
+
+  always_comb begin
+    irq_events = '0;
+    irq_events[IrqDone] = ctl.ev_done;
+    irq_events[IrqError] = ctl.ev_error;
+    irq_events[IrqHalt] = ctl.ev_halt;
+  end
+
+  assign irq_clear = hit_irq_status ? written[IrqBits-1:0] : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status <= '0;
+    end else begin
+      irq_status <= (irq_status & ~irq_clear) | irq_events;
+    end
+  end
+
+  assign irq = |(irq_status & irq_enable);
+
+  // Error log: the first error since the last clear, and a new one beats the clear
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_valid  <= 1'b0;
+      err_code   <= '0;
+      err_reason <= '0;
+      err_addr   <= '0;
+    end else if (ctl.err_valid && (!err_valid || hit_err_log)) begin
+      err_valid  <= 1'b1;
+      err_code   <= ctl.err_code;
+      err_reason <= ctl.err_reason;
+      err_addr   <= ctl.err_addr;
+    end else if (hit_err_log) begin
+      err_valid  <= 1'b0;
+      err_code   <= '0;
+      err_reason <= '0;
+      err_addr   <= '0;
+    end
+  end
+
+  // Counters
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cnt_batches <= '0;
+      cnt_errors  <= '0;
+      cnt_blocks  <= '0;
+      cnt_beats   <= '0;
+    end else begin
+      cnt_batches <= cnt_batches + 32'(ctl.cnt_batch);
+      cnt_errors  <= cnt_errors + 32'(ctl.cnt_error);
+      cnt_blocks  <= cnt_blocks + 32'(cnt_block);
+      cnt_beats   <= cnt_beats + 32'(cnt_beat);
+    end
+  end
+
+  // Read mux
+  logic [31:0] read_value;
+
+  always_comb begin
+    case (word(
+        s_axil_araddr
+    ))
+      word(RegId): read_value = {IdMagic, IdVersion, 5'd0, 3'(INSTANCE_ID)};
+      word(RegCtrl): read_value = {31'd0, enable};
+      word(
+          RegStatus
+      ): begin
+        read_value = '0;
+        read_value[StatusBusy] = ctl.busy;
+        read_value[StatusHalted] = ctl.halted;
+        read_value[StatusClearing] = clearing;
+      end
+      word(RegDringBaseLo): read_value = {dring_base[31:5], 5'd0};
+      word(RegDringBaseHi): read_value = {16'd0, dring_base[47:32]};
+      word(RegDringSize): read_value = {27'd0, dring_log2};
+      word(RegDringHead): read_value = 32'(ctl.dring_head);
+      word(RegDringTail): read_value = 32'(dring_tail);
+      word(RegCringBaseLo): read_value = {cring_base[31:5], 5'd0};
+      word(RegCringBaseHi): read_value = {16'd0, cring_base[47:32]};
+      word(RegCringSize): read_value = {27'd0, cring_log2};
+      word(RegCringHead): read_value = 32'(cring_head);
+      word(RegCringTail): read_value = 32'(ctl.cring_tail);
+      word(RegIrqStatus): read_value = {29'd0, irq_status};
+      word(RegIrqEnable): read_value = {29'd0, irq_enable};
+      word(RegErrLog): read_value = {15'd0, err_valid, err_reason, err_code};
+      word(RegErrAddrLo): read_value = err_addr[31:0];
+      word(RegErrAddrHi): read_value = {16'd0, err_addr[47:32]};
+      word(RegCntBatches): read_value = cnt_batches;
+      word(RegCntErrors): read_value = cnt_errors;
+      word(RegCntBlocks): read_value = cnt_blocks;
+      word(RegCntBeats): read_value = cnt_beats;
+      default: read_value = '0;
+    endcase
+  end
+
+  // Responses
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bvalid <= 1'b0;
+      rvalid <= 1'b0;
+    end else begin
+      if (write_accept) begin
+        bvalid <= 1'b1;
+      end else if (s_axil_bready) begin
+        bvalid <= 1'b0;
+      end
+      if (read_accept) begin
+        rvalid <= 1'b1;
+      end else if (s_axil_rready) begin
+        rvalid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_accept) begin
+      rdata <= read_value;
+    end
+  end
+
+  // Register state seen by gw_desc
+  assign ctl.enable = enable;
+  assign ctl.abort = abort_pulse;
+  assign ctl.restart = restart_pulse;
+  assign ctl.dring_base = {dring_base, 5'd0};
+  assign ctl.dring_log2 = dring_log2;
+  assign ctl.dring_tail = dring_tail;
+  assign ctl.cring_base = {cring_base, 5'd0};
+  assign ctl.cring_log2 = cring_log2;
+  assign ctl.cring_head = cring_head;
+
+endmodule

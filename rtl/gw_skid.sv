@@ -1,0 +1,46 @@
+// Two-entry skid buffer: full throughput with registered valid and ready
+module gw_skid #(
+  parameter int unsigned Width = 8
+) (
+  input  logic             clk,
+  input  logic             rst_n,
+  input  logic             flush,
+  input  logic             in_valid,
+  output logic             in_ready,
+  input  logic [Width-1:0] in_data,
+  output logic             out_valid,
+  input  logic             out_ready,
+  output logic [Width-1:0] out_data
+);
+
+  logic             spare_valid;
+  logic [Width-1:0] spare_data;
+
+  assign in_ready = !spare_valid;
+
+  // Control
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      out_valid   <= 1'b0;
+      spare_valid <= 1'b0;
+    end else begin
+      if (!out_valid || out_ready) begin
+        out_valid   <= in_valid || spare_valid;
+        spare_valid <= 1'b0;
+      end else if (in_valid && in_ready) begin
+        spare_valid <= 1'b1;
+      end
+    end
+  end
+
+  // Data
+  always_ff @(posedge clk) begin
+    if (!out_valid || out_ready) begin
+      out_data <= spare_valid ? spare_data : in_data;
+    end
+    if (in_valid && in_ready && out_valid && !out_ready) begin
+      spare_data <= in_data;
+    end
+  end
+
+endmodule

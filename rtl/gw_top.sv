@@ -1,0 +1,322 @@
+// Glasswort-SWE SHA-256 witness extractor, one instance
+module gw_top
+  import gw_pkg::*;
+#(
+  parameter int unsigned INSTANCE_ID = 0
+) (
+  input  logic clk,
+  input  logic rst_n,
+
+  // Register port
+  input  logic                 s_axil_awvalid,
+  output logic                 s_axil_awready,
+  input  logic [AxilAddrW-1:0] s_axil_awaddr,
+  input  logic [2:0]           s_axil_awprot,
+  input  logic                 s_axil_wvalid,
+  output logic                 s_axil_wready,
+  input  logic [31:0]          s_axil_wdata,
+  input  logic [3:0]           s_axil_wstrb,
+  output logic                 s_axil_bvalid,
+  input  logic                 s_axil_bready,
+  output logic [1:0]           s_axil_bresp,
+  input  logic                 s_axil_arvalid,
+  output logic                 s_axil_arready,
+  input  logic [AxilAddrW-1:0] s_axil_araddr,
+  input  logic [2:0]           s_axil_arprot,
+  output logic                 s_axil_rvalid,
+  input  logic                 s_axil_rready,
+  output logic [31:0]          s_axil_rdata,
+  output logic [1:0]           s_axil_rresp,
+
+  // Read master
+  output logic         m_axi_arvalid,
+  input  logic         m_axi_arready,
+  output addr_t        m_axi_araddr,
+  output logic [7:0]   m_axi_arlen,
+  output logic [2:0]   m_axi_arsize,
+  output logic [1:0]   m_axi_arburst,
+  output logic [3:0]   m_axi_arcache,
+  output logic [2:0]   m_axi_arprot,
+  input  logic         m_axi_rvalid,
+  output logic         m_axi_rready,
+  input  data_t        m_axi_rdata,
+  input  logic [1:0]   m_axi_rresp,
+  input  logic         m_axi_rlast,
+
+  // Write master
+  output logic         m_axi_awvalid,
+  input  logic         m_axi_awready,
+  output addr_t        m_axi_awaddr,
+  output logic [7:0]   m_axi_awlen,
+  output logic [2:0]   m_axi_awsize,
+  output logic [1:0]   m_axi_awburst,
+  output logic [3:0]   m_axi_awcache,
+  output logic [2:0]   m_axi_awprot,
+  output logic         m_axi_wvalid,
+  input  logic         m_axi_wready,
+  output data_t        m_axi_wdata,
+  output strb_t        m_axi_wstrb,
+  output logic         m_axi_wlast,
+  input  logic         m_axi_bvalid,
+  output logic         m_axi_bready,
+  input  logic [1:0]   m_axi_bresp,
+
+  output logic irq
+);
+
+  localparam int unsigned NumUnits = 9;
+
+  gw_ctl_if    ctl ();
+  gw_cfg_if    cfg ();
+  gw_rdreq_if  desc_req ();
+  gw_rddata_if desc_data ();
+  gw_rdreq_if  msg_req ();
+  gw_rddata_if pad_data ();
+  gw_job_if    job ();
+  gw_blk_if    blk ();
+  gw_sched_if  sched ();
+  gw_row_if    row ();
+  gw_cell_if   decomp_cells ();
+  gw_cell_if   tile_cells ();
+  gw_lkp_if    lkp ();
+  gw_redc_if   redc ();
+  gw_wsrc_if   trace_src ();
+  gw_wsrc_if   result_src ();
+  gw_wsrc_if   table_src ();
+  gw_wsrc_if   cpl_src ();
+
+  logic cnt_block;
+  logic cnt_beat;
+  logic clearing;
+  logic trace_done;
+  logic table_done;
+  logic wr_idle;
+  logic wr_err;
+  logic [1:0] wr_err_resp;
+  addr_t wr_err_addr;
+  logic rd_err;
+  logic [1:0] desc_resp;
+  logic dring_head_write;
+  ring_ptr_t dring_head_value;
+  logic cring_reset;
+  logic [1:0] rd_err_resp;
+  addr_t rd_err_addr;
+
+  logic rdma_empty;
+  logic pad_empty;
+  logic sched_empty;
+  logic round_empty;
+  logic decomp_empty;
+  logic mult_empty;
+  logic tile_empty;
+  logic fenc_empty;
+  logic wdma_empty;
+  logic [NumUnits-1:0] unit_empty;
+
+  assign unit_empty = {
+    rdma_empty, pad_empty, sched_empty, round_empty, decomp_empty,
+    mult_empty, tile_empty, fenc_empty, wdma_empty
+  };
+
+  // Control path
+  gw_regs #(
+    .INSTANCE_ID(INSTANCE_ID)
+  ) u_regs (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axil_awvalid(s_axil_awvalid),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_awaddr (s_axil_awaddr),
+    .s_axil_awprot (s_axil_awprot),
+    .s_axil_wvalid (s_axil_wvalid),
+    .s_axil_wready (s_axil_wready),
+    .s_axil_wdata  (s_axil_wdata),
+    .s_axil_wstrb  (s_axil_wstrb),
+    .s_axil_bvalid (s_axil_bvalid),
+    .s_axil_bready (s_axil_bready),
+    .s_axil_bresp  (s_axil_bresp),
+    .s_axil_arvalid(s_axil_arvalid),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_araddr (s_axil_araddr),
+    .s_axil_arprot (s_axil_arprot),
+    .s_axil_rvalid (s_axil_rvalid),
+    .s_axil_rready (s_axil_rready),
+    .s_axil_rdata  (s_axil_rdata),
+    .s_axil_rresp  (s_axil_rresp),
+    .ctl           (ctl),
+    .cnt_block     (cnt_block),
+    .cnt_beat      (cnt_beat),
+    .clearing      (clearing),
+    .dring_head_write(dring_head_write),
+    .dring_head_value(dring_head_value),
+    .cring_reset   (cring_reset),
+    .irq           (irq)
+  );
+
+  gw_desc #(
+    .INSTANCE_ID(INSTANCE_ID),
+    .NumUnits   (NumUnits)
+  ) u_desc (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .ctl        (ctl),
+    .cfg        (cfg),
+    .desc_req   (desc_req),
+    .desc_data  (desc_data),
+    .msg_req    (msg_req),
+    .job        (job),
+    .cpl        (cpl_src),
+    .res_mon    (result_src),
+    .unit_empty (unit_empty),
+    .trace_done (trace_done),
+    .table_done (table_done),
+    .wr_idle    (wr_idle),
+    .wr_err     (wr_err),
+    .wr_err_resp(wr_err_resp),
+    .wr_err_addr(wr_err_addr),
+    .rd_err     (rd_err),
+    .rd_err_resp(rd_err_resp),
+    .rd_err_addr(rd_err_addr),
+    .desc_resp  (desc_resp),
+    .dring_head_write(dring_head_write),
+    .dring_head_value(dring_head_value),
+    .cring_reset(cring_reset)
+  );
+
+  // Front end
+  gw_rdma u_rdma (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cfg          (cfg),
+    .desc_req     (desc_req),
+    .desc_data    (desc_data),
+    .desc_resp    (desc_resp),
+    .msg_req      (msg_req),
+    .pad_data     (pad_data),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_arlen  (m_axi_arlen),
+    .m_axi_arsize (m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_arcache(m_axi_arcache),
+    .m_axi_arprot (m_axi_arprot),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready),
+    .m_axi_rdata  (m_axi_rdata),
+    .m_axi_rresp  (m_axi_rresp),
+    .m_axi_rlast  (m_axi_rlast),
+    .rd_err       (rd_err),
+    .rd_err_resp  (rd_err_resp),
+    .rd_err_addr  (rd_err_addr),
+    .empty        (rdma_empty)
+  );
+
+  gw_pad u_pad (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .cfg     (cfg),
+    .job     (job),
+    .pad_data(pad_data),
+    .blk     (blk),
+    .empty   (pad_empty)
+  );
+
+  // Hash core
+  gw_sched u_sched (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .cfg  (cfg),
+    .blk  (blk),
+    .sched(sched),
+    .empty(sched_empty)
+  );
+
+  gw_round u_round (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .cfg       (cfg),
+    .sched     (sched),
+    .row       (row),
+    .res       (result_src),
+    .block_done(cnt_block),
+    .empty     (round_empty)
+  );
+
+  gw_decomp u_decomp (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .cfg  (cfg),
+    .row  (row),
+    .cells(decomp_cells),
+    .lkp  (lkp),
+    .empty(decomp_empty)
+  );
+
+  // Back end
+  gw_mult u_mult (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .cfg       (cfg),
+    .lkp       (lkp),
+    .redc      (redc),
+    .table_src (table_src),
+    .table_done(table_done),
+    .clearing  (clearing),
+    .empty     (mult_empty)
+  );
+
+  gw_tile u_tile (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .cfg       (cfg),
+    .rows_in   (decomp_cells),
+    .cells_out (tile_cells),
+    .cmd       (trace_src),
+    .trace_done(trace_done),
+    .empty     (tile_empty)
+  );
+
+  gw_fenc u_fenc (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .cfg  (cfg),
+    .cells(tile_cells),
+    .beat (trace_src),
+    .redc (redc),
+    .empty(fenc_empty)
+  );
+
+  gw_wdma u_wdma (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .cfg          (cfg),
+    .trace        (trace_src),
+    .res          (result_src),
+    .table_src    (table_src),
+    .cpl          (cpl_src),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_awaddr (m_axi_awaddr),
+    .m_axi_awlen  (m_axi_awlen),
+    .m_axi_awsize (m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_awcache(m_axi_awcache),
+    .m_axi_awprot (m_axi_awprot),
+    .m_axi_wvalid (m_axi_wvalid),
+    .m_axi_wready (m_axi_wready),
+    .m_axi_wdata  (m_axi_wdata),
+    .m_axi_wstrb  (m_axi_wstrb),
+    .m_axi_wlast  (m_axi_wlast),
+    .m_axi_bvalid (m_axi_bvalid),
+    .m_axi_bready (m_axi_bready),
+    .m_axi_bresp  (m_axi_bresp),
+    .idle         (wr_idle),
+    .wr_err       (wr_err),
+    .wr_err_resp  (wr_err_resp),
+    .wr_err_addr  (wr_err_addr),
+    .beat_sent    (cnt_beat),
+    .empty        (wdma_empty)
+  );
+
+endmodule
