@@ -151,8 +151,14 @@ Register map
 Registers are 32 bits wide at 4-byte aligned offsets. Address bits 1 and 0
 are ignored. A read of an unmapped offset returns 0, a write to one is
 ignored, and both get OKAY. A write updates only the bytes whose ``wstrb``
-bit is set. Reserved bits read as 0 and ignore writes. Every register resets
-to 0 except ``ID``.
+bit is set, and a write-1 bit (``CTRL.ABORT``, ``CTRL.RESTART``, the bits of
+``IRQ_STATUS``) acts only when its byte is enabled. A write with ``wstrb``
+all zero has no effect at all. Any other write to ``DRING_SIZE`` or
+``CRING_SIZE`` resets that ring's pointers, to ``DRING_TAIL`` rings the
+doorbell, and to ``ERR_LOG`` clears the log, whichever bytes are enabled.
+Reserved bits read as 0 and ignore writes. Every register resets to 0 except
+``ID`` and ``STATUS.CLEARING``, which reads 1 from the first cycle after reset
+until the counter clearing pass ends.
 
 The slave takes one access at a time. The write address and write data may
 arrive in either order or together, and a new access is accepted only after
@@ -614,8 +620,8 @@ status  name                      error address
                                   (descriptor, chaining state or message data)
 2       write error               ``awaddr`` of the burst whose B failed
 3       malformed                 address of the faulting descriptor
-4       overflow                  address of the entry that took the rows over
-                                  the height
+4       overflow                  address of the descriptor of the entry that
+                                  took the rows over the height
 5       aborted                   0
 6       completion write error    address of the record. This code appears
                                   only in ``ERR_LOG``, never in a record.
@@ -670,9 +676,13 @@ regions are written at most once and their values are not defined.
 Abort
 ~~~~~
 
-Writing 1 to ``CTRL.ABORT`` ends the running batch with status 5. An abort
-has no effect when no batch is running, when batch stop is already high, or
-after the commit point.
+Writing 1 to ``CTRL.ABORT`` ends the running batch with status 5. A batch
+runs from the fetch of its batch-start to its commit point. An abort has no
+effect when no batch is running, when batch stop is already high, or after
+the commit point. In particular, an abort written while a committed record's
+B is outstanding is dropped and does not carry over to the next batch, which
+is fetched only after that B. How many cycles pass between the ``CTRL``
+write and the stop is not specified.
 
 Commit point
 ~~~~~~~~~~~~

@@ -108,15 +108,16 @@ test                       what it checks
                            padding rows first, head and tail padding.
 ``desc_regs``              The register map field by field, same-cycle register
                            cases, first-cycle access after reset.
-``desc_malformed``         Every malformed reason, overflow, exact fill and the
-                           empty batch.
-``desc_skip_next_start``   The rules for finding the next batch: counts one short
-                           and one long, a corrupt batch-end, a count reaching the
-                           next batch's batch-end, the search reaching the tail.
-``desc_abort_commit``      Aborts before, at and after the commit point.
-``desc_cpl_write_error``   A completion write error, the halt and the restart.
-``desc_cring_full``        A full completion ring with a slow host. No record is
-                           overwritten, and full and empty are told apart.
+``desc_batches``           Every malformed reason, overflow, exact fill, the empty
+                           batch, and the rules for finding the next batch: counts
+                           one short and one long, a corrupt batch-end, a count
+                           reaching the next batch's batch-end, the search
+                           reaching the tail.
+``desc_errors``            Aborts before, at and after the commit point, a
+                           completion write error with the halt and the restart,
+                           and a full completion ring with a slow host (no record
+                           is overwritten, and full and empty are told apart).
+``desc_random``            Random rings with random faults and run-pass errors.
 =========================  ==========================================================
 
 Acceptance tests
@@ -124,36 +125,36 @@ Acceptance tests
 
 Each use case of the requirements has its acceptance tests at the top level.
 
-==============================  ====================================  ===================================================
-use case                        test                                  what it checks
-==============================  ====================================  ===================================================
-one precompile table per batch  ``top_accept``                        Random batches of 1 to 200 messages, lengths 0 to
-                                                                      4 KiB, row-major BabyBear canonical and Montgomery.
-                                                                      Trace, digests and table match the model byte for
-                                                                      byte, every digest matches OpenSSL, the checker
-                                                                      finds every row and lookup valid, and the recount
-                                                                      equals the written table.
-                                ``top_accept_col``                    The same in column-major BabyBear.
-                                ``top_accept_koala``,                 The same in KoalaBear and Goldilocks, both
-                                ``top_accept_gold``                   layouts.
-keeping the prover fed          ``make synth``                        Cells per instance and SRAM against the area
-                                                                      target.
-                                ``top_occupancy_row``,                W occupancy on a 64 KiB message (see
-                                ``top_occupancy_col``                 Performance).
-                                ``top_latency``                       55-byte message in a 128-row batch, in every
-                                                                      layout, field and encoding. Prints the cycles and
-                                                                      the bound and fails when over.
-errors and abort under traffic  ``top_error_random``                  SLVERR and DECERR injected at random read beats
-                                                                      and B responses while batches run.
-                                ``top_abort_random``                  Aborts written at random times.
-                                ``top_malformed``,                    Every malformed reason and an overflow, each
-                                ``top_overflow``                      followed by a good batch.
-several instances               ``top_two_instances``                 Two instances on one memory model with interleaved
-                                                                      batches. Neither writes into the other's regions,
-                                                                      and each completion carries its own instance
-                                                                      number. One instance is aborted and restarted
-                                                                      while the other runs.
-==============================  ====================================  ===================================================
+==============================  ===========================  ===================================================
+use case                        test                         what it checks
+==============================  ===========================  ===================================================
+one precompile table per batch  ``top_accept``,              Random batches of 1 to 200 messages, lengths 0 to
+                                ``top_accept_mont``          4 KiB, row-major BabyBear canonical and Montgomery.
+                                                             Trace, digests and table match the model byte for
+                                                             byte, every digest matches OpenSSL, the checker
+                                                             finds every row and lookup valid, and the recount
+                                                             equals the written table.
+                                ``top_accept_col``           The same in column-major BabyBear.
+                                ``top_accept_koalabear``,    The same in KoalaBear Montgomery and Goldilocks.
+                                ``top_accept_goldilocks``
+keeping the prover fed          ``make synth``               Cells per instance and SRAM against the area
+                                                             target.
+                                ``top_occupancy_row``,       W occupancy on a 64 KiB message (see
+                                ``top_occupancy_col``        Performance).
+                                ``top_latency`` and its      55-byte message in a 128-row batch, in every
+                                variants                     layout, field and encoding. Prints the cycles and
+                                                             the bound and fails when over.
+errors and abort under traffic  ``top_errors_random``        SLVERR and DECERR injected at random read beats
+                                                             and B responses, and aborts at random times,
+                                                             while batches run.
+                                ``top_malformed``            Every kind of malformed batch and an overflow,
+                                                             each followed by a good batch.
+several instances               ``top_two_instances``        Two instances on one memory model with interleaved
+                                                             batches. Neither writes into the other's regions,
+                                                             and each completion carries its own instance
+                                                             number. One instance is aborted and restarted
+                                                             while the other runs.
+==============================  ===========================  ===================================================
 
 For every error test, the batch must end with the right status, write
 nothing outside its trace, result and multiplicity regions, send W data for
@@ -168,17 +169,18 @@ test                           case
 =============================  ===============================================================
 ``top_lengths``                Messages of 0, 55, 56, 63 and 64 bytes, alone and in one batch.
 ``top_page_cross``             A message range that crosses a 4 KiB page at an odd address.
-``top_exact_fill``             Batches that exactly fill their height (130 and 1,040 rows),
-                               in row-major and column-major.
+``top_exact_fill``,            Batches that exactly fill their height (130 and 1,040 rows),
+``top_exact_fill_col``         in row-major and column-major.
 ``top_one_pad_row``            A batch that leaves exactly one padding row.
 ``top_continuation``           Continuation entries mixed with full messages.
-``top_abort_outstanding``      An abort while 32 write bursts are outstanding, then a batch in
-                               another field.
-``top_empty_batch``            A batch with no entries.
+``top_abort``                  An abort while 32 write bursts are outstanding, then batches
+                               in other fields (also ``top_abort_outstanding_field``).
+``top_empty``                  A batch with no entries.
 ``top_back_to_back``           Two batches posted with one doorbell.
-``top_reset_first_access``     A register access in the first cycle after reset.
-``top_reset_midtraffic``       A reset in mid-traffic, with the memory model's port reset
+``top_first_cycle``            A register access in the first cycle after reset.
+``top_reset_mid``              A reset in mid-traffic, with the memory model's port reset
                                alongside, then a good batch.
+``top_reset_regs``             Reset values, partial strobes and unmapped offsets.
 =============================  ===============================================================
 
 Error injection
@@ -189,20 +191,22 @@ Besides the random tests, each error path has a directed test.
 =============================  ===============================================================
 test                           case
 =============================  ===============================================================
-``top_read_error_midblock``    SLVERR on a message beat in mid-block, then a good batch.
-``top_write_error_table``      SLVERR on a B during the table flush, then a good batch.
-``top_start_read_error``       SLVERR on the batch-start beat, once (the re-read succeeds) and
-                               twice (the ring halts).
-``top_malformed_start``        A batch-start with Goldilocks and Montgomery, then a good batch.
-``top_count_short``            A count one short, then a good batch.
-``top_count_long``             A count one long, then a good batch.
-``top_skip_next_start``        A corrupt batch-end, and a count that reaches the next batch's
-                               batch-end. The next batch runs in both.
-``top_chain_in_result``        A continuation whose chaining state is an earlier result slot
-                               of its batch.
-``top_abort_commit``           Aborts in the cycle of the completion request and during the
-                               record's write.
-``top_cpl_write_error``        An error B on the completion record, then restart and a good
+``top_read_error``             SLVERR on a message beat in mid-block and on a chaining state,
+                               each followed by a good batch.
+``top_write_error``            Error B on a trace burst and on a table burst, each followed
+                               by a good batch.
+``top_start_error``            SLVERR on the batch-start beat, once (the re-read succeeds) and
+                               twice (the ring halts and is restarted).
+``top_malformed``              Goldilocks with Montgomery, a reserved bit, a count one short
+                               and one long, a height below 64, an overflow, a chaining state
+                               in the result region and a short column stride, each followed
+                               by a good batch.
+``top_skip_cases``             An undefined type where the batch-end should be, a count that
+                               reaches the next batch's batch-end, a count one short and one
+                               long. The next batch runs in every case.
+``top_abort_commit``           Aborts around the completion request and during the record's
+                               write, swept over the cycles around the last B.
+``top_record_error``           An error B on the completion record, then restart and a good
                                batch.
 ``top_cring_full``             A host that reads completions slowly. No record is overwritten.
 =============================  ===============================================================
