@@ -1,10 +1,11 @@
 // Expands each row record into the 49 cell groups of its trace row, one group
 // a cycle, and sends the lookups of every group that makes any. A constant
 // table keyed by group index and row kind picks the packed words or the two
-// nibble operands of the group, and the stage after it applies the nibble
-// operation and forms the cells and lookup indices. The record is double
-// buffered, so the next record is taken while the current row goes out and
-// rows follow each other without a gap.
+// nibble operands of the group, and the nibble operation, cells and lookup
+// indices are formed in the same cycle straight into the output registers.
+// Groups 0 to 20 read the record in place on the row interface, and we take
+// the record at group 21 after keeping only the words, carries and control
+// fields that the later groups use.
 module gw_decomp
   import gw_pkg::*;
 (
@@ -21,6 +22,25 @@ module gw_decomp
   localparam int unsigned NibbleW = 4;
   localparam int unsigned WordW = 32;
   localparam logic [RoundW-1:0] FinalRound = RoundW'(RoundRows);
+  // Taking the record at group 21, which reads nothing from the interface,
+  // leaves gw_round the 28 remaining groups to form the next record. A round
+  // needs 18 cycles, but the first round of a new entry needs up to 27, and
+  // rows must go out without a gap between blocks too.
+  localparam logic [GroupIdxW-1:0] TakeGroup = GroupIdxW'(21);
+
+  // Words read after the record is taken, in both row kinds
+  localparam int unsigned KeptWords = 8;
+  localparam int unsigned KeptA = 0;
+  localparam int unsigned KeptB = 1;
+  localparam int unsigned KeptC = 2;
+  localparam int unsigned KeptE = 3;
+  localparam int unsigned KeptF = 4;
+  localparam int unsigned KeptG = 5;
+  localparam int unsigned KeptW2 = 6;
+  localparam int unsigned KeptW15 = 7;
+  localparam int unsigned KeptIndex[KeptWords] = '{
+    RecA, RecB, RecC, RecE, RecF, RecG, RecW2, RecW15
+  };
 
   typedef logic [WordW-1:0] word_t;
 
@@ -227,60 +247,52 @@ module gw_decomp
     return (x >> amount) | (x << (WordW - amount));
   endfunction
 
-  // Record buffers
-  row_rec_t                 next_rec;
-  logic                     next_valid;
-  row_rec_t                 cur_rec;
-  logic                     cur_valid;
-  logic     [GroupIdxW-1:0] group_idx;
+  // Row state and the part of the record kept after it is taken
+  logic                 taken_q;
+  logic [GroupIdxW-1:0] group_idx;
+  word_t                keep_q    [KeptWords];
+  logic [RecCarries-1:0][CarryW-1:0] carry_q;
+  row_ctrl_t            ctrl_q;
 
-  logic                     fire;
-  logic                     row_done;
-  logic                     next_to_cur;
+  logic                 cur_valid;
+  logic                 keep;
+  logic                 load;
+  logic                 row_done;
+  logic                 row_take;
 
   // No ready while in reset, and every record is taken and dropped during a
-  // batch stop.
-  assign row.ready   = rst_n && (!next_valid || cfg.stop);
-  assign row_done    = group_idx == LastGroup;
-  assign next_to_cur = next_valid && (!cur_valid || (fire && row_done));
+  // batch stop. Otherwise ready depends only on our own registers, and gw_round
+  // holds the record steady until it is taken.
+  assign row.ready = rst_n && (cfg.stop || (!taken_q && group_idx == TakeGroup));
+  assign row_done  = group_idx == LastGroup;
+  assign row_take  = row.valid && row.ready && !cfg.stop;
+  assign cur_valid = taken_q || row.valid;
+  assign keep      = !taken_q && group_idx == '0;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      next_valid <= 1'b0;
-    end else if (cfg.stop) begin
-      next_valid <= 1'b0;
-    end else if (row.valid && row.ready) begin
-      next_valid <= 1'b1;
-    end else if (next_to_cur) begin
-      next_valid <= 1'b0;
+    if (!rst_n || cfg.stop) begin
+      taken_q   <= 1'b0;
+      group_idx <= '0;
+    end else begin
+      if (load) begin
+        group_idx <= row_done ? '0 : group_idx + 1'b1;
+      end
+      if (load && row_done) begin
+        taken_q <= 1'b0;
+      end else if (row_take) begin
+        taken_q <= 1'b1;
+      end
     end
   end
 
+  // The copy follows the interface until group 0 goes out
   always_ff @(posedge clk) begin
-    if (row.valid && !next_valid) begin
-      next_rec <= row.rec;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cur_valid <= 1'b0;
-      group_idx <= '0;
-    end else if (cfg.stop) begin
-      cur_valid <= 1'b0;
-      group_idx <= '0;
-    end else if (next_to_cur) begin
-      cur_valid <= 1'b1;
-      group_idx <= '0;
-    end else if (fire) begin
-      cur_valid <= !row_done;
-      group_idx <= row_done ? '0 : group_idx + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (next_to_cur) begin
-      cur_rec <= next_rec;
+    if (keep) begin
+      for (int i = 0; i < KeptWords; i++) begin
+        keep_q[i] <= row.rec.word[KeptIndex[i]];
+      end
+      carry_q <= row.rec.carry;
+      ctrl_q <= row.rec.ctrl;
     end
   end
 
@@ -307,14 +319,14 @@ module gw_decomp
   word_t  carry_hi;
   group_t control;
 
-  assign word_a            = cur_rec.word[RecA];
-  assign word_b            = cur_rec.word[RecB];
-  assign word_c            = cur_rec.word[RecC];
-  assign word_e            = cur_rec.word[RecE];
-  assign word_f            = cur_rec.word[RecF];
-  assign word_g            = cur_rec.word[RecG];
-  assign word_w2           = cur_rec.word[RecW2];
-  assign word_w15          = cur_rec.word[RecW15];
+  assign word_a            = keep_q[KeptA];
+  assign word_b            = keep_q[KeptB];
+  assign word_c            = keep_q[KeptC];
+  assign word_e            = keep_q[KeptE];
+  assign word_f            = keep_q[KeptF];
+  assign word_g            = keep_q[KeptG];
+  assign word_w2           = keep_q[KeptW2];
+  assign word_w15          = keep_q[KeptW15];
 
   assign big_sigma0_part   = rotr(word_a, 2) ^ rotr(word_a, 13);
   assign big_sigma1_part   = rotr(word_e, 6) ^ rotr(word_e, 11);
@@ -331,10 +343,10 @@ module gw_decomp
   // must read zero whatever the record holds in those slots.
   always_comb begin
     for (int lane = 0; lane < GroupCells; lane++) begin
-      carry_lo[NibbleW*lane+:NibbleW] = NibbleW'(cur_rec.carry[lane]);
-      carry_hi[NibbleW*lane+:NibbleW] = NibbleW'(cur_rec.carry[GroupCells+lane]);
+      carry_lo[NibbleW*lane+:NibbleW] = NibbleW'(carry_q[lane]);
+      carry_hi[NibbleW*lane+:NibbleW] = NibbleW'(carry_q[GroupCells+lane]);
     end
-    if (!cur_rec.ctrl.final_row) begin
+    if (!ctrl_q.final_row) begin
       carry_lo[WordW-1-:2*NibbleW] = '0;
     end
   end
@@ -342,13 +354,13 @@ module gw_decomp
   always_comb begin
     control           = '0;
     control[CtlReal]  = cell_t'(1'b1);
-    control[CtlRound] = cur_rec.ctrl.final_row ? cell_t'(FinalRound) : cell_t'(cur_rec.ctrl.round);
-    control[CtlFinal] = cell_t'(cur_rec.ctrl.final_row);
-    control[CtlSched] = cell_t'(!cur_rec.ctrl.final_row && cur_rec.ctrl.round >= 6'd16);
-    control[CtlFirst] = cell_t'(cur_rec.ctrl.first);
-    control[CtlLast]  = cell_t'(cur_rec.ctrl.last);
-    control[CtlCont]  = cell_t'(cur_rec.ctrl.cont);
-    control[CtlSlot]  = cur_rec.ctrl.slot;
+    control[CtlRound] = ctrl_q.final_row ? cell_t'(FinalRound) : cell_t'(ctrl_q.round);
+    control[CtlFinal] = cell_t'(ctrl_q.final_row);
+    control[CtlSched] = cell_t'(!ctrl_q.final_row && ctrl_q.round >= 6'd16);
+    control[CtlFirst] = cell_t'(ctrl_q.first);
+    control[CtlLast]  = cell_t'(ctrl_q.last);
+    control[CtlCont]  = cell_t'(ctrl_q.cont);
+    control[CtlSlot]  = ctrl_q.slot;
   end
 
   // Operand selection
@@ -357,14 +369,14 @@ module gw_decomp
   word_t        opd_p;
   word_t        opd_q;
 
-  assign cur_entry = cur_rec.ctrl.final_row ? final_entry(group_idx) : round_entry(group_idx);
+  assign cur_entry = ctrl_q.final_row ? final_entry(group_idx) : round_entry(group_idx);
 
   always_comb begin
     case (cur_entry.quad)
-      QuadWords0:     cur_quad = group_t'(cur_rec.word[3:0]);
-      QuadWords4:     cur_quad = group_t'(cur_rec.word[7:4]);
-      QuadWords8:     cur_quad = group_t'(cur_rec.word[11:8]);
-      QuadWords12:    cur_quad = group_t'(cur_rec.word[15:12]);
+      QuadWords0:     cur_quad = group_t'(row.rec.word[3:0]);
+      QuadWords4:     cur_quad = group_t'(row.rec.word[7:4]);
+      QuadWords8:     cur_quad = group_t'(row.rec.word[11:8]);
+      QuadWords12:    cur_quad = group_t'(row.rec.word[15:12]);
       QuadBigSigma:   cur_quad = group_t'({majority, choose, big_sigma1, big_sigma0});
       QuadSmallSigma: cur_quad = group_t'({{2 * WordW{1'b0}}, small_sigma1, small_sigma0});
       QuadControl:    cur_quad = control;
@@ -414,59 +426,19 @@ module gw_decomp
     endcase
   end
 
-  // Operand stage
-  logic                    sel_valid;
-  logic                    sel_take;
-  logic                    sel_limb;
-  group_t                  sel_quad;
-  word_t                   sel_p;
-  word_t                   sel_q;
-  limb_op_e                sel_op;
-  logic     [         1:0] sel_shift;
-  lkp_idx_t                sel_lkp_base;
-  logic                    sel_lkp_use_p;
-  logic     [LkpLanes-1:0] sel_lkp_lanes;
-  logic                    sel_row_end;
-  logic                    sel_last;
-  logic                    sel_has_lkp;
-  logic                    load;
+  // Group lookups
+  logic has_lkp;
+  logic last_lkp;
 
-  assign sel_take    = !sel_valid || load;
-  assign fire        = cur_valid && sel_take;
-  assign sel_has_lkp = |sel_lkp_lanes || sel_last;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sel_valid <= 1'b0;
-    end else if (cfg.stop) begin
-      sel_valid <= 1'b0;
-    end else if (sel_take) begin
-      sel_valid <= fire;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fire) begin
-      sel_limb      <= cur_entry.limb;
-      sel_quad      <= cur_quad;
-      sel_p         <= opd_p;
-      sel_q         <= opd_q;
-      sel_op        <= cur_entry.op;
-      sel_shift     <= cur_entry.shift;
-      sel_lkp_base  <= cur_entry.lkp_base;
-      sel_lkp_use_p <= cur_entry.lkp_use_p;
-      sel_lkp_lanes <= cur_entry.lkp_lanes;
-      sel_row_end   <= row_done;
-      sel_last      <= row_done && cur_rec.ctrl.final_row && cur_rec.ctrl.batch_last;
-    end
-  end
+  assign last_lkp = row_done && ctrl_q.final_row && ctrl_q.batch_last;
+  assign has_lkp  = |cur_entry.lkp_lanes || last_lkp;
 
   // Nibble operations, cells and lookup indices
   group_t                  group_cells;
   lkp_idx_t [LkpLanes-1:0] idx;
   logic     [ NibbleW-1:0] nibble_lo_mask;
 
-  assign nibble_lo_mask = NibbleW'((1 << sel_shift) - 1);
+  assign nibble_lo_mask = NibbleW'((1 << cur_entry.shift) - 1);
 
   always_comb begin
     for (int lane = 0; lane < GroupCells; lane++) begin
@@ -474,20 +446,20 @@ module gw_decomp
       logic [NibbleW-1:0] nibble_q;
       logic [NibbleW-1:0] limb;
 
-      nibble_p = sel_p[NibbleW*lane+:NibbleW];
-      nibble_q = sel_q[NibbleW*lane+:NibbleW];
-      case (sel_op)
+      nibble_p = opd_p[NibbleW*lane+:NibbleW];
+      nibble_q = opd_q[NibbleW*lane+:NibbleW];
+      case (cur_entry.op)
         LimbXor:     limb = nibble_p ^ nibble_q;
         LimbAnd:     limb = nibble_p & nibble_q;
         LimbAndNot:  limb = ~nibble_p & nibble_q;
         LimbSplitLo: limb = nibble_q & nibble_lo_mask;
-        LimbSplitHi: limb = nibble_q >> sel_shift;
+        LimbSplitHi: limb = nibble_q >> cur_entry.shift;
         default:     limb = nibble_q;
       endcase
 
-      group_cells[lane] = sel_limb ? cell_t'(limb) : sel_quad[lane];
-      idx[lane] = sel_lkp_base | lkp_idx_t'(nibble_q);
-      if (sel_lkp_use_p) begin
+      group_cells[lane] = cur_entry.limb ? cell_t'(limb) : cur_quad[lane];
+      idx[lane] = cur_entry.lkp_base | lkp_idx_t'(nibble_q);
+      if (cur_entry.lkp_use_p) begin
         idx[lane] = idx[lane] | lkp_idx_t'({nibble_p, 4'd0});
       end
     end
@@ -505,7 +477,7 @@ module gw_decomp
   assign goldilocks = cfg.field == FieldGoldilocks;
   assign cell_free  = !cell_valid || (cells.ready && !goldilocks);
   assign lkp_free   = !lkp_valid || lkp.ready;
-  assign load       = sel_valid && cell_free && (lkp_free || !sel_has_lkp) && !cfg.stop;
+  assign load       = cur_valid && cell_free && (lkp_free || !has_lkp) && !cfg.stop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -520,7 +492,7 @@ module gw_decomp
       end else if (cells.ready) begin
         cell_valid <= 1'b0;
       end
-      if (load && sel_has_lkp) begin
+      if (load && has_lkp) begin
         lkp_valid <= 1'b1;
       end else if (lkp.ready) begin
         lkp_valid <= 1'b0;
@@ -531,12 +503,12 @@ module gw_decomp
   always_ff @(posedge clk) begin
     if (load) begin
       cells.cells   <= group_cells;
-      cells.row_end <= sel_row_end;
+      cells.row_end <= row_done;
     end
-    if (load && sel_has_lkp) begin
-      lkp.lane_valid <= sel_lkp_lanes;
+    if (load && has_lkp) begin
+      lkp.lane_valid <= cur_entry.lkp_lanes;
       lkp.idx        <= idx;
-      lkp.last       <= sel_last;
+      lkp.last       <= last_lkp;
     end
   end
 
@@ -544,6 +516,6 @@ module gw_decomp
   assign cells.mask = '1;
   assign lkp.valid = lkp_valid;
 
-  assign empty = !(next_valid || cur_valid || sel_valid || cell_valid || lkp_valid);
+  assign empty = !(taken_q || group_idx != '0 || cell_valid || lkp_valid);
 
 endmodule

@@ -385,17 +385,23 @@ module gw_round
     end
   end
 
-  // Chaining state. It takes the block's start state at round 0 and H_out
-  // during the finalization. A following block of the same entry copies
-  // H_out back into the working registers by rotating both sets once more.
+  // Chaining state. Chaining words shift into it alongside the working
+  // registers, so it holds the block's start state without a copy at round
+  // 0, and it takes H_out during the finalization. A following block of the
+  // same entry copies H_out back into the working registers by rotating both
+  // sets once more, which leaves H_out here as that block's start state.
   always_ff @(posedge clk) begin
-    if (round_fire && (round_q == '0)) begin
-      chain_q <= work_q;
-    end else if (rotate) begin
+    if (chain_fire || rotate) begin
       for (int i = 0; i < StateWords - 1; i++) begin
         chain_q[i] <= chain_q[i+1];
       end
-      chain_q[StateWords-1] <= final_carry ? cpa_word : chain_q[0];
+      if (chain_fire) begin
+        chain_q[StateWords-1] <= sched.chain_word;
+      end else if (final_carry) begin
+        chain_q[StateWords-1] <= cpa_word;
+      end else begin
+        chain_q[StateWords-1] <= chain_q[0];
+      end
     end
   end
 

@@ -21,13 +21,12 @@ module gw_decomp_chk
     input logic                      lkp_last,
     input logic                      empty,
     // Pipeline internals
-    input logic                      cur_valid,
+    input logic                      taken,
     input logic     [ GroupIdxW-1:0] group_idx,
     input logic                      cur_final,
     input logic                      cur_batch_last,
-    input logic                      fire,
     input logic                      load,
-    input logic                      sel_has_lkp
+    input logic                      has_lkp
 );
 
   localparam logic [GroupIdxW-1:0] LastGroup = GroupIdxW'(RowGroups - 1);
@@ -55,10 +54,7 @@ module gw_decomp_chk
     return 1'b1;
   endfunction
 
-  // Group shadows along the pipeline
-  logic [GroupIdxW-1:0] sel_group;
-  logic                 sel_final;
-  logic                 sel_batch_last;
+  // Group shadows of the output registers
   logic [GroupIdxW-1:0] cell_group;
   logic [GroupIdxW-1:0] lkp_group;
   logic                 lkp_final;
@@ -67,18 +63,13 @@ module gw_decomp_chk
   logic                 cell_fire_prev;
 
   always_ff @(posedge clk) begin
-    if (fire) begin
-      sel_group      <= group_idx;
-      sel_final      <= cur_final;
-      sel_batch_last <= cur_batch_last;
-    end
     if (load) begin
-      cell_group <= sel_group;
+      cell_group <= group_idx;
     end
-    if (load && sel_has_lkp) begin
-      lkp_group      <= sel_group;
-      lkp_final      <= sel_final;
-      lkp_batch_last <= sel_batch_last;
+    if (load && has_lkp) begin
+      lkp_group      <= group_idx;
+      lkp_final      <= cur_final;
+      lkp_batch_last <= cur_batch_last;
     end
   end
 
@@ -121,6 +112,15 @@ module gw_decomp_chk
       lkp_last
   ));
 
+  // Groups 0 to 20 read the record in place
+  a_row_held :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    !taken && group_idx != '0 |-> row_valid);
+
+  a_take_group :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    row_valid && row_ready |-> group_idx == GroupIdxW'(21));
+
   a_cell_mask :
   assert property (@(posedge clk) disable iff (!rst_n) cell_valid |-> cell_mask == '1);
 
@@ -143,8 +143,8 @@ module gw_decomp_chk
   // Lookups
   a_lookup_sent :
   assert property (@(posedge clk) disable iff (!rst_n || stop) load && lookup_lanes(
-      sel_group, sel_final
-  ) != '0 |-> sel_has_lkp);
+      group_idx, cur_final
+  ) != '0 |-> has_lkp);
 
   a_lookup_lanes :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
@@ -164,14 +164,14 @@ module gw_decomp_chk
   // Batch stop and empty
   a_stop_drops :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stop |=> !cell_valid && !lkp_valid && !cur_valid);
+    stop |=> !cell_valid && !lkp_valid && !taken && group_idx == '0);
 
   a_stop_takes :
   assert property (@(posedge clk) disable iff (!rst_n) stop |-> row_ready);
 
   a_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-    empty |-> !cell_valid && !lkp_valid && !cur_valid);
+    empty |-> !cell_valid && !lkp_valid && !taken && group_idx == '0);
 
   // Rounds 0 to 15 carry no schedule words
   a_early_schedule :
@@ -202,11 +202,10 @@ bind gw_decomp gw_decomp_chk u_gw_decomp_chk (
     .lkp_idx       (lkp.idx),
     .lkp_last      (lkp.last),
     .empty         (empty),
-    .cur_valid     (cur_valid),
+    .taken         (taken_q),
     .group_idx     (group_idx),
-    .cur_final     (cur_rec.ctrl.final_row),
-    .cur_batch_last(cur_rec.ctrl.batch_last),
-    .fire          (fire),
+    .cur_final     (ctrl_q.final_row),
+    .cur_batch_last(ctrl_q.batch_last),
     .load          (load),
-    .sel_has_lkp   (sel_has_lkp)
+    .has_lkp       (has_lkp)
 );
