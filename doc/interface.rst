@@ -789,7 +789,8 @@ Same-cycle and overlapping outcomes
 case                                          outcome
 ============================================  ===================================================
 Register read and write in the same cycle     The write is performed first. The read is accepted
-                                              one cycle later and returns the written value.
+                                              once the write's response has been accepted, and
+                                              it returns the written value.
 ``IRQ_STATUS`` clear in the cycle an event    The bit stays set.
 sets the same bit
 ``ERR_LOG`` clear in the cycle a new error    The new error is kept.

@@ -66,7 +66,11 @@ module gw_desc
 
   // Ring geometry
   function automatic ring_ptr_t index_mask(input logic [4:0] log2);
-    return ring_ptr_t'(((RingPtrW + 1)'(1) << log2) - (RingPtrW + 1)'(1));
+    ring_ptr_t mask;
+    for (int i = 0; i < RingPtrW; i++) begin
+      mask[i] = 5'(i) < log2;
+    end
+    return mask;
   endfunction
 
   function automatic logic ring_on(input logic [4:0] log2);
@@ -145,8 +149,8 @@ module gw_desc
   gw_desc_fetch u_fetch (
       .clk       (clk),
       .rst_n     (rst_n),
-      .ring_base (ctl.dring_base),
-      .ring_log2 (ctl.dring_log2),
+      .ring_base (ctl.dring_base[AddrW-1:5]),
+      .ring_index(dring_index),
       .ring_tail (ctl.dring_tail),
       .go        (fetch_go),
       .go_ptr    (fetch_go_ptr),
@@ -201,7 +205,6 @@ module gw_desc
   // Batch registers
   ring_ptr_t         start_ptr;
   ring_ptr_t         start_next;
-  ring_ptr_t         next_head;
   ring_ptr_t         search_ptr;
   logic              search_halt;
   logic              abort_seen;
@@ -278,7 +281,8 @@ module gw_desc
     case (state)
       StSetup: beat_ready = 1'b0;
       StRun:   beat_ready = run_ready;
-      default: beat_ready = 1'b1;
+      // A request read from the held beat is still out
+      default: beat_ready = !run_busy;
     endcase
   end
 
@@ -427,7 +431,7 @@ module gw_desc
               cring_tail <= (cring_tail + ring_ptr_t'(1)) & cring_full;
               if (skip_by_count) begin
                 state <= StIdle;
-                head  <= next_head;
+                head  <= (start_ptr + ring_ptr_t'(count)) & dring_full;
               end else if (start_err) begin
                 state <= StReread;
               end else begin
@@ -491,29 +495,44 @@ module gw_desc
     end
   end
 
+  // The slot of the faulting descriptor is needed in StAddr only, after
+  // start_ptr and err_offset have settled in StPrep
+  always_ff @(posedge clk) begin
+    err_index <= (start_ptr + ring_ptr_t'(err_offset)) & dring_index;
+  end
+
+  // The head only moves off the batch-start once start_ptr is no longer read
+  assign start_ptr  = head;
+  assign start_next = (start_ptr + ring_ptr_t'(1)) & dring_full;
+
   // Offset of the next check pass beat from the batch-start
   always_ff @(posedge clk) begin
     if (!rst_n || can_start) begin
       offset <= '0;
-    end else if (check_beat) begin
-      offset <= offset + 16'd1;
+    end else begin
+      offset <= offset + 16'(check_beat);
     end
   end
+
+  // One adder for both ring slots. The faulting descriptor's address is taken
+  // in StAddr, and the record address is used from StPost on.
+  logic      [AddrW-1:5] slot_base;
+  ring_ptr_t             slot_index;
+  addr_t                 slot_addr;
+
+  assign slot_base  = state == StAddr ? ctl.dring_base[AddrW-1:5] : ctl.cring_base[AddrW-1:5];
+  assign slot_index = state == StAddr ? err_index : cring_tail & cring_index;
+  assign slot_addr  = {slot_base + (AddrW - 5)'(slot_index), 5'd0};
 
   // Pointers and the error record
   always_ff @(posedge clk) begin
     if (can_start) begin
-      start_ptr <= head;
       err_status <= StatusOk;
       err_reason <= MalNone;
       err_offset <= '0;
       err_resp <= '0;
       err_addr <= '0;
       err_from_desc <= 1'b0;
-    end
-
-    if (state == StHead) begin
-      start_next <= (start_ptr + ring_ptr_t'(1)) & dring_full;
     end
 
     if (state == StCheckEnd && fetch_idle && check_idle && check_fault) begin
@@ -545,13 +564,8 @@ module gw_desc
       end
     end
 
-    if (state == StPrep) begin
-      err_index <= (start_ptr + ring_ptr_t'(err_offset)) & dring_index;
-      next_head <= (start_ptr + ring_ptr_t'(count)) & dring_full;
-    end
-
     if (state == StAddr && err_from_desc) begin
-      err_addr <= ctl.dring_base + addr_t'({err_index, 5'd0});
+      err_addr <= slot_addr;
     end
 
     if (state == StPost) begin
@@ -568,9 +582,7 @@ module gw_desc
       results <= '0;
       ends_armed <= 1'b0;
     end else begin
-      if (res_mon.cmd_valid && res_mon.cmd_ready) begin
-        results <= results + 16'd1;
-      end
+      results <= results + 16'(res_mon.cmd_valid && res_mon.cmd_ready);
       if (!trace_done && !table_done) begin
         ends_armed <= 1'b1;
       end
@@ -588,7 +600,7 @@ module gw_desc
     record.start_index = 16'(start_ptr & dring_index);
     record.real_rows = err_set ? '0 : real_rows;
     record.entries = entries;
-    record.err_offset = err_from_desc ? err_offset : '0;
+    record.err_offset = err_offset;
     record.err_reason = err_reason;
     record.err_resp = err_resp;
     record.err_addr_lo = err_addr[31:0];
@@ -601,7 +613,7 @@ module gw_desc
 
   // The ring registers cannot change while the block is busy, so the slot
   // address holds for as long as it is needed
-  assign cpl_addr = ctl.cring_base + addr_t'({cring_tail & cring_index, 5'd0});
+  assign cpl_addr = slot_addr;
   assign cpl.cmd_beats = 32'd1;
   assign cpl.valid = data_valid;
   assign cpl.data = data_t'(record);

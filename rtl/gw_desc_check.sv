@@ -2,7 +2,7 @@
 //
 // The batch-start (offset 0) is decoded first and held as the batch
 // configuration, and two setup cycles check it against the ring size and its
-// own height and find the end of the result region. Every later descriptor runs
+// own height and report its fault. Every later descriptor runs
 // down a three-stage pipeline (field checks, rows of its blocks, running row
 // total against the height) and the first fault in descriptor order is kept.
 // Within one descriptor the lowest reason number wins, and overflow comes last.
@@ -91,7 +91,7 @@ module gw_desc_check
   typedef enum logic [1:0] {
     HeaderWait,
     HeaderLimits,
-    HeaderRegion,
+    HeaderReport,
     HeaderDone
   } header_state_e;
 
@@ -108,7 +108,6 @@ module gw_desc_check
   logic                        h_stride;
   logic          [       15:0] last_offset;
   logic          [       15:0] entry_count;
-  addr_t                       region_end;
   logic          [StrideW-1:0] stride_min;
 
   desc_start_t                 beat_start;
@@ -154,9 +153,6 @@ module gw_desc_check
       last_offset <= count - 16'd1;
       entry_count <= h_count_low || !start_valid ? '0 : count - 16'd2;
     end
-    if (header_state == HeaderRegion) begin
-      region_end <= result_base + addr_t'({entry_count, 5'd0});
-    end
   end
 
   assign stride_min = field == FieldGoldilocks ? {height, 3'd0} : {1'b0, height, 2'd0};
@@ -175,8 +171,8 @@ module gw_desc_check
             h_type <= !beat_err && beat_start.dtype != DescBatchStart;
           end
         end
-        HeaderLimits: header_state <= HeaderRegion;
-        HeaderRegion: header_state <= HeaderDone;
+        HeaderLimits: header_state <= HeaderReport;
+        HeaderReport: header_state <= HeaderDone;
         default: header_state <= HeaderDone;
       endcase
     end
@@ -219,29 +215,35 @@ module gw_desc_check
   assign header_ok = header_done && !fault;
 
   // Stage 1: field checks of one body descriptor
-  logic           s1_valid;
-  logic           s1_err;
-  logic    [ 1:0] s1_resp;
-  logic           s1_type;
-  logic           s1_reserved;
-  logic           s1_align;
-  logic           s1_length;
-  logic           s1_height;
-  logic           s1_position;
-  logic           s1_chain;
-  logic           s1_entry;
-  blocks_t        s1_blocks;
-  logic           s1_huge;
+  logic                s1_valid;
+  logic                s1_err;
+  logic    [      1:0] s1_resp;
+  logic                s1_type;
+  logic                s1_reserved;
+  logic                s1_align;
+  logic                s1_length;
+  logic                s1_height;
+  logic                s1_position;
+  logic                s1_chain_near;
+  logic    [     15:0] s1_chain_slot;
+  logic                s1_entry;
+  blocks_t             s1_blocks;
+  logic                s1_huge;
 
-  logic    [ 3:0] beat_type;
-  logic           beat_last;
-  addr_t          chain_addr;
-  logic    [32:0] msg_len;
+  logic    [      3:0] beat_type;
+  logic                beat_last;
+  logic    [AddrW-1:5] chain_addr;
+  logic    [     43:0] chain_slot;
+  logic    [     32:0] msg_len;
 
   assign beat_type = beat_data[3:0];
   assign beat_last = beat_offset == last_offset;
-  assign chain_addr = {beat_cont.chain_addr_hi, beat_cont.chain_addr_lo};
+  assign chain_addr = {beat_cont.chain_addr_hi, beat_cont.chain_addr_lo[31:5]};
   assign msg_len = {beat_msg.len_hi, beat_msg.len_lo};
+
+  // Result slot of a chaining state, compared with the entry count in stage 2.
+  // The low five bits of both addresses are checked elsewhere.
+  assign chain_slot = {1'b0, chain_addr} - {1'b0, result_base[AddrW-1:5]};
 
   // Blocks of L bytes are (L + 72) / 64, that is L / 64 + 1, plus one more
   // when L mod 64 is 56 or above. Counts past 16 bits only saturate.
@@ -259,55 +261,52 @@ module gw_desc_check
     end
   end
 
+  // Stage registers load every cycle and are read only while their valid is set
   always_ff @(posedge clk) begin
-    if (body_beat) begin
-      s1_err <= beat_err;
-      s1_resp <= beat_resp;
-      s1_type <= beat_type == 4'd0 || beat_type > DescBatchEnd;
-      s1_height <= beat_type == DescBatchStart && height_bad(beat_start.height);
-      s1_position <= beat_last ? beat_type != DescBatchEnd
-                   : beat_type == DescBatchStart || beat_type == DescBatchEnd;
-      s1_entry <= beat_type == DescMessage || beat_type == DescContinue;
-      case (beat_type)
-        DescBatchStart: begin
-          s1_reserved <= start_reserved(beat_start);
-          s1_align <= start_misaligned(beat_start);
-          s1_length <= 1'b0;
-          s1_chain <= 1'b0;
-        end
-        DescMessage: begin
-          s1_reserved <= msg_reserved(beat_msg);
-          s1_align <= 1'b0;
-          s1_length <= msg_len > MaxMessageBytes;
-          s1_chain <= 1'b0;
-        end
-        DescContinue: begin
-          s1_reserved <= cont_reserved(beat_cont);
-          s1_align <= beat_cont.chain_addr_lo[4:0] != '0;
-          s1_length <= cont_count_bad(beat_cont.blocks);
-          s1_chain <= chain_addr >= result_base && chain_addr < region_end;
-        end
-        DescBatchEnd: begin
-          s1_reserved <= end_reserved(beat_end);
-          s1_align <= 1'b0;
-          s1_length <= 1'b0;
-          s1_chain <= 1'b0;
-        end
-        default: begin
-          s1_reserved <= 1'b0;
-          s1_align <= 1'b0;
-          s1_length <= 1'b0;
-          s1_chain <= 1'b0;
-        end
-      endcase
-
-      if (beat_type == DescContinue) begin
-        s1_blocks <= blocks_t'(beat_cont.blocks[15:0]);
-        s1_huge   <= beat_cont.blocks[31:16] != '0;
-      end else begin
-        s1_blocks <= msg_blocks;
-        s1_huge   <= msg_len[32:22] != '0;
+    s1_err <= beat_err;
+    s1_resp <= beat_resp;
+    s1_type <= beat_type == 4'd0 || beat_type > DescBatchEnd;
+    s1_height <= beat_type == DescBatchStart && height_bad(beat_start.height);
+    s1_position <= beat_last ? beat_type != DescBatchEnd
+                 : beat_type == DescBatchStart || beat_type == DescBatchEnd;
+    s1_entry <= beat_type == DescMessage || beat_type == DescContinue;
+    case (beat_type)
+      DescBatchStart: begin
+        s1_reserved <= start_reserved(beat_start);
+        s1_align <= start_misaligned(beat_start);
+        s1_length <= 1'b0;
       end
+      DescMessage: begin
+        s1_reserved <= msg_reserved(beat_msg);
+        s1_align <= 1'b0;
+        s1_length <= msg_len > MaxMessageBytes;
+      end
+      DescContinue: begin
+        s1_reserved <= cont_reserved(beat_cont);
+        s1_align <= beat_cont.chain_addr_lo[4:0] != '0;
+        s1_length <= cont_count_bad(beat_cont.blocks);
+      end
+      DescBatchEnd: begin
+        s1_reserved <= end_reserved(beat_end);
+        s1_align <= 1'b0;
+        s1_length <= 1'b0;
+      end
+      default: begin
+        s1_reserved <= 1'b0;
+        s1_align <= 1'b0;
+        s1_length <= 1'b0;
+      end
+    endcase
+
+    s1_chain_near <= beat_type == DescContinue && chain_slot[43:16] == '0;
+    s1_chain_slot <= chain_slot[15:0];
+
+    if (beat_type == DescContinue) begin
+      s1_blocks <= blocks_t'(beat_cont.blocks[15:0]);
+      s1_huge   <= beat_cont.blocks[31:16] != '0;
+    end else begin
+      s1_blocks <= msg_blocks;
+      s1_huge   <= msg_len[32:22] != '0;
     end
   end
 
@@ -330,34 +329,32 @@ module gw_desc_check
   end
 
   always_ff @(posedge clk) begin
-    if (s1_valid) begin
-      s2_resp   <= s1_err ? s1_resp : RespOkay;
-      s2_fault  <= 1'b1;
-      s2_status <= StatusMalformed;
-      s2_reason <= MalNone;
-      if (s1_err) begin
-        s2_status <= StatusReadErr;
-      end else if (s1_type) begin
-        s2_reason <= MalType;
-      end else if (s1_reserved) begin
-        s2_reason <= MalReserved;
-      end else if (s1_align) begin
-        s2_reason <= MalAlign;
-      end else if (s1_length) begin
-        s2_reason <= MalLength;
-      end else if (s1_height) begin
-        s2_reason <= MalHeight;
-      end else if (s1_position) begin
-        s2_reason <= MalCount;
-      end else if (s1_chain) begin
-        s2_reason <= MalChainRegion;
-      end else begin
-        s2_fault <= 1'b0;
-      end
-      s2_entry <= s1_entry && !s1_err;
-      s2_rows  <= {s1_blocks, 6'd0} + HeightW'(s1_blocks);
-      s2_huge  <= s1_huge;
+    s2_resp   <= s1_err ? s1_resp : RespOkay;
+    s2_fault  <= 1'b1;
+    s2_status <= StatusMalformed;
+    s2_reason <= MalNone;
+    if (s1_err) begin
+      s2_status <= StatusReadErr;
+    end else if (s1_type) begin
+      s2_reason <= MalType;
+    end else if (s1_reserved) begin
+      s2_reason <= MalReserved;
+    end else if (s1_align) begin
+      s2_reason <= MalAlign;
+    end else if (s1_length) begin
+      s2_reason <= MalLength;
+    end else if (s1_height) begin
+      s2_reason <= MalHeight;
+    end else if (s1_position) begin
+      s2_reason <= MalCount;
+    end else if (s1_chain_near && s1_chain_slot < entry_count) begin
+      s2_reason <= MalChainRegion;
+    end else begin
+      s2_fault <= 1'b0;
     end
+    s2_entry <= s1_entry && !s1_err;
+    s2_rows  <= {s1_blocks, 6'd0} + HeightW'(s1_blocks);
+    s2_huge  <= s1_huge;
   end
 
   // Stage 3: running row total against the height. Body descriptors come in
@@ -373,7 +370,7 @@ module gw_desc_check
   logic                  total_over;
   logic       [  AccW:0] total_next;
 
-  assign total_next = {1'b0, total} + (AccW + 1)'(s2_rows);
+  assign total_next = {1'b0, total} + (s2_valid && s2_entry ? (AccW + 1)'(s2_rows) : '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -383,24 +380,18 @@ module gw_desc_check
       total_over <= 1'b0;
     end else begin
       s3_valid <= s2_valid;
-      if (s2_valid) begin
-        s3_offset <= s3_offset + 16'd1;
-      end
-      if (s2_valid && s2_entry) begin
-        total <= total_next[AccW-1:0];
-        total_over <= total_over || s2_huge || total_next[AccW];
-      end
+      s3_offset <= s3_offset + 16'(s2_valid);
+      total <= total_next[AccW-1:0];
+      total_over <= total_over || (s2_valid && s2_entry && (s2_huge || total_next[AccW]));
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s2_valid) begin
-      s3_fault  <= s2_fault;
-      s3_resp   <= s2_resp;
-      s3_status <= s2_status;
-      s3_reason <= s2_reason;
-      s3_entry  <= s2_entry;
-    end
+    s3_fault  <= s2_fault;
+    s3_resp   <= s2_resp;
+    s3_status <= s2_status;
+    s3_reason <= s2_reason;
+    s3_entry  <= s2_entry;
   end
 
   logic overflow;
@@ -416,7 +407,7 @@ module gw_desc_check
       fault_offset <= '0;
       fault_resp <= RespOkay;
     end else if (!fault) begin
-      if (header_state == HeaderRegion && header_fault) begin
+      if (header_state == HeaderReport && header_fault) begin
         fault <= 1'b1;
         fault_status <= header_status;
         fault_reason <= header_reason;
@@ -449,7 +440,7 @@ module gw_desc_check
 
   assign real_rows = total[HeightW-1:0];
   assign entries = 32'(entry_count);
-  assign idle = header_state != HeaderLimits && header_state != HeaderRegion && !s1_valid
+  assign idle = header_state != HeaderLimits && header_state != HeaderReport && !s1_valid
                 && !s2_valid && !s3_valid;
 
 endmodule

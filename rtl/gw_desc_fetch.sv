@@ -11,9 +11,9 @@ module gw_desc_fetch
     input logic clk,
     input logic rst_n,
 
-    input addr_t           ring_base,
-    input logic      [4:0] ring_log2,
-    input ring_ptr_t       ring_tail,
+    input logic      [AddrW-1:5] ring_base,
+    input ring_ptr_t             ring_index,
+    input ring_ptr_t             ring_tail,
 
     input logic             go,
     input ring_ptr_t        go_ptr,
@@ -34,6 +34,7 @@ module gw_desc_fetch
   localparam int unsigned LineMax = 8;
   localparam int unsigned InFlightMax = 16;
   localparam int unsigned PtrCountW = RingPtrW;
+  localparam int unsigned LeftW = RingPtrW + 1;
 
   typedef enum logic [1:0] {
     LineWait,
@@ -42,29 +43,29 @@ module gw_desc_fetch
   } line_state_e;
 
   typedef logic [PtrCountW-1:0] count_t;
+  typedef logic signed [LeftW-1:0] left_t;
 
-  line_state_e        state;
-  logic               active;
-  logic               bounded;
-  ring_ptr_t          ptr;
-  count_t             requested;
-  logic        [15:0] limit_q;
-  logic        [ 4:0] in_flight;
+  line_state_e       state;
+  logic              active;
+  logic              bounded;
+  ring_ptr_t         ptr;
+  left_t             remaining;
+  logic        [4:0] in_flight;
 
-  logic        [ 3:0] avail;
-  logic        [ 3:0] to_end;
-  logic        [ 3:0] left;
-  logic               req_valid;
-  addr_t              req_addr;
-  logic        [ 3:0] req_count;
+  logic        [3:0] avail;
+  logic        [3:0] to_end;
+  logic        [3:0] left;
+  logic              req_valid;
+  addr_t             req_addr;
+  logic        [3:0] req_count;
 
-  ring_ptr_t          full_mask;
-  ring_ptr_t          index_mask;
-  count_t             ring_size;
+  ring_ptr_t         full_mask;
+  ring_ptr_t         index_mask;
+  ring_ptr_t         to_end_less;
 
-  assign ring_size  = count_t'((PtrCountW + 1)'(1) << ring_log2);
-  assign index_mask = ring_ptr_t'(ring_size - count_t'(1));
-  assign full_mask  = {index_mask[RingPtrW-2:0], 1'b1};
+  assign index_mask  = ring_index;
+  assign full_mask   = {index_mask[RingPtrW-2:0], 1'b1};
+  assign to_end_less = index_mask & ~ptr;
 
   function automatic logic [3:0] clip(input count_t value);
     return value >= count_t'(LineMax) ? 4'(LineMax) : value[3:0];
@@ -79,7 +80,7 @@ module gw_desc_fetch
   logic [3:0] line_count;
   logic       issue;
 
-  assign more = !bounded || requested < count_t'(limit_q);
+  assign more = !bounded || remaining > 0;
   assign room = in_flight <= 5'(InFlightMax - LineMax);
   assign line_count = smaller(smaller(avail, to_end), left);
   assign issue = state == LineSize && active && !halt && !stop && line_count != '0;
@@ -90,23 +91,18 @@ module gw_desc_fetch
       active <= 1'b0;
       bounded <= 1'b0;
       ptr <= '0;
-      requested <= '0;
-      limit_q <= '0;
       starved <= 1'b0;
       req_valid <= 1'b0;
     end else begin
       if (go) begin
         active <= 1'b1;
         bounded <= go_bounded;
-        limit_q <= go_limit;
         ptr <= go_ptr;
-        requested <= '0;
         starved <= 1'b0;
       end else if (halt) begin
         active <= 1'b0;
       end else if (set_limit) begin
         bounded <= 1'b1;
-        limit_q <= limit;
       end
 
       case (state)
@@ -120,7 +116,6 @@ module gw_desc_fetch
             state <= LineIssue;
             req_valid <= 1'b1;
             ptr <= (ptr + ring_ptr_t'(line_count)) & full_mask;
-            requested <= requested + count_t'(line_count);
             starved <= 1'b0;
           end else begin
             state   <= LineWait;
@@ -138,17 +133,36 @@ module gw_desc_fetch
     end
   end
 
-  // Line bounds, each clipped to a line, one cycle ahead of the issue. The
-  // address is only loaded while no request is out.
+  // Line bounds, each clipped to a line, one cycle ahead of the issue. Every
+  // LineSize cycle follows a LineWait cycle, so the bounds load every cycle,
+  // and the address is only loaded while no request is out.
   always_ff @(posedge clk) begin
+    avail  <= clip((ring_tail - ptr) & full_mask);
+    to_end <= to_end_less[RingPtrW-1:3] != '0 ? 4'(LineMax) : 4'(to_end_less[2:0]) + 4'd1;
+    left   <= bounded ? clip(count_t'(remaining)) : 4'(LineMax);
     if (state == LineWait) begin
-      avail <= clip((ring_tail - ptr) & full_mask);
-      to_end <= clip(ring_size - count_t'(ptr & index_mask));
-      left <= bounded ? clip(count_t'(limit_q) - requested) : 4'(LineMax);
-      req_addr <= ring_base + addr_t'({ptr & index_mask, 5'd0});
+      req_addr <= {ring_base + (AddrW - 5)'(ptr & index_mask), 5'd0};
     end
     if (issue) begin
       req_count <= line_count;
+    end
+  end
+
+  // Descriptors still to request. Unbounded reads count down from zero, so a
+  // limit set later adds to a negative value.
+  left_t limit_added;
+  left_t line_taken;
+
+  assign limit_added = set_limit && !halt ? left_t'(limit) : '0;
+  assign line_taken  = issue ? left_t'(line_count) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      remaining <= '0;
+    end else if (go) begin
+      remaining <= go_bounded ? left_t'(go_limit) : '0;
+    end else begin
+      remaining <= remaining + limit_added - line_taken;
     end
   end
 

@@ -2,9 +2,9 @@
 //
 // Each entry beat is held at gw_rdma's output until it has been turned into
 // its read requests (the message bytes, or a continuation's chaining state and
-// then its blocks) and its job for gw_pad. The request and job each sit in an
-// output register, so the reads of the next entry go out while gw_pad still
-// works on the current job.
+// then its blocks) and its job for gw_pad. The requests are read straight from
+// the held beat, and the job sits in an output register, so the reads of the
+// next entry go out while gw_pad still works on the current job.
 module gw_desc_run
   import gw_pkg::*;
 (
@@ -39,13 +39,10 @@ module gw_desc_run
 
   step_e             step;
   logic              req_valid;
-  addr_t             req_addr;
-  logic       [32:0] req_len;
+  logic              req_chain;
   logic              job_valid;
   job_kind_e         job_kind;
   logic       [32:0] job_size;
-  slot_t             job_slot;
-  logic              job_last;
 
   desc_msg_t         entry_msg;
   desc_cont_t        entry_cont;
@@ -59,7 +56,7 @@ module gw_desc_run
   assign entry_len = {entry_msg.len_hi, entry_msg.len_lo};
   assign advance = run && !hold && beat_valid;
 
-  assign beat_ready = step == StepJob && !job_valid;
+  assign beat_ready = step == StepJob && !job_valid && !req_valid;
   assign first_step = step == StepFirst;
   assign done = slot == entries && step == StepFirst && !req_valid && !job_valid;
   assign busy = req_valid || job_valid;
@@ -69,6 +66,7 @@ module gw_desc_run
     if (!rst_n) begin
       step <= StepFirst;
       req_valid <= 1'b0;
+      req_chain <= 1'b0;
       job_valid <= 1'b0;
     end else begin
       if (req_valid && msg_req.ready) begin
@@ -87,22 +85,25 @@ module gw_desc_run
               if (!req_valid) begin
                 step <= StepSecond;
                 req_valid <= 1'b1;
+                req_chain <= 1'b1;
               end
             end else if (entry_len == '0) begin
               step <= StepJob;
             end else if (!req_valid) begin
               step <= StepJob;
               req_valid <= 1'b1;
+              req_chain <= 1'b0;
             end
           end
           StepSecond: begin
             if (!req_valid) begin
               step <= StepJob;
               req_valid <= 1'b1;
+              req_chain <= 1'b0;
             end
           end
           StepJob: begin
-            if (!job_valid) begin
+            if (!job_valid && !req_valid) begin
               step <= StepFirst;
               job_valid <= 1'b1;
             end
@@ -117,37 +118,34 @@ module gw_desc_run
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       slot <= '0;
-    end else if (run && beat_valid && beat_ready) begin
-      slot <= slot + 16'd1;
+    end else begin
+      slot <= slot + 16'(run && beat_valid && beat_ready);
     end
   end
 
-  // Request and job contents, loaded while their register is free
+  // Job contents, loaded while the job register is free
   always_ff @(posedge clk) begin
-    if (!req_valid) begin
-      if (step == StepFirst && entry_cont_kind) begin
-        req_addr <= {entry_cont.chain_addr_hi, entry_cont.chain_addr_lo};
-        req_len  <= ChainBytes;
-      end else if (step == StepFirst) begin
-        req_addr <= {entry_msg.addr_hi, entry_msg.addr_lo};
-        req_len  <= entry_len;
-      end else begin
-        req_addr <= {entry_cont.addr_hi, entry_cont.addr_lo};
-        req_len  <= {entry_cont.blocks[26:0], 6'd0};
-      end
-    end
-
     if (!job_valid) begin
       job_kind <= entry_cont_kind ? JobContinue : JobMessage;
       job_size <= entry_cont_kind ? 33'(entry_cont.blocks) : entry_len;
-      job_slot <= slot;
-      job_last <= slot + 16'd1 == entries;
+    end
+  end
+
+  // Requests from the held beat
+  always_comb begin
+    if (req_chain) begin
+      msg_req.addr = {entry_cont.chain_addr_hi, entry_cont.chain_addr_lo};
+      msg_req.len  = ChainBytes;
+    end else if (entry_cont_kind) begin
+      msg_req.addr = {entry_cont.addr_hi, entry_cont.addr_lo};
+      msg_req.len  = {entry_cont.blocks[26:0], 6'd0};
+    end else begin
+      msg_req.addr = {entry_msg.addr_hi, entry_msg.addr_lo};
+      msg_req.len  = entry_len;
     end
   end
 
   assign msg_req.valid = req_valid;
-  assign msg_req.addr  = req_addr;
-  assign msg_req.len   = req_len;
 
   // A message job holds its byte count and a continuation its block count,
   // and the other field follows from it
@@ -159,7 +157,9 @@ module gw_desc_run
   assign job.kind = job_kind;
   assign job.len = job_kind == JobContinue ? {job_size[26:0], 6'd0} : job_size;
   assign job.blocks = job_kind == JobContinue ? job_size[31:0] : job_msg_blocks;
-  assign job.slot = job_slot;
-  assign job.batch_last = job_last;
+  // The job's entry was taken as the job was loaded, and no other entry is
+  // taken while it waits
+  assign job.slot = slot_t'(slot - 16'd1);
+  assign job.batch_last = slot == entries;
 
 endmodule

@@ -1,10 +1,11 @@
 // AXI4-Lite register file: ring registers, doorbell, interrupts, error log, counters
 //
-// The slave takes one access at a time. A write needs its address and data
-// together and is performed in the cycle it is accepted, so a read taken in
-// the next cycle already sees it, and when a read and a write arrive together
-// the write goes first. DRING_HEAD and CRING_TAIL live in gw_desc, which moves
-// them while a batch runs, and host writes reach it as one-cycle requests.
+// The slave takes one access at a time, and a new one only in the cycle after
+// the previous response was taken. A write needs its address and data together.
+// It is decoded as it is taken and performed in the next cycle from registered
+// copies, so the host pins reach gw_desc only through flops. DRING_HEAD and
+// CRING_TAIL live in gw_desc, which moves them while a batch runs, and host
+// writes reach it as one-cycle requests.
 module gw_regs
   import gw_pkg::*;
 #(
@@ -92,17 +93,18 @@ module gw_regs
   logic       [       31:0] cnt_beats;
 
   // Access acceptance
-  logic                     responses_free;
+  logic                     free;
   logic                     write_accept;
   logic                     read_accept;
   word_addr_t               write_word;
   logic       [       31:0] strobe_mask;
-  logic                     strobe_any;
+  logic                     bvalid_next;
+  logic                     rvalid_next;
 
-  assign responses_free = (!bvalid || s_axil_bready) && (!rvalid || s_axil_rready);
-  assign write_accept = rst_n && s_axil_awvalid && s_axil_wvalid && responses_free;
-  assign read_accept = rst_n && s_axil_arvalid && responses_free
-                       && !(s_axil_awvalid && s_axil_wvalid);
+  // Readies depend on the request valids only. A read waits while a write is
+  // offered, so the write goes first.
+  assign write_accept = rst_n && free && s_axil_awvalid && s_axil_wvalid;
+  assign read_accept = rst_n && free && s_axil_arvalid && !(s_axil_awvalid && s_axil_wvalid);
 
   assign s_axil_awready = write_accept;
   assign s_axil_wready = write_accept;
@@ -114,11 +116,72 @@ module gw_regs
   assign s_axil_rresp = RespOkay;
 
   assign write_word = word(s_axil_awaddr);
-  assign strobe_any = |s_axil_wstrb;
 
   always_comb begin
     for (int i = 0; i < 4; i++) begin
       strobe_mask[8*i+:8] = {8{s_axil_wstrb[i]}};
+    end
+  end
+
+  // Write decode, registered
+  typedef struct packed {
+    logic ctrl;
+    logic dring_base_lo;
+    logic dring_base_hi;
+    logic dring_size;
+    logic dring_head;
+    logic dring_tail;
+    logic cring_base_lo;
+    logic cring_base_hi;
+    logic cring_size;
+    logic cring_head;
+    logic irq_status;
+    logic irq_enable;
+    logic err_log;
+  } write_sel_t;
+
+  write_sel_t        decode;
+  write_sel_t        sel;
+  logic       [31:0] written;
+  logic       [31:0] kept;
+  logic       [ 3:0] strobe;
+
+  always_comb begin
+    decode = '0;
+    if (write_accept && |s_axil_wstrb) begin
+      decode.ctrl = write_word == word(RegCtrl);
+      decode.dring_base_lo = write_word == word(RegDringBaseLo);
+      decode.dring_base_hi = write_word == word(RegDringBaseHi);
+      decode.dring_size = write_word == word(RegDringSize);
+      decode.dring_head = write_word == word(RegDringHead);
+      decode.dring_tail = write_word == word(RegDringTail);
+      decode.cring_base_lo = write_word == word(RegCringBaseLo);
+      decode.cring_base_hi = write_word == word(RegCringBaseHi);
+      decode.cring_size = write_word == word(RegCringSize);
+      decode.cring_head = write_word == word(RegCringHead);
+      decode.irq_status = write_word == word(RegIrqStatus);
+      decode.irq_enable = write_word == word(RegIrqEnable);
+      decode.err_log = write_word == word(RegErrLog);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sel <= '0;
+    end else begin
+      sel <= decode;
+    end
+  end
+
+  // Only read while sel is set, so it loads every cycle
+  always_ff @(posedge clk) begin
+    written <= s_axil_wdata & strobe_mask;
+    strobe  <= s_axil_wstrb;
+  end
+
+  always_comb begin
+    for (int i = 0; i < 4; i++) begin
+      kept[8*i+:8] = {8{!strobe[i]}};
     end
   end
 
@@ -141,33 +204,21 @@ module gw_regs
   // Ring geometry and the head are fixed while a batch runs
   assign ring_config_open = !ctl.busy;
 
-  logic write_live;
-
-  assign write_live = write_accept && strobe_any;
-
   always_comb begin
-    hit_ctrl = write_live && write_word == word(RegCtrl);
-    hit_dring_base_lo = write_live && ring_config_open && write_word == word(RegDringBaseLo);
-    hit_dring_base_hi = write_live && ring_config_open && write_word == word(RegDringBaseHi);
-    hit_dring_size = write_live && ring_config_open && write_word == word(RegDringSize);
-    hit_dring_head = write_live && ring_config_open && ring_enabled(dring_log2) &&
-        write_word == word(RegDringHead);
-    hit_dring_tail = write_live && ring_enabled(dring_log2) && write_word == word(RegDringTail);
-    hit_cring_base_lo = write_live && ring_config_open && write_word == word(RegCringBaseLo);
-    hit_cring_base_hi = write_live && ring_config_open && write_word == word(RegCringBaseHi);
-    hit_cring_size = write_live && ring_config_open && write_word == word(RegCringSize);
-    hit_cring_head = write_live && ring_enabled(cring_log2) && write_word == word(RegCringHead);
-    hit_irq_status = write_live && write_word == word(RegIrqStatus);
-    hit_irq_enable = write_live && write_word == word(RegIrqEnable);
-    hit_err_log = write_live && write_word == word(RegErrLog);
+    hit_ctrl = sel.ctrl;
+    hit_dring_base_lo = sel.dring_base_lo && ring_config_open;
+    hit_dring_base_hi = sel.dring_base_hi && ring_config_open;
+    hit_dring_size = sel.dring_size && ring_config_open;
+    hit_dring_head = sel.dring_head && ring_config_open && ring_enabled(dring_log2);
+    hit_dring_tail = sel.dring_tail && ring_enabled(dring_log2);
+    hit_cring_base_lo = sel.cring_base_lo && ring_config_open;
+    hit_cring_base_hi = sel.cring_base_hi && ring_config_open;
+    hit_cring_size = sel.cring_size && ring_config_open;
+    hit_cring_head = sel.cring_head && ring_enabled(cring_log2);
+    hit_irq_status = sel.irq_status;
+    hit_irq_enable = sel.irq_enable;
+    hit_err_log = sel.err_log;
   end
-
-  // Every register keeps the bytes whose strobe is clear
-  logic [31:0] written;
-  logic [31:0] kept;
-
-  assign written = s_axil_wdata & strobe_mask;
-  assign kept = ~strobe_mask;
 
   // Pointer writes that land in gw_desc
   ring_ptr_t head_value;
@@ -191,8 +242,8 @@ module gw_regs
       cring_head <= '0;
       irq_enable <= '0;
     end else begin
-      abort_pulse   <= hit_ctrl && written[CtrlAbort];
-      restart_pulse <= hit_ctrl && written[CtrlRestart];
+      abort_pulse   <= decode.ctrl && s_axil_wstrb[0] && s_axil_wdata[CtrlAbort];
+      restart_pulse <= decode.ctrl && s_axil_wstrb[0] && s_axil_wdata[CtrlRestart];
       if (hit_ctrl) begin
         enable <= (enable & kept[CtrlEnable]) | written[CtrlEnable];
       end
@@ -327,21 +378,18 @@ module gw_regs
   end
 
   // Responses
+  assign bvalid_next = write_accept || (bvalid && !s_axil_bready);
+  assign rvalid_next = read_accept || (rvalid && !s_axil_rready);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bvalid <= 1'b0;
       rvalid <= 1'b0;
+      free   <= 1'b1;
     end else begin
-      if (write_accept) begin
-        bvalid <= 1'b1;
-      end else if (s_axil_bready) begin
-        bvalid <= 1'b0;
-      end
-      if (read_accept) begin
-        rvalid <= 1'b1;
-      end else if (s_axil_rready) begin
-        rvalid <= 1'b0;
-      end
+      bvalid <= bvalid_next;
+      rvalid <= rvalid_next;
+      free   <= !bvalid_next && !rvalid_next;
     end
   end
 

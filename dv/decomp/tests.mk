@@ -12,6 +12,7 @@ DECOMP_SEEDS := 1 7
 
 .PHONY: test-decomp_rows
 test-decomp_rows:
+	mkdir -p $(DECOMP_DIR)
 	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique $(VLT) \
 	  --Mdir $(DECOMP_DIR) -o sim --top-module tb_decomp -CFLAGS "-std=c++17 -O1" \
 	  -LDFLAGS -lcrypto $(DECOMP_SRCS) dv/decomp/tb_decomp.cpp

@@ -163,6 +163,8 @@ module tb_regs;
                     input logic [3:0] strb = 4'hf);
     int unsigned accepted;
     write_reg(addr, data, strb, accepted);
+    // The pulses to gw_desc leave with the response, so they are counted one edge later
+    @(posedge clk);
   endtask
 
   task automatic rd(input logic [11:0] addr, output logic [31:0] data);
@@ -406,7 +408,8 @@ module tb_regs;
     expect_value(aborts, 2, "no abort without the strobe");
   endtask
 
-  // Same cycle: the write goes first and the read one cycle later sees it
+  // Same cycle: the write goes first, and the read is taken in the cycle after
+  // the write response and sees it
   task automatic test_same_cycle();
     int unsigned write_cycle = 0;
     int unsigned read_cycle = 0;
@@ -442,7 +445,7 @@ module tb_regs;
           expect_value(rdata, value, "read beside a write returns the written value");
         end
       join
-      expect_value(read_cycle, write_cycle + 1 + hold, "read taken as the write response is");
+      expect_value(read_cycle, write_cycle + 2 + hold, "read taken after the write response");
     end
   endtask
 
@@ -468,17 +471,19 @@ module tb_regs;
     wr(RegIrqStatus, 32'h4, 4'b0000);
     expect_reg(RegIrqStatus, 32'h4, "no strobe, no clear");
 
-    // The clear is taken in the one cycle the event is high
-    ev_error <= 1'b1;
+    // The clear is performed in the one cycle the event is high, the cycle
+    // after the write is taken
     fork
       write_reg(RegIrqStatus, 32'h6, 4'hf, accepted);
       begin
         @(posedge clk);
-        ev_error <= 1'b0;
+        ev_error <= 1'b1;
         event_cycle = cycle;
+        @(posedge clk);
+        ev_error <= 1'b0;
       end
     join
-    expect_value(accepted, event_cycle, "clear taken in the event cycle");
+    expect_value(accepted, event_cycle, "clear performed in the event cycle");
     expect_reg(RegIrqStatus, 32'h2, "set wins over a same-cycle clear");
     checks++;
     if (!irq) fail("irq follows the enabled error bit");
@@ -515,18 +520,19 @@ module tb_regs;
     expect_reg(RegErrAddrLo, 32'h5678_9abc, "error address is read-only");
 
     // A clear and a new error in one cycle: the new error stays
-    err_valid <= 1'b1;
-    err_code  <= 8'd6;
-    err_addr  <= 48'h0000_0800_0040;
     fork
       write_reg(RegErrLog, 32'h0, 4'hf, accepted);
       begin
         @(posedge clk);
-        err_valid <= 1'b0;
+        err_valid <= 1'b1;
+        err_code  <= 8'd6;
+        err_addr  <= 48'h0000_0800_0040;
         event_cycle = cycle;
+        @(posedge clk);
+        err_valid <= 1'b0;
       end
     join
-    expect_value(accepted, event_cycle, "clear taken in the error cycle");
+    expect_value(accepted, event_cycle, "clear performed in the error cycle");
     expect_reg(RegErrLog, 32'h0001_0006, "new error beats the clear");
     expect_reg(RegErrAddrLo, 32'h0800_0040, "address of the new error");
     wr(RegErrLog, 32'h1);
@@ -592,8 +598,11 @@ module tb_regs;
     bready <= 1'b1;
     @(posedge clk);
     checks++;
-    if (!(arvalid && arready && bvalid && bready)) fail("read taken as the response is");
-    bready  <= 1'b0;
+    if (!(bvalid && bready) || arready) fail("read taken with the write response");
+    bready <= 1'b0;
+    @(posedge clk);
+    checks++;
+    if (!(arvalid && arready)) fail("read taken the cycle after the response");
     arvalid <= 1'b0;
     @(posedge clk);
     checks++;

@@ -14,6 +14,7 @@ MULT_SEEDS := 1 2
 
 .PHONY: test-mult_counts
 test-mult_counts:
+	mkdir -p $(MULT_DIR)
 	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique $(VLT) \
 	  --Mdir $(MULT_DIR) -o sim --top-module tb_gw_mult -j 2 $(MULT_SRCS)
 	@for seed in $(MULT_SEEDS); do \

@@ -49,9 +49,8 @@ module gw_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) awready |-> awvalid && wvalid);
   assert property (@(posedge clk) disable iff (!rst_n) arready |-> arvalid);
 
-  // One access at a time: a new one only as the last response is taken
-  assert property (@(posedge clk) disable iff (!rst_n)
-    awready || arready |-> (!bvalid || bready) && (!rvalid || rready));
+  // One access at a time: a new one only after the last response is taken
+  assert property (@(posedge clk) disable iff (!rst_n) awready || arready |-> !bvalid && !rvalid);
   assert property (@(posedge clk) disable iff (!rst_n) !(awready && arready));
   assert property (@(posedge clk) disable iff (!rst_n) !(bvalid && rvalid));
 

@@ -18,3 +18,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gw_ctl_if.sv" -match "*'err_index'*"
 
 // The C++ model renames the control interface's abort, which is harmless.
 lint_off -rule SYMRSVDWORD -file "*rtl/if/gw_ctl_if.sv" -match "*'abort'*"
+
+// Both ring bases are 32-byte aligned and gw_regs holds their low five bits
+// at zero, so gw_desc adds slot offsets to bits 47:5 only.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gw_ctl_if.sv" -match "*'dring_base'[4:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gw_ctl_if.sv" -match "*'cring_base'[4:0]*"
