@@ -84,6 +84,7 @@ module gw_mult
   logic                                       dispatch_load;
 
   // Merge
+  logic         [ LkpLanes-1:0][LkpLanes-1:0] merge_same;
   logic         [ LkpLanes-1:0]               merge_keep;
   logic         [ LkpLanes-1:0][    IncW-1:0] merge_count;
 
@@ -136,6 +137,10 @@ module gw_mult
   logic                                       line_release;
   logic                                       last_release;
   logic                                       beat_fire;
+  logic                                       beat_ready;
+  logic                                       out_valid;
+  data_t                                      out_data;
+  data_t                                      line_beat;
   logic                                       beat_half;
   bank_t                                      line_swap;
   count_t       [ LkpLanes-1:0]               line_cells;
@@ -167,28 +172,36 @@ module gw_mult
     end
   end
 
+  // The spare follows the merge input, which is the spare itself while it is
+  // full, so it needs no load enable
   always_ff @(posedge clk) begin
-    if (!spare_valid) begin
-      spare_group <= '{lane_valid: lkp.lane_valid, idx: lkp.idx};
-    end
+    spare_group <= merge_group;
   end
 
   // Merge equal indices into the lowest lane that holds them. The count is
   // kept as the number of lanes above it with the same index, one less than
-  // the increment.
+  // the increment. Each pair of lanes is compared once.
+  always_comb begin
+    merge_same = '0;
+    for (int lane = 0; lane < LkpLanes; lane++) begin
+      for (int other = lane + 1; other < LkpLanes; other++) begin
+        merge_same[lane][other] = merge_group.lane_valid[lane] && merge_group.lane_valid[other]
+            && merge_group.idx[lane] == merge_group.idx[other];
+      end
+    end
+  end
+
   always_comb begin
     for (int lane = 0; lane < LkpLanes; lane++) begin
       merge_keep[lane]  = merge_group.lane_valid[lane];
       merge_count[lane] = '0;
-      for (int other = 0; other < LkpLanes; other++) begin
-        if (merge_group.lane_valid[other] && merge_group.idx[other] == merge_group.idx[lane]) begin
-          if (other < lane) begin
-            merge_keep[lane] = 1'b0;
-          end
-          if (other > lane) begin
-            merge_count[lane] = merge_count[lane] + 1'b1;
-          end
+      for (int other = 0; other < lane; other++) begin
+        if (merge_same[other][lane]) begin
+          merge_keep[lane] = 1'b0;
         end
+      end
+      for (int other = lane + 1; other < LkpLanes; other++) begin
+        merge_count[lane] = merge_count[lane] + IncW'(merge_same[lane][other]);
       end
     end
   end
@@ -336,12 +349,14 @@ module gw_mult
   assign encode_done = entry_next == EntryScanEnd && !entry_valid && !redc.req_valid
       && redc_pending == '0 && !rsp_valid;
 
-  // Flush: the banks' read data is the beat register. A beat that is not
-  // taken is read again from the same line, and the line is zeroed only once
-  // its last beat has gone. After batch stop a beat on offer stays until it
-  // is taken, and nothing follows it.
-  assign beat_fire = line_valid && table_src.ready;
-  assign line_release = beat_fire && (!wide || beat_half || cfg.stop);
+  // Flush: a line read from the banks goes into the output register. A beat
+  // the register cannot take is read again from the same line, and the line
+  // is zeroed only once its last beat has moved on. After batch stop the
+  // beat in the output register stays until it is taken, and lines still
+  // being read are dropped.
+  assign beat_ready = !out_valid || table_src.ready;
+  assign beat_fire = line_valid && beat_ready && !cfg.stop;
+  assign line_release = beat_fire && (!wide || beat_half) || line_valid && cfg.stop;
   assign line_hold = line_valid && !line_release;
   assign line_issue = line_hold || state == MultFlush && !cfg.stop && line_next != LineScanEnd;
   assign line_read = line_hold ? line_pos : line_next;
@@ -394,19 +409,37 @@ module gw_mult
 
   // Table beats: one line per beat, or two beats of four 64-bit cells
   always_comb begin
-    table_src.data = '0;
+    line_beat = '0;
     if (wide) begin
       for (int word = 0; word < WideCells; word++) begin
-        table_src.data[word*WideBits+:WideBits] = WideBits'(line_cells[word]);
+        line_beat[word*WideBits+:WideBits] = WideBits'(line_cells[word]);
       end
     end else begin
       for (int word = 0; word < LkpLanes; word++) begin
-        table_src.data[word*CellBits+:CellBits] = line_cells[word];
+        line_beat[word*CellBits+:CellBits] = line_cells[word];
       end
     end
   end
 
-  assign table_src.valid = line_valid;
+  // Output register, so the write port never sees the banks' read data
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else if (beat_fire) begin
+      out_valid <= 1'b1;
+    end else if (table_src.ready) begin
+      out_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_fire) begin
+      out_data <= line_beat;
+    end
+  end
+
+  assign table_src.valid = out_valid;
+  assign table_src.data  = out_data;
   assign table_src.strb  = '1;
 
   // Maintenance reads: one bank per entry while encoding, every bank per line
@@ -459,12 +492,10 @@ module gw_mult
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!table_src.cmd_valid) begin
-      table_src.cmd_addr  <= cfg.mult_base;
-      table_src.cmd_beats <= wide ? WideBeats : NarrowBeats;
-    end
-  end
+  // The batch configuration holds until the batch has ended, so the command
+  // fields are taken from it directly
+  assign table_src.cmd_addr  = cfg.mult_base;
+  assign table_src.cmd_beats = wide ? WideBeats : NarrowBeats;
 
   // The command and the beats may complete in either order
   always_ff @(posedge clk) begin
@@ -481,7 +512,7 @@ module gw_mult
     end
   end
 
-  assign flush_done = (beats_delivered || last_release)
+  assign flush_done = beats_delivered && !out_valid
       && (cmd_accepted || table_src.cmd_valid && table_src.cmd_ready);
 
   // Batch sequence
@@ -557,6 +588,6 @@ module gw_mult
   assign clearing = state == MultClear && first_clear;
 
   assign empty = state == MultCount && !end_pending && !dirty && pipe_idle && !line_valid
-      && !table_src.cmd_valid && !redc.req_valid;
+      && !out_valid && !table_src.cmd_valid && !redc.req_valid;
 
 endmodule

@@ -41,6 +41,8 @@ module gw_mult_bank
   logic   [   LaneW-1:0]           grant_lane;
   logic   [LkpLanes-1:0]           upper_queued;
   logic   [LkpLanes-1:0]           candidates;
+  line_t                           grant_line;
+  logic   [    IncW-1:0]           grant_count;
 
   // Pipeline stages
   logic                            read_valid;
@@ -53,6 +55,7 @@ module gw_mult_bank
   count_t                          add_base;
   count_t                          add_sum;
   count_t                          last_sum;
+  count_t                          write_sum;
 
   // RAM ports
   logic                            ram_we;
@@ -68,12 +71,15 @@ module gw_mult_bank
   assign candidates   = upper_queued != '0 ? upper_queued : queued;
   assign grant        = candidates & (~candidates + 1'b1);
 
+  // The pick is one-hot, so the queue read is an AND-OR over the lanes
   always_comb begin
-    grant_lane = '0;
+    grant_lane  = '0;
+    grant_line  = '0;
+    grant_count = '0;
     for (int lane = 0; lane < LkpLanes; lane++) begin
-      if (grant[lane]) begin
-        grant_lane = LaneW'(lane);
-      end
+      grant_lane  = grant_lane | (grant[lane] ? LaneW'(lane) : '0);
+      grant_line  = grant_line | (grant[lane] ? queue_line[lane] : '0);
+      grant_count = grant_count | (grant[lane] ? queue_count[lane] : '0);
     end
   end
 
@@ -105,8 +111,8 @@ module gw_mult_bank
   // The read meets the write of the entry now in the add stage when both
   // are on one line, so the adder takes that entry's sum next cycle.
   always_ff @(posedge clk) begin
-    read_line   <= queue_line[grant_lane];
-    read_count  <= queue_count[grant_lane];
+    read_line   <= grant_line;
+    read_count  <= grant_count;
     add_line    <= read_line;
     add_count   <= read_count;
     add_forward <= add_valid && add_line == read_line;
@@ -122,7 +128,10 @@ module gw_mult_bank
   assign ram_raddr = read_valid ? read_line : maint_raddr;
   assign ram_we    = add_valid || maint_we;
   assign ram_waddr = add_valid ? add_line : maint_waddr;
-  assign ram_wdata = RamWidth'(add_valid ? add_sum : maint_wdata);
+  // Maintenance writes come only while the pipeline is empty, and the shared
+  // write data is zero outside the encoding pass, so an OR is enough.
+  assign write_sum = add_valid ? add_sum : '0;
+  assign ram_wdata = RamWidth'(write_sum | maint_wdata);
 
   gw_ram_1r1w #(
       .DEPTH(MultBankDepth),

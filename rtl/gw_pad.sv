@@ -32,16 +32,16 @@ module gw_pad
   state_e                      state;
   job_kind_e                   kind;
   logic      [           32:0] len;
-  logic      [           31:0] cont_blocks;
   slot_t                       slot;
   logic                        batch_last;
-  logic      [BlockCountW-1:0] blocks_after;
+  logic      [BlockCountW-1:0] blocks_left;
   logic                        first_block;
   logic      [            3:0] word_pos;
   logic      [            2:0] beat_word;
   logic                        last_block;
+  logic                        blk_valid;
 
-  assign last_block = (blocks_after == '0);
+  assign last_block = (blocks_left == BlockCountW'(1));
 
   // Word from the held beat, big-endian over its four bytes
   logic [31:0] data_word;
@@ -69,6 +69,12 @@ module gw_pad
       default: end_word = data_word;
     endcase
   end
+
+  // A new job is taken only once the last word of the previous one has
+  // left, because the slot and kind registers drive the output directly.
+  logic intake;
+
+  assign intake = (state == StIdle) && job.valid && !blk_valid;
 
   // Next word
   logic        need_beat;
@@ -101,7 +107,7 @@ module gw_pad
   assign release_beat = emit && need_beat
                         && (beat_word == 3'd7 || (state == StData && kind == JobMessage && data_ends));
   assign pad_data.ready = release_beat || cfg.stop;
-  assign job.ready = (state == StIdle) || cfg.stop;
+  assign job.ready = (state == StIdle && !blk_valid) || cfg.stop;
 
   // Sequencing
   logic block_end;
@@ -114,7 +120,7 @@ module gw_pad
     end else begin
       case (state)
         StIdle: begin
-          if (job.valid) begin
+          if (intake) begin
             state <= StLoad;
           end
         end
@@ -152,19 +158,18 @@ module gw_pad
 
   // Block count: a message of len bytes takes (len + 72) / 64 blocks
   always_ff @(posedge clk) begin
-    if (state == StIdle && job.valid) begin
-      kind        <= job.kind;
-      len         <= job.len;
-      cont_blocks <= job.blocks;
-      slot        <= job.slot;
-      batch_last  <= job.batch_last;
+    if (intake) begin
+      kind       <= job.kind;
+      len        <= job.len;
+      slot       <= job.slot;
+      batch_last <= job.batch_last;
+      if (job.kind == JobMessage) begin
+        blocks_left <= BlockCountW'((job.len + 33'd72) >> 6);
+      end else begin
+        blocks_left <= BlockCountW'(job.blocks);
+      end
     end
     if (state == StLoad) begin
-      if (kind == JobMessage) begin
-        blocks_after <= BlockCountW'((len + 33'd8) >> 6);
-      end else begin
-        blocks_after <= BlockCountW'(cont_blocks - 32'd1);
-      end
       first_block <= 1'b1;
       word_pos    <= '0;
       beat_word   <= '0;
@@ -176,14 +181,12 @@ module gw_pad
       word_pos <= word_pos + 4'd1;
     end
     if (block_end) begin
-      blocks_after <= blocks_after - 1'b1;
+      blocks_left <= blocks_left - 1'b1;
       first_block  <= 1'b0;
     end
   end
 
   // Output word
-  logic blk_valid;
-
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.stop) begin
       blk_valid <= 1'b0;
@@ -200,13 +203,13 @@ module gw_pad
       blk.word       <= next_word;
       blk.first      <= first_block;
       blk.last       <= last_block;
-      blk.cont       <= (kind == JobContinue);
       blk.batch_last <= batch_last && last_block;
-      blk.slot       <= slot;
     end
   end
 
   assign blk.valid = blk_valid;
+  assign blk.cont  = (kind == JobContinue);
+  assign blk.slot  = slot;
   assign empty     = (state == StIdle) && !blk_valid;
 
 endmodule

@@ -1,11 +1,9 @@
 // Byte realignment of the message stream. Each AXI beat is rotated by the
-// request's start offset and taken in the cycle it arrives: its upper bytes
-// finish the output beat that the previous AXI beat started, and its lower
-// bytes start the next one in the other of two output entries. A request
-// whose bytes end in the lower part of its last AXI beat finishes there,
-// otherwise one more AXI beat (the tail) only finishes the last output beat.
-// Error beats are reported here, with their address counted from the
-// request's start.
+// request's start offset as it arrives, and its lower lanes wait in a holding
+// register until the next AXI beat supplies the upper lanes (32 - offset and
+// up) on the way into the output register. A request whose bytes end in the
+// lower part of its last AXI beat finishes there, otherwise one more AXI beat
+// (the tail) only finishes the last output beat.
 module gw_rdma_align
   import gw_pkg::*;
 #(
@@ -41,19 +39,20 @@ module gw_rdma_align
 );
 
   localparam int unsigned Lanes = BeatBytes;
+  localparam int unsigned OffsetW = $clog2(Lanes);
   localparam int unsigned BeatAddrW = AddrW - 5;
 
   typedef enum logic [1:0] {
-    EntEmpty,
-    EntPart,
-    EntFull
-  } entry_state_e;
+    HoldEmpty,
+    HoldPart,
+    HoldFull
+  } hold_state_e;
 
   // Request position
   logic                 first;
   logic [   BeatsW-1:0] out_left_q;
   logic [   BeatsW-1:0] out_left;
-  logic [BeatAddrW-1:0] beat_addr_q;
+  logic [BeatAddrW-1:0] taken_addr;
   logic [BeatAddrW-1:0] beat_addr;
   logic                 need_high;
   logic                 need_low;
@@ -61,69 +60,92 @@ module gw_rdma_align
   logic                 low_complete;
 
   assign out_left     = first ? info_beats : out_left_q;
-  assign beat_addr    = first ? info_start : beat_addr_q;
-  assign need_high    = !first && (info_offset != 5'd0);
+  assign beat_addr    = first ? info_start : taken_addr + 1'b1;
+  assign need_high    = !first && (info_offset != '0);
   assign need_low     = (out_left != '0);
   assign last_out     = (out_left == BeatsW'(1));
-  assign low_complete = (info_offset == 5'd0) || (last_out && !info_tail);
+  assign low_complete = (info_offset == '0) || (last_out && !info_tail);
 
-  // Output entries. The low step writes entry low_ptr and the high step
-  // finishes the other one, which the previous low step started.
-  entry_state_e [      1:0]            entry_state;
-  data_t        [      1:0]            entry_data;
-  logic         [      1:0][      5:0] entry_bytes;
-  logic         [      1:0]            entry_last;
-  logic         [      1:0]            entry_err;
-  logic         [      1:0][Lanes-1:0] lane_write;
-  logic                                low_ptr;
-  logic                                high_ptr;
-  logic                                out_ptr;
-  logic                                out_taken;
-  logic                                low_free;
-  logic                                consume;
-  logic                                do_high;
-  logic                                do_low;
-  logic                                err_beat;
-  data_t                               rotated;
-  logic         [Lanes-1:0]            high_lanes;
+  // Holding and output registers
+  hold_state_e             hold_state;
+  data_t                   hold_data;
+  logic        [      5:0] hold_bytes;
+  logic                    hold_last;
+  logic                    hold_err;
+  logic                    out_valid;
+  data_t                   out_data;
+  logic        [      5:0] out_bytes;
+  logic                    out_last;
+  logic                    out_err;
 
-  assign high_ptr  = ~low_ptr;
-  assign out_taken = (entry_state[out_ptr] == EntFull) && out.ready;
-  assign low_free  = (entry_state[low_ptr] == EntEmpty) || (out_taken && out_ptr == low_ptr);
-  assign take      = info_valid && (!need_low || low_free);
+  logic                    out_free;
+  logic                    hold_free;
+  logic                    consume;
+  logic                    do_high;
+  logic                    do_low;
+  logic                    err_beat;
+  logic                    low_to_out;
+  logic                    move;
+  logic                    out_load;
+  logic                    hold_load;
+  logic        [      5:0] low_bytes;
+  data_t                   rotated;
+  logic        [Lanes-1:0] high_lanes;
+  logic        [Lanes-1:0] lane_rotated;
+  logic        [Lanes-1:0] lane_held;
+
+  assign out_free  = !out_valid || out.ready;
+  assign hold_free = (hold_state == HoldEmpty) || (hold_state == HoldFull && out_free);
+  assign take      = info_valid && (need_high ? out_free : (!need_low || hold_free));
   assign consume   = beat_valid && take;
   assign do_high   = consume && need_high;
   assign do_low    = consume && need_low;
   assign info_pop  = consume && (!need_low || (last_out && !info_tail));
   assign err_beat  = beat_resp[1];
+  assign low_bytes = last_out ? info_last_bytes : 6'd32;
 
-  // Rotate right by the offset, so byte offset + i of the beat lands in lane i
-  assign rotated   = DataW'({beat_data, beat_data} >> {info_offset, 3'b000});
+  // A complete low step goes straight out when nothing is held and the
+  // output is free, and a full holding register moves out when it can.
+  assign move       = (hold_state == HoldFull) && out_free;
+  assign low_to_out = do_low && low_complete && (hold_state == HoldEmpty) && out_free;
+  assign out_load   = do_high || move || low_to_out;
+  assign hold_load  = do_low && !low_to_out;
+
+  // Rotate right by the offset, so byte offset + i of the beat lands in lane
+  // i. Every select below is written as AND-OR so that each bit maps to one
+  // AO22 or AO222 cell.
+  always_comb begin
+    rotated = beat_data;
+    for (int level = 0; level < OffsetW; level++) begin
+      rotated = (DataW'({rotated, rotated} >> (8 << level)) & {DataW{info_offset[level]}})
+                | (rotated & {DataW{!info_offset[level]}});
+    end
+  end
+
+  assign high_lanes = ~({Lanes{1'b1}} >> info_offset);
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
-      high_lanes[lane] = (lane + int'(info_offset)) >= Lanes;
+      lane_rotated[lane] = low_to_out || (do_high && high_lanes[lane]);
+      lane_held[lane]    = out_load && !lane_rotated[lane];
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      entry_state[0] <= EntEmpty;
-      entry_state[1] <= EntEmpty;
-      low_ptr        <= 1'b0;
-      out_ptr        <= 1'b0;
-      first          <= 1'b1;
+      hold_state <= HoldEmpty;
+      out_valid  <= 1'b0;
+      first      <= 1'b1;
     end else begin
-      if (out_taken) begin
-        entry_state[out_ptr] <= EntEmpty;
-        out_ptr              <= ~out_ptr;
+      if (out_load) begin
+        out_valid <= 1'b1;
+      end else if (out.ready) begin
+        out_valid <= 1'b0;
       end
-      if (do_high) begin
-        entry_state[high_ptr] <= EntFull;
-      end
-      if (do_low) begin
-        entry_state[low_ptr] <= low_complete ? EntFull : EntPart;
-        low_ptr              <= ~low_ptr;
+      if (hold_load) begin
+        hold_state <= low_complete ? HoldFull : HoldPart;
+      end else if (do_high || move) begin
+        hold_state <= HoldEmpty;
       end
       if (consume) begin
         first <= info_pop;
@@ -131,46 +153,43 @@ module gw_rdma_align
     end
   end
 
-  // A low step writes every lane of its entry, a high step the upper lanes
-  always_comb begin
-    for (int entry = 0; entry < 2; entry++) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        lane_write[entry][lane] = (do_low && low_ptr == 1'(entry))
-                                  || (do_high && high_ptr == 1'(entry) && high_lanes[lane]);
-      end
-    end
-  end
-
   always_ff @(posedge clk) begin
-    for (int entry = 0; entry < 2; entry++) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        if (lane_write[entry][lane]) begin
-          entry_data[entry][8*lane+:8] <= rotated[8*lane+:8];
-        end
-      end
-      if (do_low && low_ptr == 1'(entry)) begin
-        entry_err[entry]   <= err_beat;
-        entry_bytes[entry] <= last_out ? info_last_bytes : 6'd32;
-        entry_last[entry]  <= last_out;
-      end else if (do_high && high_ptr == 1'(entry)) begin
-        entry_err[entry] <= entry_err[entry] || err_beat;
-      end
+    for (int lane = 0; lane < Lanes; lane++) begin
+      out_data[8*lane+:8] <= (rotated[8*lane+:8] & {8{lane_rotated[lane]}})
+                             | (hold_data[8*lane+:8] & {8{lane_held[lane]}})
+                             | (out_data[8*lane+:8] & {8{!out_load}});
+    end
+    if (low_to_out) begin
+      out_bytes <= low_bytes;
+      out_last  <= last_out;
+      out_err   <= err_beat;
+    end else if (out_load) begin
+      out_bytes <= hold_bytes;
+      out_last  <= hold_last;
+      out_err   <= hold_err || (do_high && err_beat);
+    end
+    hold_data <= (rotated & {DataW{hold_load}}) | (hold_data & {DataW{!hold_load}});
+    if (hold_load) begin
+      hold_bytes <= low_bytes;
+      hold_last  <= last_out;
+      hold_err   <= err_beat;
     end
     if (do_low) begin
       out_left_q <= out_left - 1'b1;
     end
     if (consume) begin
-      beat_addr_q <= beat_addr + 1'b1;
+      taken_addr <= beat_addr;
     end
   end
 
-  assign out.valid = (entry_state[out_ptr] == EntFull);
-  assign out.data  = entry_data[out_ptr];
-  assign out.bytes = entry_bytes[out_ptr];
-  assign out.last  = entry_last[out_ptr];
-  assign out.err   = entry_err[out_ptr];
+  assign out.valid = out_valid;
+  assign out.data  = out_data;
+  assign out.bytes = out_bytes;
+  assign out.last  = out_last;
+  assign out.err   = out_err;
 
-  // Read errors of the message destination
+  // Read errors of the message destination. The response and address are
+  // only valid while rd_err is high, so neither is held after the pulse.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       rd_err <= 1'b0;
@@ -180,12 +199,11 @@ module gw_rdma_align
   end
 
   always_ff @(posedge clk) begin
-    if (consume && err_beat) begin
-      rd_err_resp <= beat_resp;
-      rd_err_addr <= {beat_addr, 5'b0};
-    end
+    rd_err_resp <= beat_resp;
   end
 
-  assign idle = (entry_state[0] == EntEmpty) && (entry_state[1] == EntEmpty) && first;
+  assign rd_err_addr = {taken_addr, 5'b0};
+
+  assign idle = (hold_state == HoldEmpty) && !out_valid && first;
 
 endmodule

@@ -41,16 +41,13 @@ module gw_rdma_req
   localparam int unsigned PtrW = $clog2(InfoDepth);
   localparam int unsigned PageBeatW = 7;
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     StIdle,
-    StPrep,
     StRun
   } state_e;
 
   state_e                 state;
   logic   [BeatAddrW-1:0] cur_beat;
-  logic   [          4:0] offset;
-  logic   [         32:0] len;
   logic   [   BeatsW-1:0] remaining;
 
   logic   [    InfoW-1:0] info_mem   [InfoDepth];
@@ -61,17 +58,23 @@ module gw_rdma_req
   logic                   info_push;
   logic   [    InfoW-1:0] info_in;
 
-  // Request shape
-  logic   [         33:0] axi_end;
-  logic   [         33:0] out_end;
+  // Request shape. With len = 32 * whole + part, the output side takes
+  // whole + (part != 0) beats and the AXI side one more when the last
+  // output beat spills past the end of an AXI beat (the tail).
+  logic   [   BeatsW-1:0] whole;
+  logic                   partial;
   logic   [          5:0] last_bytes;
   logic                   tail;
+  logic   [   BeatsW-1:0] out_beats;
+  logic   [   BeatsW-1:0] axi_beats;
 
-  assign axi_end    = {1'b0, len} + 34'({1'b0, offset} + 6'd31);
-  assign out_end    = {1'b0, len} + 34'd31;
-  assign last_bytes = (len[4:0] == 5'd0) ? 6'd32 : {1'b0, len[4:0]};
-  assign tail       = ({1'b0, offset} + last_bytes) > 6'd32;
-  assign info_in    = {offset, BeatsW'(out_end >> 5), last_bytes, tail, cur_beat};
+  assign whole      = BeatsW'(req_len[32:5]);
+  assign partial    = (req_len[4:0] != 5'd0);
+  assign last_bytes = partial ? {1'b0, req_len[4:0]} : 6'd32;
+  assign tail       = ({1'b0, req_addr[4:0]} + last_bytes) > 6'd32;
+  assign out_beats  = whole + BeatsW'(partial);
+  assign axi_beats  = whole + BeatsW'({partial && tail, partial ^ tail});
+  assign info_in    = {req_addr[4:0], out_beats, last_bytes, tail, req_addr[AddrW-1:5]};
 
   // Burst size
   logic [PageBeatW:0] to_page;
@@ -96,7 +99,7 @@ module gw_rdma_req
   // Intake
   assign info_full       = (info_count == (PtrW + 1)'(InfoDepth));
   assign req_ready       = flush || (state == StIdle && !info_full);
-  assign info_push       = (state == StPrep);
+  assign info_push       = (state == StIdle) && req_valid && !info_full;
   assign idle            = (state == StIdle) && (info_count == '0);
 
   always_ff @(posedge clk) begin
@@ -105,11 +108,10 @@ module gw_rdma_req
     end else begin
       case (state)
         StIdle: begin
-          if (req_valid && !info_full) begin
-            state <= StPrep;
+          if (info_push) begin
+            state <= StRun;
           end
         end
-        StPrep:  state <= StRun;
         StRun: begin
           if (burst_take && remaining_ext == beats_ext) begin
             state <= StIdle;
@@ -121,13 +123,9 @@ module gw_rdma_req
   end
 
   always_ff @(posedge clk) begin
-    if (state == StIdle && req_valid && !info_full) begin
-      cur_beat <= req_addr[AddrW-1:5];
-      offset   <= req_addr[4:0];
-      len      <= req_len;
-    end
-    if (state == StPrep) begin
-      remaining <= BeatsW'(axi_end >> 5);
+    if (info_push) begin
+      cur_beat  <= req_addr[AddrW-1:5];
+      remaining <= axi_beats;
     end
     if (burst_take) begin
       remaining <= remaining - beats_ext[BeatsW-1:0];

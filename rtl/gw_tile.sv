@@ -20,13 +20,16 @@ module gw_tile
     output logic empty
 );
 
-  localparam int unsigned RowBytesLog = 5;
+  localparam int unsigned BeatBytesLog = $clog2(BeatBytes);
+  localparam int unsigned TailRowW = $clog2(TailPadRows + 1);
+  localparam int unsigned TailBeatsW = $clog2(2 * RowGroups * TailPadRows + 1);
   localparam int unsigned CellGroupW = $bits(group_t) + GroupCells + 1;
 
   typedef enum logic [2:0] {
     StIdle,
     StSize,
     StAddr,
+    StLink,
     StHead,
     StReal,
     StTail,
@@ -37,17 +40,20 @@ module gw_tile
 
   // Batch geometry
   rows_t                   pad_rows;
-  rows_t                   tail_rows;
+  logic   [  TailRowW-1:0] tail_rows;
   rows_t                   head_rows;
+  rows_t                   beat_rows;
+  logic   [          31:0] row_beats_step;
   logic   [          31:0] head_beats;
   logic   [          31:0] real_beats;
-  logic   [          31:0] tail_beats;
-  addr_t                   head_addr;
-  addr_t                   tail_addr;
+  logic   [TailBeatsW-1:0] tail_beats;
   logic                    wide_cells;
 
   // Emission counters
   rows_t                   row_count;
+  rows_t                   row_next;
+  rows_t                   range_rows;
+  logic                    range_empty;
   logic   [ GroupIdxW-1:0] group_count;
   logic                    last_group;
   logic                    last_row;
@@ -55,10 +61,10 @@ module gw_tile
   // Command queue position: head, real, tail
   logic   [           1:0] cmd_index;
   logic                    cmd_pending;
+  logic                    cmd_advance;
 
   // Row-major commands
   logic                    row_cmd_valid;
-  addr_t                   row_cmd_addr;
   logic   [          31:0] row_cmd_beats;
 
   // Column-major path
@@ -68,11 +74,20 @@ module gw_tile
   logic   [GroupCells-1:0] col_out_mask;
   logic                    col_out_row_end;
   logic                    col_cmd_valid;
-  addr_t                   col_cmd_addr;
+  logic                    col_addr_load;
+  logic                    col_addr_chain;
+  logic   [          31:0] col_addr_step;
   logic   [          31:0] col_cmd_beats;
   logic                    col_trace_done;
   logic                    col_empty;
   logic                    row_trace_done;
+
+  // Command address, shared by both layouts
+  addr_t                   cmd_addr;
+  addr_t                   addr_base;
+  addr_t                   addr_step;
+  logic                    addr_load;
+  logic                    addr_chain;
 
   // Output skid
   logic                    skid_in_valid;
@@ -80,6 +95,8 @@ module gw_tile
   group_t                  skid_in_cells;
   logic   [GroupCells-1:0] skid_in_mask;
   logic                    skid_in_row_end;
+  logic                    take_real;
+  logic                    take_col;
 
   function automatic logic [31:0] row_beats(input rows_t rows, input logic wide);
     logic [31:0] beats;
@@ -88,23 +105,20 @@ module gw_tile
     return wide ? (beats << 1) : beats;
   endfunction
 
-  function automatic addr_t row_offset(input rows_t rows, input logic wide);
-    addr_t offset;
-    // 1568 bytes per row of 32-bit cells: 1024 + 512 + 32
-    offset = ({25'd0, rows} << 10) + ({25'd0, rows} << 9) + ({25'd0, rows} << RowBytesLog);
-    return wide ? (offset << 1) : offset;
-  endfunction
-
   assign last_group = group_count == GroupIdxW'(RowGroups - 1);
 
+  // Row count of the range being sent
   always_comb begin
     case (state)
-      StHead:  last_row = row_count == head_rows - 1'b1;
-      StReal:  last_row = row_count == cfg.real_rows - 1'b1;
-      StTail:  last_row = row_count == tail_rows - 1'b1;
-      default: last_row = 1'b0;
+      StHead:  range_rows = head_rows;
+      StTail:  range_rows = rows_t'(tail_rows);
+      default: range_rows = cfg.real_rows;
     endcase
   end
+
+  assign range_empty = range_rows == '0;
+  assign row_next    = row_count + 1'b1;
+  assign last_row    = row_next == range_rows;
 
   // Sequencing
   always_ff @(posedge clk) begin
@@ -132,25 +146,23 @@ module gw_tile
         end
 
         StAddr: begin
+          state <= StLink;
+        end
+
+        StLink: begin
           state       <= StHead;
           cmd_pending <= 1'b1;
           cmd_index   <= '0;
         end
 
         StHead, StReal, StTail: begin
-          if (state == StHead && head_rows == '0) begin
-            state <= StReal;
-          end else if (state == StReal && cfg.real_rows == '0) begin
-            state <= StTail;
-          end else if (state == StTail && tail_rows == '0) begin
-            state <= StDone;
-          end else if (skid_in_valid && skid_in_ready) begin
+          if (range_empty || (skid_in_valid && skid_in_ready && last_group && last_row)) begin
+            state <= state == StHead ? StReal : (state == StReal ? StTail : StDone);
+          end
+          if (skid_in_valid && skid_in_ready) begin
             group_count <= last_group ? '0 : group_count + 1'b1;
             if (last_group) begin
-              row_count <= last_row ? '0 : row_count + 1'b1;
-              if (last_row) begin
-                state <= state == StHead ? StReal : (state == StReal ? StTail : StDone);
-              end
+              row_count <= last_row ? '0 : row_next;
             end
           end
         end
@@ -166,7 +178,7 @@ module gw_tile
       endcase
 
       // Three commands in order; an empty range is skipped
-      if (cmd_pending && (cmd.cmd_ready || !row_cmd_valid)) begin
+      if (cmd_advance) begin
         if (cmd_index == 2'd2) begin
           cmd_pending <= 1'b0;
         end
@@ -175,36 +187,64 @@ module gw_tile
     end
   end
 
-  // Geometry, two stages after start, each one subtract or one shift-add sum
+  // Geometry, one subtract or one shift-add sum per stage. A row is a whole
+  // number of beats, so the byte offsets are the beat counts shifted, and
+  // one beat product serves the real and the head rows in turn.
+  assign beat_rows = state == StSize ? cfg.real_rows : head_rows;
+
+  // The batch fields hold still from start on, so the registers that depend
+  // only on them load every cycle and need no enable.
   always_ff @(posedge clk) begin
-    if (state == StIdle && cfg.start) begin
-      pad_rows   <= cfg.height - cfg.real_rows;
-      wide_cells <= cfg.field == FieldGoldilocks;
-    end
+    pad_rows   <= cfg.height - cfg.real_rows;
+    wide_cells <= cfg.field == FieldGoldilocks;
+    tail_rows  <= pad_rows > rows_t'(TailPadRows) ? TailRowW'(TailPadRows)
+                                                  : pad_rows[TailRowW-1:0];
+    head_rows  <= pad_rows > rows_t'(TailPadRows) ? pad_rows - rows_t'(TailPadRows) : '0;
     if (state == StSize) begin
-      tail_rows  <= pad_rows > rows_t'(TailPadRows) ? rows_t'(TailPadRows) : pad_rows;
-      head_rows  <= pad_rows > rows_t'(TailPadRows) ? pad_rows - rows_t'(TailPadRows) : '0;
-      real_beats <= row_beats(cfg.real_rows, wide_cells);
-      tail_addr  <= row_offset(cfg.real_rows, wide_cells);
+      real_beats <= row_beats(beat_rows, wide_cells);
     end
     if (state == StAddr) begin
-      head_beats <= row_beats(head_rows, wide_cells);
-      tail_beats <= row_beats(tail_rows, wide_cells);
-      head_addr  <= cfg.trace_base + tail_addr + row_offset(tail_rows, wide_cells);
-      tail_addr  <= cfg.trace_base + tail_addr;
+      head_beats <= row_beats(beat_rows, wide_cells);
+      tail_beats <= TailBeatsW'(row_beats(rows_t'(tail_rows), wide_cells));
+    end
+  end
+
+  // Command address. One register holds the address of the pending command
+  // in either layout, and one adder makes every address. In row-major layout
+  // these are the tail start (trace base plus the real rows), the head start
+  // (tail start plus the tail rows), then the trace base and the tail start
+  // again. Column-major steps come from gw_tile_col.
+  assign cmd_advance    = cmd_pending && (cmd.cmd_ready || !row_cmd_valid);
+  assign row_beats_step = state == StLink ? 32'(tail_beats) : real_beats;
+
+  always_comb begin
+    if (cfg.layout == LayoutColMajor) begin
+      addr_load  = col_addr_load;
+      addr_chain = col_addr_chain;
+      addr_step  = addr_t'(col_addr_step);
+    end else begin
+      addr_load  = state == StAddr || state == StLink || cmd_advance;
+      addr_chain = state == StLink;
+      addr_step  = addr_t'(row_beats_step) << BeatBytesLog;
+    end
+  end
+
+  assign addr_base = addr_chain ? cmd_addr : cfg.trace_base;
+
+  always_ff @(posedge clk) begin
+    if (addr_load) begin
+      cmd_addr <= cmd_advance && cmd_index == 2'd0 ? cfg.trace_base : addr_base + addr_step;
     end
   end
 
   // Commands
   always_comb begin
     row_cmd_valid = 1'b0;
-    row_cmd_addr  = cfg.trace_base;
     row_cmd_beats = real_beats;
     if (cmd_pending) begin
       case (cmd_index)
         2'd0: begin
           row_cmd_valid = head_beats != '0;
-          row_cmd_addr  = head_addr;
           row_cmd_beats = head_beats;
         end
         2'd1: begin
@@ -212,40 +252,42 @@ module gw_tile
         end
         default: begin
           row_cmd_valid = tail_beats != '0;
-          row_cmd_addr  = tail_addr;
-          row_cmd_beats = tail_beats;
+          row_cmd_beats = 32'(tail_beats);
         end
       endcase
     end
   end
 
   assign cmd.cmd_valid = row_cmd_valid || col_cmd_valid;
-  assign cmd.cmd_addr  = cfg.layout == LayoutColMajor ? col_cmd_addr : row_cmd_addr;
+  assign cmd.cmd_addr  = cmd_addr;
   assign cmd.cmd_beats = cfg.layout == LayoutColMajor ? col_cmd_beats : row_cmd_beats;
 
   // Groups: real rows from gw_decomp, zero rows generated here, or the tile
-  // transposer in column-major layout
+  // transposer in column-major layout. The zero rows come out of the AND-OR
+  // select with neither source enabled.
+  assign take_real = state == StReal;
+  assign take_col  = cfg.layout == LayoutColMajor && !take_real;
+
+  assign skid_in_cells = (col_out_cells & {$bits(group_t){take_col}})
+                       | (rows_in.cells & {$bits(group_t){take_real}});
+
   always_comb begin
     skid_in_valid   = 1'b0;
-    skid_in_cells   = '0;
     skid_in_mask    = '1;
     skid_in_row_end = last_group;
     rows_in.ready   = cfg.stop || col_in_ready;
-    if (cfg.layout == LayoutColMajor) begin
+    if (take_col) begin
       skid_in_valid   = col_out_valid;
-      skid_in_cells   = col_out_cells;
       skid_in_mask    = col_out_mask;
       skid_in_row_end = col_out_row_end;
     end
     case (state)
-      StHead:  skid_in_valid = head_rows != '0;
-      StTail:  skid_in_valid = tail_rows != '0;
+      StHead, StTail: skid_in_valid = !range_empty;
       StReal: begin
-        skid_in_valid   = rows_in.valid && cfg.real_rows != '0;
-        skid_in_cells   = rows_in.cells;
+        skid_in_valid   = rows_in.valid && !range_empty;
         skid_in_mask    = rows_in.mask;
         skid_in_row_end = rows_in.row_end;
-        rows_in.ready   = cfg.stop || (skid_in_ready && cfg.real_rows != '0);
+        rows_in.ready   = cfg.stop || (skid_in_ready && !range_empty);
       end
       default: ;
     endcase
@@ -265,8 +307,10 @@ module gw_tile
       .out_ready  (skid_in_ready),
       .cmd_valid  (col_cmd_valid),
       .cmd_ready  (cmd.cmd_ready),
-      .cmd_addr   (col_cmd_addr),
       .cmd_beats  (col_cmd_beats),
+      .addr_load  (col_addr_load),
+      .addr_chain (col_addr_chain),
+      .addr_step  (col_addr_step),
       .trace_done (col_trace_done),
       .empty      (col_empty)
   );

@@ -3,21 +3,20 @@ module gw_tile_bank #(
     parameter int unsigned BankAddrW = 9,
     parameter int unsigned WordW = 32
 ) (
-    input  logic                 clk,
-    input  logic                 ce,
-    input  logic                 we,
-    input  logic [BankAddrW-1:0] addr,
-    input  logic [    WordW-1:0] wdata,
-    output logic [    WordW-1:0] rdata
+    input  logic                   clk,
+    input  logic                   ce,
+    input  logic                   we,
+    input  logic [  BankAddrW-1:0] addr,
+    input  logic [      WordW-1:0] wdata,
+    output logic [2*WordW-1:0]     rdata
 );
 
   localparam int unsigned MacroDepth = 256;
   localparam int unsigned MacroAddrW = $clog2(MacroDepth);
 
-  logic [WordW-1:0] lower_rdata;
-  logic [WordW-1:0] upper_rdata;
-  logic             upper_read;
-
+  // Both macro words go out, upper above lower, and the reader picks one
+  // with its own copy of the top address bit. That folds the macro select
+  // into the reader's cell select.
   gw_ram_sp #(
       .DEPTH(MacroDepth),
       .WIDTH(WordW)
@@ -27,7 +26,7 @@ module gw_tile_bank #(
       .we   (we),
       .addr (addr[MacroAddrW-1:0]),
       .wdata(wdata),
-      .rdata(lower_rdata)
+      .rdata(rdata[WordW-1:0])
   );
 
   gw_ram_sp #(
@@ -39,15 +38,7 @@ module gw_tile_bank #(
       .we   (we),
       .addr (addr[MacroAddrW-1:0]),
       .wdata(wdata),
-      .rdata(upper_rdata)
+      .rdata(rdata[2*WordW-1:WordW])
   );
-
-  always_ff @(posedge clk) begin
-    if (ce && !we) begin
-      upper_read <= addr[MacroAddrW];
-    end
-  end
-
-  assign rdata = upper_read ? upper_rdata : lower_rdata;
 
 endmodule

@@ -27,8 +27,12 @@ module gw_tile_col
     // Write commands
     output logic         cmd_valid,
     input  logic         cmd_ready,
-    output addr_t        cmd_addr,
     output logic  [31:0] cmd_beats,
+
+    // Command address steps for the adder in gw_tile
+    output logic         addr_load,
+    output logic         addr_chain,
+    output logic  [31:0] addr_step,
 
     output logic trace_done,
     output logic empty
@@ -49,9 +53,13 @@ module gw_tile_col
   localparam int unsigned PadBeatsW = HeightW - 2;
   localparam int unsigned NarrowTileLog = 6;
   localparam int unsigned WideTileLog = 7;
+  localparam int unsigned GroupW = $bits(group_t);
+  localparam int unsigned CellSources = 8;
+  localparam int unsigned SourceW = $clog2(CellSources);
 
   localparam logic [ColumnW-1:0] LastColumn = ColumnW'(RowCells - 1);
   localparam logic [GroupIdxW-1:0] LastGroup = GroupIdxW'(RowGroups - 1);
+  localparam logic [PairW-1:0] LastPair = PairW'((RowGroups - 1) / 2);
   localparam logic [TileRowW-1:0] LastTileRow = TileRowW'(TileRows - 1);
   localparam logic [TileRowW:0] FullTile = (TileRowW + 1)'(TileRows);
 
@@ -109,7 +117,8 @@ module gw_tile_col
   logic       [           1:0] tiles_ready;
   logic       [           1:0] tiles_commanded;
   logic                        tile_taken;
-  addr_t                       tile_addr;
+  logic       [TileCountW-1:0] cmd_tile;
+  logic       [TileCountW-1:0] tile_index;
 
   // Drain sequencer
   logic                        drain_busy;
@@ -138,7 +147,8 @@ module gw_tile_col
   logic                        unit_buffer;
   logic                        unit_row_end;
   logic                        unit_tile_end;
-  logic       [   ColumnW-1:0] unit_column;
+  logic       [     PairW-1:0] unit_pair;
+  logic       [  BankSelW-1:0] unit_lane;
   logic       [  TileRowW-1:0] unit_row;
   logic       [GroupCells-1:0] unit_lanes_mask;
   logic       [GroupCells-1:0] unit_lanes_real;
@@ -151,8 +161,10 @@ module gw_tile_col
   logic       [  TileRowW-1:0] read_row;
   logic       [     Banks-1:0] read_ce;
   bank_addr_t                  read_addr       [  Banks];
-  word_t                       bank_rdata      [Buffers] [Banks];
-  cell_t                       bank_cell       [  Banks];
+  logic       [ 2*WordW-1:0]   bank_rdata      [Buffers] [Banks];
+  logic       [CellSources-1:0] cell_pick;
+  group_t                      bank_cell;
+  group_t                      rotated_cells;
   logic       [  BankSelW-1:0] unit_rotation;
   group_t                      lanes;
   cell_t      [  WideRows-1:0] half_group;
@@ -188,34 +200,53 @@ module gw_tile_col
   end
 
   // Geometry, one add or subtract per stage. The padding-only rows start at
-  // the first tile boundary at or past the last real row.
+  // the first tile boundary at or past the last real row. The batch fields
+  // hold still from start on, so registers that depend only on them and on
+  // pad_span load every cycle and need no enable.
   always_ff @(posedge clk) begin
-    if (state == ColIdle && cfg.start) begin
-      wide <= cfg.field == FieldGoldilocks;
-      last_real <= cfg.real_rows[TileRowW-1:0] == '0 ? FullTile
-                                                      : {1'b0, cfg.real_rows[TileRowW-1:0]};
-    end
+    wide <= cfg.field == FieldGoldilocks;
+    last_real <= cfg.real_rows[TileRowW-1:0] == '0 ? FullTile
+                                                    : {1'b0, cfg.real_rows[TileRowW-1:0]};
     if (state == ColSize) begin
       pad_span  <= {1'b0, cfg.height} - {1'b0, fill_tiles, TileRowW'(0)};
       has_tiles <= fill_tiles != '0;
     end
-    if (state == ColSpan) begin
-      has_pad <= !pad_span[HeightW] && pad_span != '0;
-      pad_beats <= wide ? PadBeatsW'((pad_span[HeightW-1:0] + rows_t'(WideRows - 1)) >> 2)
-                        : PadBeatsW'((pad_span[HeightW-1:0] + rows_t'(NarrowRows - 1)) >> 3);
-      // A short last tile holds H mod 16 rows, which is pad_span mod 16
-      last_rows <= pad_span[HeightW] ? {1'b0, pad_span[TileRowW-1:0]} : FullTile;
-    end
+    has_pad <= !pad_span[HeightW] && pad_span != '0;
+    pad_beats <= wide ? PadBeatsW'((pad_span[HeightW-1:0] + rows_t'(WideRows - 1)) >> 2)
+                      : PadBeatsW'((pad_span[HeightW-1:0] + rows_t'(NarrowRows - 1)) >> 3);
+    // A short last tile holds H mod 16 rows, which is pad_span mod 16
+    last_rows <= pad_span[HeightW] ? {1'b0, pad_span[TileRowW-1:0]} : FullTile;
   end
+
+  // Lane rotations, one stage per select bit
+  function automatic group_t rotate_up(input group_t group, input logic [BankSelW-1:0] amount);
+    group_t result;
+    result = group;
+    for (int s = 0; s < BankSelW; s++) begin
+      if (amount[s]) begin
+        result = GroupW'({result, result} >> ((Banks - (1 << s)) * CellW));
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic group_t rotate_down(input group_t group, input logic [BankSelW-1:0] amount);
+    group_t result;
+    result = group;
+    for (int s = 0; s < BankSelW; s++) begin
+      if (amount[s]) begin
+        result = GroupW'({result, result} >> ((1 << s) * CellW));
+      end
+    end
+    return result;
+  endfunction
 
   // Fill: lane l of a row group goes to bank (l + r) mod 8, and the even
   // group of each pair waits for the odd one because a bank word is written
-  // whole. The 49th group is written alone with a zero upper half.
-  always_comb begin
-    for (int b = 0; b < Banks; b++) begin
-      rotated[b] = in_cells[BankSelW'(b)-fill_row[BankSelW-1:0]];
-    end
-  end
+  // whole. The 49th group has no partner. It is written alone into the upper
+  // half, which saves a select on the write data, and the lower half of that
+  // word is never read.
+  assign rotated = rotate_up(in_cells, fill_row[BankSelW-1:0]);
 
   assign in_ready = fill_busy && !full[fill_buffer];
   assign fill_take = in_valid && in_ready;
@@ -227,7 +258,7 @@ module gw_tile_col
 
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
-      fill_word[b] = fill_group[0] ? {rotated[b], even_group[b]} : {cell_t'(0), rotated[b]};
+      fill_word[b] = {rotated[b], even_group[b]};
     end
   end
 
@@ -330,17 +361,22 @@ module gw_tile_col
     end
   end
 
+  // Command address: the next column is a stride on, and a tile starts at
+  // the trace base plus its offset. The padding-only rows start past the
+  // last real tile.
+  assign tile_index = state == ColSize ? fill_tiles : cmd_tile;
+  assign addr_load  = state == ColSize || tile_taken || (cmd_valid && cmd_ready);
+  assign addr_chain = cmd_valid;
+  assign addr_step  = cmd_valid ? cfg.col_stride
+                                : (wide ? 32'(tile_index) << WideTileLog
+                                        : 32'(tile_index) << NarrowTileLog);
+
   always_ff @(posedge clk) begin
     if (state == ColSize) begin
-      cmd_addr  <= cfg.trace_base + (wide ? addr_t'(fill_tiles) << WideTileLog
-                                          : addr_t'(fill_tiles) << NarrowTileLog);
-      tile_addr <= cfg.trace_base;
+      cmd_tile <= '0;
     end else if (tile_taken) begin
-      cmd_addr  <= tile_addr;
-      tile_addr <= tile_addr + (wide ? addr_t'(1) << WideTileLog : addr_t'(1) << NarrowTileLog);
-      cmd_last  <= holds_last[cmd_buffer];
-    end else if (cmd_valid && cmd_ready) begin
-      cmd_addr <= cmd_addr + addr_t'(cfg.col_stride);
+      cmd_tile <= cmd_tile + 1'b1;
+      cmd_last <= holds_last[cmd_buffer];
     end
   end
 
@@ -437,19 +473,28 @@ module gw_tile_col
       unit_buffer     <= drain_buffer;
       unit_row_end    <= unit_last;
       unit_tile_end   <= unit_last && drain_column == LastColumn && !drain_pad;
-      unit_column     <= drain_column;
+      unit_pair       <= drain_column[ColumnW-1:BankSelW+1];
+      unit_lane       <= drain_column[BankSelW-1:0];
+      for (int k = 0; k < CellSources; k++) begin
+        cell_pick[k] <= SourceW'(k) == {drain_buffer, drain_column[ColumnW-1],
+                                        drain_column[BankSelW]
+                                        || drain_column[ColumnW-1:BankSelW+1] == LastPair};
+      end
       unit_row        <= drain_row;
-      unit_lanes_mask <= unit_mask;
-      unit_lanes_real <= drain_pad ? '0 : unit_real;
+      // The second Goldilocks unit of a group is turned four lanes further,
+      // so its rows land in the upper half where the group needs them.
+      unit_rotation <= drain_column[BankSelW-1:0] + drain_row[BankSelW-1:0]
+                     + {wide && drain_second, 2'b00};
+      unit_lanes_mask <= wide && drain_second ? unit_mask << WideRows : unit_mask;
+      unit_lanes_real <= drain_pad ? '0 : (wide && drain_second ? unit_real << WideRows : unit_real);
     end
   end
 
   // Bank addresses: row r0 + ((b - c - r0) mod 8) of the unit is in bank b
   assign read_on = blocked ? unit_read : issue && !drain_pad;
   assign read_buffer = blocked ? unit_buffer : drain_buffer;
-  assign read_pair   = blocked ? unit_column[ColumnW-1:BankSelW+1]
-                              : drain_column[ColumnW-1:BankSelW+1];
-  assign read_lane = blocked ? unit_column[BankSelW-1:0] : drain_column[BankSelW-1:0];
+  assign read_pair   = blocked ? unit_pair : drain_column[ColumnW-1:BankSelW+1];
+  assign read_lane   = blocked ? unit_lane : drain_column[BankSelW-1:0];
   assign read_row = blocked ? unit_row : drain_row;
 
   always_comb begin
@@ -481,17 +526,25 @@ module gw_tile_col
     end
   end
 
-  // Unit lanes: lane j is row r0 + j, found in bank (c + r0 + j) mod 8
-  assign unit_rotation = unit_column[BankSelW-1:0] + unit_row[BankSelW-1:0];
-
+  // Each bank cell is one of eight: buffer, macro (top pair bit) and half
+  // of the word (column bit 3, or the upper half in the last pair). The
+  // select is decoded at issue, and a flat AND-OR is smaller than a tree of
+  // 2:1 multiplexers.
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
-      word_t word;
-      word         = bank_rdata[unit_buffer][b];
-      bank_cell[b] = unit_column[BankSelW] ? word[WordW-1:CellW] : word[CellW-1:0];
+      bank_cell[b] = '0;
+      for (int k = 0; k < CellSources; k++) begin
+        bank_cell[b] |= bank_rdata[k/4][b][(k%4)*CellW+:CellW] & {CellW{cell_pick[k]}};
+      end
     end
+  end
+
+  // Unit lanes: lane j is row r0 + j, found in bank (c + r0 + j) mod 8
+  assign rotated_cells = rotate_down(bank_cell, unit_rotation);
+
+  always_comb begin
     for (int j = 0; j < GroupCells; j++) begin
-      lanes[j] = unit_lanes_real[j] ? bank_cell[BankSelW'(j)+unit_rotation] : '0;
+      lanes[j] = rotated_cells[j] & {CellW{unit_lanes_real[j]}};
     end
   end
 
@@ -506,15 +559,9 @@ module gw_tile_col
   assign out_valid   = unit_valid && unit_final;
   assign out_row_end = unit_row_end;
 
-  always_comb begin
-    if (wide) begin
-      out_cells = {lanes[WideRows-1:0], half_group};
-      out_mask  = {unit_lanes_mask[WideRows-1:0], half_mask};
-    end else begin
-      out_cells = lanes;
-      out_mask  = unit_lanes_mask;
-    end
-  end
+  assign out_cells = {lanes[GroupCells-1:WideRows], wide ? half_group : lanes[WideRows-1:0]};
+  assign out_mask  = {unit_lanes_mask[GroupCells-1:WideRows],
+                      wide ? half_mask : unit_lanes_mask[WideRows-1:0]};
 
   assign empty = state == ColIdle && !unit_valid;
 

@@ -50,6 +50,7 @@ module gw_wdma
   localparam int unsigned WQueueW = $clog2(MaxWriteOutstanding);
   localparam int unsigned BeatShift = $clog2(BeatBytes);
   localparam int unsigned BeatAddrW = AddrW - BeatShift;
+  localparam int unsigned TableBeatsW = $clog2(2 * MultTableLines + 1);
 
   // The B queue is kept in the 128-entry register-file macro to save flops.
   // The outstanding limit keeps at most 32 of its entries live.
@@ -125,18 +126,16 @@ module gw_wdma
   logic                        w_take;
   logic                        w_end;
 
-  // W output register and skid
-  logic                        out_valid;
-  data_t                       out_data;
-  strb_t                       out_strb;
-  logic                        out_last;
+  // W skid
   logic                        skid_valid;
   data_t                       skid_data;
   strb_t                       skid_strb;
   logic                        skid_last;
-  logic                        out_pop;
+  logic                        w_sent;
+  logic     [     Sources-1:0] w_pick;
   data_t                       beat_data;
   strb_t                       beat_strb;
+  logic                        beat_last;
 
   // B queue and responses
   logic                        bready;
@@ -195,15 +194,37 @@ module gw_wdma
   // Batch stop drops every source but the completion
   assign flush                 = {1'b0, {(Sources - 1) {cfg.stop}}};
 
+  // Result slots and the completion record are one beat and the table at
+  // most 206, so their cutters keep only as many count bits as they need.
+  // The bits above are never set by these sources, and the checker holds
+  // them to it.
+  function automatic int unsigned beats_width(input source_e source);
+    case (source)
+      SrcResult, SrcCpl: return 1;
+      SrcTable:          return TableBeatsW;
+      default:           return 32;
+    endcase
+  endfunction
+
   for (genvar s = 0; s < Sources; s++) begin : g_cut
-    gw_wdma_cut u_cut (
+    localparam int unsigned BeatsW = beats_width(source_e'(s));
+
+    if (BeatsW < 32) begin : g_narrow
+      logic [31:BeatsW] unused_beats;
+
+      assign unused_beats = cmd_beats[s][31:BeatsW];
+    end
+
+    gw_wdma_cut #(
+        .BeatsW(BeatsW)
+    ) u_cut (
         .clk        (clk),
         .rst_n      (rst_n),
         .flush      (flush[s]),
         .cmd_valid  (cmd_valid[s]),
         .cmd_ready  (cmd_ready[s]),
         .cmd_addr   (cmd_addr[s]),
-        .cmd_beats  (cmd_beats[s]),
+        .cmd_beats  (cmd_beats[s][BeatsW-1:0]),
         .burst_valid(burst_valid[s]),
         .burst_grant(grant[s]),
         .burst_addr (burst_addr[s]),
@@ -334,12 +355,24 @@ module gw_wdma
 
   always_comb begin
     for (int s = 0; s < Sources; s++) begin
-      data_ready[s] = flush[s] || (w_count != '0 && !skid_valid && w_front.source == source_e'(s));
+      w_pick[s] = w_count != '0 && !skid_valid && w_front.source == source_e'(s);
     end
   end
 
-  assign beat_data = data[w_front.source];
-  assign beat_strb = w_fill ? '0 : strb[w_front.source];
+  assign data_ready = flush | w_pick;
+
+  // Beat on offer, the held one or that of the picked source. The selects
+  // are one-hot, so the 256-bit multiplexer is a plain AND-OR.
+  always_comb begin
+    beat_data = skid_valid ? skid_data : '0;
+    beat_strb = skid_valid ? skid_strb : '0;
+    for (int s = 0; s < Sources; s++) begin
+      beat_data = beat_data | (w_pick[s] ? data[s] : '0);
+      beat_strb = beat_strb | (w_pick[s] && !flush[s] ? strb[s] : '0);
+    end
+  end
+
+  assign beat_last = skid_valid ? skid_last : w_end;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -349,45 +382,34 @@ module gw_wdma
     end
   end
 
-  // W output register with a one-beat skid, so source ready never waits on
-  // WREADY
-  assign out_pop = out_valid && m_axi_wready;
+  // W skid. A beat goes straight out and is caught in the skid only when
+  // WREADY is low, and source ready depends on the skid alone, so it never
+  // waits on WREADY.
+  assign w_sent = m_axi_wvalid && m_axi_wready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_valid  <= 1'b0;
       skid_valid <= 1'b0;
-    end else if (!out_valid || out_pop) begin
-      out_valid  <= skid_valid || w_take;
-      skid_valid <= 1'b0;
-    end else if (w_take) begin
-      skid_valid <= 1'b1;
+    end else if (skid_valid) begin
+      skid_valid <= !m_axi_wready;
+    end else begin
+      skid_valid <= w_take && !m_axi_wready;
     end
   end
 
+  // The skid follows the beat on offer, which is the skid itself while it
+  // is full, so it needs no load enable
   always_ff @(posedge clk) begin
-    if (!out_valid || out_pop) begin
-      if (skid_valid) begin
-        out_data <= skid_data;
-        out_strb <= skid_strb;
-        out_last <= skid_last;
-      end else begin
-        out_data <= beat_data;
-        out_strb <= beat_strb;
-        out_last <= w_end;
-      end
-    end
-    if (w_take) begin
-      skid_data <= beat_data;
-      skid_strb <= beat_strb;
-      skid_last <= w_end;
-    end
+    skid_data <= beat_data;
+    skid_strb <= beat_strb;
+    skid_last <= beat_last;
   end
 
   // B queue. The head entry is read again every cycle. A read that meets the
   // write of the same entry returns undefined data, but the B of that burst
-  // comes at least three cycles after the write (its W goes through the output
-  // register first), so the entry has been read back cleanly by then.
+  // comes at least two cycles after the write (its first W beat leaves the
+  // cycle after AW at the earliest), so the entry has been read back cleanly
+  // by then.
   assign b_write_entry = '{source: aw_source, last: aw_last, addr: aw_addr[AddrW-1:BeatShift]};
   assign b_read_addr   = b_head + BQueueW'(b_taken);
 
@@ -467,7 +489,7 @@ module gw_wdma
     if (!rst_n) begin
       beat_sent <= 1'b0;
     end else begin
-      beat_sent <= out_pop;
+      beat_sent <= w_sent;
     end
   end
 
@@ -479,10 +501,10 @@ module gw_wdma
   assign m_axi_awburst = BurstIncr;
   assign m_axi_awcache = CacheModifiable;
   assign m_axi_awprot = '0;
-  assign m_axi_wvalid = out_valid && rst_n;
-  assign m_axi_wdata = out_data;
-  assign m_axi_wstrb = out_strb;
-  assign m_axi_wlast = out_last;
+  assign m_axi_wvalid = (skid_valid || w_take) && rst_n;
+  assign m_axi_wdata = beat_data;
+  assign m_axi_wstrb = beat_strb;
+  assign m_axi_wlast = beat_last;
   assign m_axi_bready = bready && rst_n;
 
   assign idle = reserved == '0 && burst_valid == '0;

@@ -1,18 +1,21 @@
 // Burst cutter for one write source. It holds the command being cut and
 // offers one INCR burst at a time, at most 16 beats and never across a 4 KiB
 // page. The length of the offered burst is kept in a register and the next one
-// is worked out with small adds beside the 32-bit count update, so a grant
-// loads the following burst in the same cycle.
+// is worked out with small adds beside the count update, so a grant loads the
+// following burst in the same cycle. Sources whose commands are always one
+// beat (BeatsW of 1) only hold the address.
 module gw_wdma_cut
   import gw_pkg::*;
-(
+#(
+    parameter int unsigned BeatsW = 32
+) (
     input  logic                              clk,
     input  logic                              rst_n,
     input  logic                              flush,
     input  logic                              cmd_valid,
     output logic                              cmd_ready,
     input  addr_t                             cmd_addr,
-    input  logic  [                     31:0] cmd_beats,
+    input  logic  [               BeatsW-1:0] cmd_beats,
     output logic                              burst_valid,
     input  logic                              burst_grant,
     output addr_t                             burst_addr,
@@ -29,78 +32,106 @@ module gw_wdma_cut
   typedef logic [BeatAddrW-1:0] beat_addr_t;
   typedef logic [BurstCountW-1:0] count_t;
 
-  function automatic count_t first_count(input logic [PageBeatW-1:0] offset,
-                                         input logic [31:0] beats);
-    logic   [PageBeatW:0] to_page;
-    count_t               cap;
-    to_page = (PageBeatW + 1)'(1 << PageBeatW) - (PageBeatW + 1)'(offset);
-    cap     = (beats >= MaxBurstBeats) ? count_t'(MaxBurstBeats) : count_t'(beats);
-    return ((PageBeatW + 1)'(cap) <= to_page) ? cap : count_t'(to_page);
-  endfunction
-
-  logic                     valid;
-  beat_addr_t               addr;
-  logic       [       31:0] remaining;
-  count_t                   count;
-  logic                     last;
-
-  logic                     load;
-  logic       [PageBeatW:0] offset_sum;
-  beat_addr_t               next_addr;
-  logic       [       31:0] next_remaining;
-  logic                     many_left;
-  logic       [        5:0] few_left;
-  logic       [PageBeatW:0] next_to_page;
-  count_t                   next_cap;
-  count_t                   next_count;
+  logic       valid;
+  logic       load;
+  beat_addr_t addr;
 
   assign load      = cmd_valid && cmd_ready && !flush;
   assign cmd_ready = !valid || flush;
 
-  // Current burst
-  assign many_left = remaining[31:BurstCountW+1] != '0;
-  assign last      = !many_left && remaining[BurstCountW:0] == (BurstCountW + 1)'(count);
-
-  // Following burst
-  always_comb begin
-    offset_sum = {1'b0, addr[PageBeatW-1:0]} + (PageBeatW + 1)'(count);
-    next_addr = {
-      addr[BeatAddrW-1:PageBeatW] + (BeatAddrW - PageBeatW)'(offset_sum[PageBeatW]),
-      offset_sum[PageBeatW-1:0]
-    };
-    next_remaining = remaining - 32'(count);
-    few_left = remaining[5:0] - 6'(count);
-    next_to_page = (PageBeatW + 1)'(1 << PageBeatW) - (PageBeatW + 1)'(offset_sum[PageBeatW-1:0]);
-    next_cap       = (many_left || few_left >= 6'(MaxBurstBeats)) ? count_t'(MaxBurstBeats)
-                                                                   : count_t'(few_left);
-    next_count = ((PageBeatW + 1)'(next_cap) <= next_to_page) ? next_cap : count_t'(next_to_page);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      valid <= 1'b0;
-    end else if (load) begin
-      valid <= 1'b1;
-    end else if (burst_grant && last) begin
-      valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (load) begin
-      addr      <= cmd_addr[AddrW-1:BeatShift];
-      remaining <= cmd_beats;
-      count     <= first_count(cmd_addr[11:BeatShift], cmd_beats);
-    end else if (burst_grant) begin
-      addr      <= next_addr;
-      remaining <= next_remaining;
-      count     <= next_count;
-    end
-  end
-
   assign burst_valid = valid;
   assign burst_addr  = {addr, BeatShift'(0)};
-  assign burst_len   = $bits(burst_len)'(count - count_t'(1));
-  assign burst_last  = last;
+
+  if (BeatsW == 1) begin : g_one
+    logic unused_beats;
+
+    assign unused_beats = cmd_beats[0];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        valid <= 1'b0;
+      end else if (load) begin
+        valid <= 1'b1;
+      end else if (burst_grant) begin
+        valid <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (load) begin
+        addr <= cmd_addr[AddrW-1:BeatShift];
+      end
+    end
+
+    assign burst_len  = '0;
+    assign burst_last = 1'b1;
+  end else begin : g_many
+    function automatic count_t first_count(input logic [PageBeatW-1:0] offset,
+                                           input logic [BeatsW-1:0] beats);
+      logic   [PageBeatW:0] to_page;
+      count_t               cap;
+      to_page = (PageBeatW + 1)'(1 << PageBeatW) - (PageBeatW + 1)'(offset);
+      cap     = (beats[BeatsW-1:BurstCountW-1] != '0) ? count_t'(MaxBurstBeats) : count_t'(beats);
+      return ((PageBeatW + 1)'(cap) <= to_page) ? cap : count_t'(to_page);
+    endfunction
+
+    logic [       BeatsW-1:0] remaining;
+    count_t                   count;
+    logic                     last;
+    logic [    PageBeatW:0]   offset_sum;
+    beat_addr_t               next_addr;
+    logic [       BeatsW-1:0] next_remaining;
+    logic                     many_left;
+    logic [             5:0]  few_left;
+    logic [    PageBeatW:0]   next_to_page;
+    count_t                   next_cap;
+    count_t                   next_count;
+
+    // Current burst
+    assign many_left = remaining[BeatsW-1:BurstCountW+1] != '0;
+    assign last      = !many_left && remaining[BurstCountW:0] == (BurstCountW + 1)'(count);
+
+    // Following burst
+    always_comb begin
+      offset_sum = {1'b0, addr[PageBeatW-1:0]} + (PageBeatW + 1)'(count);
+      next_addr = {
+        addr[BeatAddrW-1:PageBeatW] + (BeatAddrW - PageBeatW)'(offset_sum[PageBeatW]),
+        offset_sum[PageBeatW-1:0]
+      };
+      next_remaining = remaining - BeatsW'(count);
+      few_left = remaining[5:0] - 6'(count);
+      next_to_page = (PageBeatW + 1)'(1 << PageBeatW)
+          - (PageBeatW + 1)'(offset_sum[PageBeatW-1:0]);
+      next_cap = (many_left || few_left >= 6'(MaxBurstBeats)) ? count_t'(MaxBurstBeats)
+                                                               : count_t'(few_left);
+      next_count = ((PageBeatW + 1)'(next_cap) <= next_to_page) ? next_cap
+                                                               : count_t'(next_to_page);
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        valid <= 1'b0;
+      end else if (load) begin
+        valid <= 1'b1;
+      end else if (burst_grant && last) begin
+        valid <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (load) begin
+        addr      <= cmd_addr[AddrW-1:BeatShift];
+        remaining <= cmd_beats;
+        count     <= first_count(cmd_addr[11:BeatShift], cmd_beats);
+      end else if (burst_grant) begin
+        addr      <= next_addr;
+        remaining <= next_remaining;
+        count     <= next_count;
+      end
+    end
+
+    assign burst_len  = $bits(burst_len)'(count - count_t'(1));
+    assign burst_last = last;
+  end
 
 endmodule

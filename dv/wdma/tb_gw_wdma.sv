@@ -603,7 +603,7 @@ module tb_gw_wdma;
     start_batch();
     for (int i = 0; i < trace_cmds; i++) begin
       add_command(SrcTrace, $urandom_range(1, max_trace));
-      add_command(SrcResult, ($urandom_range(3) == 0) ? $urandom_range(1, 3) : 1);
+      add_command(SrcResult, 1);
       add_command(SrcResult, 1);
       if (i % 8 == 0) begin
         add_command(SrcTable, $urandom_range(1, 206));
@@ -893,6 +893,9 @@ module tb_gw_wdma;
       w_percent  = 100;
       b_jitter   = 0;
       random_batch(20, 300, "bursts, no stalls");
+      b_latency = 0;
+      random_batch(20, 300, "bursts, B right after the last beat");
+      b_latency = 64;
       aw_percent = 70;
       w_percent  = 75;
       b_jitter   = 40;

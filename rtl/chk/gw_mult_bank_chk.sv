@@ -13,6 +13,7 @@ module gw_mult_bank_chk
     input logic                     add_forward,
     input logic                     maint_re,
     input logic                     maint_we,
+    input logic [       CountW-1:0] maint_wdata,
     input logic                     ram_re,
     input logic [MultBankAddrW-1:0] ram_raddr,
     input logic                     ram_we,
@@ -64,6 +65,10 @@ module gw_mult_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     !(read_valid && maint_re) && !(add_valid && maint_we));
 
+  // The bank ORs the sum with the maintenance write data
+  a_maint_data_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(add_valid && maint_wdata != '0));
+
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n || kill) (push & queued & ~grant) == '0);
 
@@ -88,6 +93,7 @@ bind gw_mult_bank gw_mult_bank_chk u_gw_mult_bank_chk (
     .add_forward(add_forward),
     .maint_re   (maint_re),
     .maint_we   (maint_we),
+    .maint_wdata(maint_wdata),
     .ram_re     (ram_re),
     .ram_raddr  (ram_raddr),
     .ram_we     (ram_we),

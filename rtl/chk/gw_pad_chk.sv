@@ -100,6 +100,8 @@ module gw_pad_chk
   // Inputs are taken only when they are needed
   a_job_idle :
   assert property (@(posedge clk) disable iff (!rst_n || stop) job_valid && job_ready |-> idle);
+  a_job_drained :
+  assert property (@(posedge clk) disable iff (!rst_n || stop) job_valid && job_ready |-> !blk_valid);
   a_beat_needed :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
     pad_ready |-> pad_valid && consuming);

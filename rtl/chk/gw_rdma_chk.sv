@@ -255,6 +255,6 @@ bind gw_rdma gw_rdma_chk u_gw_rdma_chk (
     .msg_fill       (msg_fill),
     .align_take     (align_take),
     .align_high     (u_align.do_high),
-    .high_entry_part(u_align.entry_state[u_align.high_ptr] == u_align.EntPart),
+    .high_entry_part(u_align.hold_state == u_align.HoldPart),
     .empty          (empty)
 );

@@ -246,6 +246,22 @@ module gw_wdma_chk
 
   assign b_order_ok = !b_taken || w_head != b_head;
 
+  // Result slots and the completion record are single beats, and the table
+  // fits the cutter's 8-bit count
+  localparam int unsigned Result = 1;
+  localparam int unsigned Table = 2;
+  localparam int unsigned TableBeatsMax = 2 * MultTableLines;
+
+  function automatic logic beats_ok(input int unsigned source, input logic [31:0] beats);
+    if (source == Result || source == Cpl) begin
+      return beats == 32'd1;
+    end
+    if (source == Table) begin
+      return beats <= TableBeatsMax;
+    end
+    return 1'b1;
+  endfunction
+
   for (genvar s = 0; s < Sources; s++) begin : g_source
     addr_t        source_addr;
     logic  [31:0] source_beats;
@@ -265,7 +281,8 @@ module gw_wdma_chk
 
     assign cmd_ok[s] = (stop || !waiting
         || (cmd_valid[s] && source_addr == waiting_addr && source_beats == waiting_beats))
-        && (!cmd_valid[s] || (source_beats != '0 && source_addr[BeatShift-1:0] == '0))
+        && (!cmd_valid[s] || (source_beats != '0 && beats_ok(s, source_beats)
+        && source_addr[BeatShift-1:0] == '0))
         && cmd_count[s] < (CmdIdxW + 1)'(CmdDepth);
   end
 
