@@ -114,6 +114,7 @@ class ReadSlave {
   void sample(uint64_t cycle);
   void reset();
   size_t outstanding() const { return bursts_.size(); }
+  size_t max_outstanding = 0;
   uint64_t beats = 0;
 
  private:
@@ -256,6 +257,10 @@ class Host {
   // The instance and its port were reset: batches in flight are dropped
   void on_reset();
   void restart();
+  // The test cleared IRQ_STATUS itself, so posted bits up to this cycle may be gone
+  void irq_cleared(uint64_t cycle) {
+    while (!irq_due_.empty() && irq_due_.front().cycle <= cycle) irq_due_.pop_front();
+  }
 
   void on_write(uint64_t addr, const uint32_t* data, uint32_t strb, uint64_t cycle);
   void on_burst(const Burst& burst, uint64_t cycle);

@@ -1,4 +1,6 @@
 // Top-level tests of gw_top, selected with +test=<name>
+#include <algorithm>
+#include <cstdint>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -142,6 +144,13 @@ void test_accept(Harness& h) {
     run_posted(h);
   }
   check_counters(h);
+  // +reads=N: the run must have reached N reads outstanding
+  const size_t reads = h.reader(0).max_outstanding;
+  std::printf("at most %zu reads outstanding\n", reads);
+  if (g_args.has("reads") && reads < g_args.num("reads", 0)) {
+    fail("test setup: reads outstanding never reached the target", g_args.get("batch"), g_args.get("reads"),
+         std::to_string(reads));
+  }
   h.pass(std::to_string(batches.size()) + " batches, " + std::to_string(messages) + " messages");
 }
 
@@ -314,7 +323,11 @@ void test_reset_mid(Harness& h) {
   host.post(s.build(spec_of({message(3000), message(2000)})));
   host.doorbell();
   const uint64_t at = g_args.num("reset_beats", 3000);
-  h.run_until([&] { return h.writer(0).beats >= at; }, 200000, std::to_string(at) + " W beats");
+  // +traffic also waits for a read and a write burst outstanding together
+  const bool traffic = g_args.has("traffic");
+  h.run_until([&] {
+    return h.writer(0).beats >= at && (!traffic || (h.reader(0).outstanding() && h.writer(0).outstanding()));
+  }, 200000, std::to_string(at) + " W beats" + (traffic ? " with reads and writes outstanding" : ""));
   std::printf("reset at cycle %llu with %zu writes and %zu reads outstanding\n",
               static_cast<unsigned long long>(h.cycle), h.writer(0).outstanding(), h.reader(0).outstanding());
   h.reset(0, 10);
@@ -487,6 +500,37 @@ void test_malformed(Harness& h) {
          return d;
        },
        kStatusMalformed, kMalCount},
+      {"trace base not 64-byte aligned", [&] { return start_edit([](BatchConfig& c) { c.trace_base += 32; }); },
+       kStatusMalformed, kMalAlign},
+      {"chaining state not 32-byte aligned",
+       [&] {
+         std::vector<Desc> d = s.build(spec_of({message(8), continuation(1)}));
+         d[2][6] += 8;
+         return d;
+       },
+       kStatusMalformed, kMalAlign},
+      {"message of 2^32 + 1 bytes",
+       [&] {
+         std::vector<Desc> d = s.build(spec_of({message(8), message(9)}));
+         d[2][2] = 1;
+         d[2][3] = 1;
+         return d;
+       },
+       kStatusMalformed, kMalLength},
+      {"continuation of 0 blocks",
+       [&] {
+         std::vector<Desc> d = s.build(spec_of({message(8), continuation(1)}));
+         d[2][2] = 0;
+         return d;
+       },
+       kStatusMalformed, kMalLength},
+      {"continuation of 2^26 + 1 blocks",
+       [&] {
+         std::vector<Desc> d = s.build(spec_of({message(8), continuation(1)}));
+         d[2][2] = (1u << 26) + 1;
+         return d;
+       },
+       kStatusMalformed, kMalLength},
       {"height below 64", [&] { return start_edit([](BatchConfig& c) { c.height = 63; }); }, kStatusMalformed,
        kMalHeight},
       {"overflow", [&] { return start_edit([](BatchConfig& c) { c.height = 64; }); }, kStatusOverflow, 0},
@@ -620,12 +664,31 @@ void test_cring_full(Harness& h) {
   Stimulus s = stimulus(h, 0);
   bring_up(h, 0, s, 10, 1);
   Host& host = h.host(0);
-  for (int i = 0; i < 6; i++) host.post(s.build(spec_of({message(static_cast<uint64_t>(i) * 20)})));
+  // Short batches of about 3,500 beats, so both slots fill between polls
+  for (int i = 0; i < 6; i++) {
+    BatchSpec spec = spec_of({message(static_cast<uint64_t>(i) * 9)});
+    spec.height = 70;
+    host.post(s.build(spec));
+  }
   host.consume_limit = 1;
-  host.poll_interval = 6000;
-  run_posted(h);
+  host.poll_interval = 20000;
+  const uint64_t limit = budget(host) + 6 * host.poll_interval;
+  h.watchdog = h.cycle + limit + 10000;
+  host.doorbell();
+  const uint64_t end = h.cycle + limit;
+  const uint32_t mask = 2 * host.rings.cring_size() - 1;
+  unsigned full = 0;
+  while (!host.idle()) {
+    if (h.cycle > end) fail("batches not completed through a 2-slot completion ring", host.expected.front().stimulus);
+    h.run(host.poll_interval);
+    const uint32_t used = (h.read_reg(0, kRegCringTail) - host.rings.cring_head) & mask;
+    full += used == host.rings.cring_size();
+    host.service();
+  }
+  host.drain(limit);
+  if (full == 0) fail("test setup: the completion ring was never seen full", "6 batches, one record consumed per poll");
   check_counters(h);
-  h.pass("6 batches through a 2-slot completion ring");
+  h.pass("6 batches through a 2-slot completion ring, seen full at " + std::to_string(full) + " polls");
 }
 
 // Random errors of every kind between good batches
@@ -1180,6 +1243,220 @@ void test_abort_outstanding_field(Harness& h) {
   h.pass("abort in BabyBear Montgomery, then Goldilocks");
 }
 
+// Descriptor ring of 8 entries: batches of 3 to 6 descriptors, each run on
+// its own doorbell, so lines are cut at the ring's end and the head wraps
+void test_ring_wrap(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s, 3, 4);
+  Host& host = h.host(0);
+  const unsigned rounds = static_cast<unsigned>(g_args.num("rounds", 8));
+  uint64_t posted = 0;
+  for (unsigned round = 0; round < rounds; round++) {
+    std::vector<EntrySpec> entries;
+    const unsigned n = 1 + round % 4;
+    for (unsigned k = 0; k < n; k++) entries.push_back(message(s.random(0, 300)));
+    const std::vector<Desc> descs = s.build(spec_of(entries));
+    posted += descs.size();
+    run_one(h, s, descs);
+    const uint32_t head = h.read_reg(0, kRegDringHead);
+    if (head != host.model_rings.dring_head) {
+      fail("DRING_HEAD after a batch in an 8-entry ring", host.done.back().stimulus, hex(host.model_rings.dring_head),
+           hex(head));
+    }
+  }
+  if (posted < 24) fail("test setup: the descriptor ring did not wrap three times", "", "24 descriptors", std::to_string(posted));
+  check_counters(h);
+  h.pass(std::to_string(rounds) + " batches through an 8-entry descriptor ring");
+}
+
+// A batch whose batch-end is replaced by an undefined type, with nothing
+// behind it: the search runs to DRING_TAIL and the ring halts with the head
+// there. The host then writes DRING_HEAD, restarts and runs a good batch.
+void test_search_tail_halt(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  run_one(h, s, s.build(spec_of({message(20)})));
+
+  std::vector<Desc> descs = s.build(spec_of({message(40), message(12)}));
+  descs.back() = Desc{};
+  descs.back()[0] = 0xb;
+  host.post(descs);
+  if (host.expected.size() != 1 || !host.expected.front().batch.halts) {
+    fail("test setup: the model does not expect one batch that halts the ring", "", "1 batch, halt",
+         std::to_string(host.expected.size()) + " batches");
+  }
+  const Expected bad = host.expected.front();
+  expect_status(bad, kStatusMalformed, kMalType);
+  const uint32_t tail = host.rings.dring_tail;
+  h.watchdog = h.cycle + 200000;
+  host.doorbell();
+  h.run_until([&] { return (h.read_reg(0, kRegStatus) & 2) != 0; }, 50000, "STATUS.HALTED");
+  const uint32_t irq = h.read_reg(0, kRegIrqStatus);
+  if ((irq & 7) != 7) fail("IRQ_STATUS after the search reached the tail", bad.stimulus, hex(7), hex(irq));
+  host.drain(50000);
+  const uint32_t head = h.read_reg(0, kRegDringHead);
+  if (head != tail) fail("DRING_HEAD after the search reached the tail", bad.stimulus, hex(tail), hex(head));
+  const uint32_t status = h.read_reg(0, kRegStatus);
+  if (status != 2) fail("STATUS after the search reached the tail", bad.stimulus, "0x2 (HALTED)", hex(status));
+  check_err_log(h, 0, host.done.back());
+
+  // The head is written where it already is, and the ring restarts there
+  h.write_reg(0, kRegDringHead, tail);
+  host.model_rings.dring_head = tail;
+  host.rings.dring_head = tail;
+  host.post(s.build(spec_of({message(64), message(3)})));
+  host.doorbell();
+  host.restart();
+  host.drain(100000);
+  if (host.done.back().batch.status != kStatusOk) fail("batch after restart", host.done.back().stimulus);
+  const uint32_t after = h.read_reg(0, kRegStatus);
+  if (after != 0) fail("STATUS after the batch that followed the restart", "", "0", hex(after));
+  check_counters(h);
+  h.pass("search to the tail, halt and restart");
+}
+
+// IRQ_STATUS and ERR_LOG clears swept over the cycles around the posting of
+// a malformed batch's record. The record's B is held and released at cycle
+// R, and the clear is written at R + offset. From the irq pin we measure d,
+// the cycles from R to the bits showing, and c, the cycles from a clear's
+// write handshake W to irq falling. A clear that shows at or before the set
+// (W + c <= R + d) must leave the bits set.
+void test_irq_clear(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  WriteSlave& writer = h.writer(0);
+  const CData* irq = h.port(0).irq;
+  const uint32_t log_want = kStatusMalformed | uint32_t{kMalHeight} << 8 | 1u << 16;
+
+  bool hold = false;
+  uint64_t record_addr = 0;
+  writer.hold_b = [&hold] { return hold; };
+  writer.watch_aw = [&](const Burst& b, uint64_t) {
+    if (b.addr == record_addr) hold = true;
+  };
+
+  struct Point {
+    uint64_t release = 0, rise = 0, write = 0;
+    std::string stimulus;
+  };
+  // One malformed batch with its record's B held; the clear (if any) is
+  // started at release + offset
+  auto run_point = [&](uint32_t clear_reg, bool with_clear, int64_t offset) {
+    h.watchdog = h.cycle + 60000;
+    h.write_reg(0, kRegIrqStatus, 7);
+    h.write_reg(0, kRegErrLog, 0);
+    if (*irq) fail("test setup: irq high before the batch");
+    BatchConfig c;
+    std::vector<Desc> d = s.build(spec_of({message(40)}), &c);
+    c.height = 63;
+    d[0] = desc_start(c);
+    host.post(d);
+    Point p;
+    p.stimulus = host.expected.front().stimulus;
+    expect_status(host.expected.front(), kStatusMalformed, kMalHeight);
+    record_addr = host.expected.front().batch.record_addr;
+    host.doorbell();
+    h.run_until([&] { return hold; }, 20000, "the completion record's AW");
+    p.release = h.cycle + 16;
+    const uint64_t clear_start = static_cast<uint64_t>(static_cast<int64_t>(p.release) + offset);
+    bool started = false;
+    while (hold || h.cycle < p.release + 150 || (with_clear && (!started || h.axil(0).busy()))) {
+      if (h.cycle == p.release) hold = false;
+      if (with_clear && h.cycle == clear_start) {
+        h.start_access(0, {true, false, clear_reg, clear_reg == kRegIrqStatus ? 7u : 0u, 0xf, 0});
+        started = true;
+      }
+      h.step();
+      if (!p.rise && *irq) p.rise = h.cycle;
+    }
+    if (with_clear) p.write = h.axil(0).result().write_cycle;
+    return p;
+  };
+
+  // Calibration: d from a batch left alone, then c from a clear of its bits
+  const Point calibration = run_point(kRegIrqStatus, false, 0);
+  if (!calibration.rise) fail("irq never rose for a malformed batch", calibration.stimulus, "irq high", "low");
+  const int64_t d = static_cast<int64_t>(calibration.rise - calibration.release);
+  h.start_access(0, {true, false, kRegIrqStatus, 7, 0xf, 0});
+  uint64_t fall = 0;
+  for (unsigned k = 0; k < 100 && !fall; k++) {
+    h.step();
+    if (!*irq && !h.axil(0).busy()) fall = h.cycle;
+  }
+  if (!fall) fail("irq still high 100 cycles after IRQ_STATUS was cleared", calibration.stimulus, "irq low", "high");
+  const int64_t c = static_cast<int64_t>(fall - h.axil(0).result().write_cycle);
+  host.irq_cleared(h.axil(0).result().write_cycle);
+  host.drain(20000);
+  check_err_log(h, 0, host.done.back());
+  std::printf("calibration: bits show %lld cycles after the B release, a clear shows %lld cycles after its write\n",
+              static_cast<long long>(d), static_cast<long long>(c));
+
+  // IRQ_STATUS: the clear against the posting, every cycle across the meet
+  unsigned kept = 0, cleared = 0;
+  int64_t irq_first_cleared = INT64_MAX;
+  for (int64_t offset = d - c - 6; offset <= d - c + 4; offset++) {
+    const Point p = run_point(kRegIrqStatus, true, offset);
+    const int64_t shown = static_cast<int64_t>(p.write) + c - static_cast<int64_t>(p.release);
+    const bool want_set = shown <= d;
+    const std::string where = "IRQ_STATUS clear written " + std::to_string(static_cast<int64_t>(p.write - p.release)) +
+                              " cycles after the B release, bits due " + std::to_string(d);
+    std::printf("sweep: %s\n", where.c_str());
+    if (p.rise != p.release + static_cast<uint64_t>(d)) {
+      fail("irq did not rise when the record was posted", p.stimulus + "; " + where,
+           "cycle R + " + std::to_string(d), p.rise ? "R + " + std::to_string(p.rise - p.release) : "never");
+    }
+    const uint32_t status = h.read_reg(0, kRegIrqStatus) & 7;
+    const uint32_t want = want_set ? 3 : 0;
+    if (status != want) {
+      fail(want_set ? "a set meeting or following a clear was lost" : "a clear after the set did not clear",
+           p.stimulus + "; " + where, hex(want), hex(status));
+    }
+    (want_set ? kept : cleared)++;
+    if (!want_set) {
+      irq_first_cleared = std::min(irq_first_cleared, static_cast<int64_t>(p.write - p.release));
+      host.irq_cleared(p.write);
+    }
+    host.drain(20000);
+    check_err_log(h, 0, host.done.back());
+  }
+
+  // ERR_LOG: the log has no pin, so the sweep checks that the outcome moves
+  // once from kept to cleared and shows both
+  int64_t first_cleared = INT64_MAX;
+  for (int64_t offset = d - c - 6; offset <= d - c + 4; offset++) {
+    const Point p = run_point(kRegErrLog, true, offset);
+    const int64_t at = static_cast<int64_t>(p.write - p.release);
+    const std::string where = "ERR_LOG clear written " + std::to_string(at) + " cycles after the B release";
+    host.drain(20000);
+    const uint32_t log = h.read_reg(0, kRegErrLog);
+    std::printf("sweep: %s, ERR_LOG %s\n", where.c_str(), hex(log).c_str());
+    if (log == 0) {
+      first_cleared = std::min(first_cleared, at);
+    } else if (log != log_want) {
+      fail("ERR_LOG after a clear near the posting", p.stimulus + "; " + where, hex(log_want) + " or 0", hex(log));
+    } else if (at > first_cleared) {
+      fail("ERR_LOG kept an error that an earlier clear had already removed", p.stimulus + "; " + where, "0",
+           hex(log));
+    } else {
+      h.write_reg(0, kRegErrLog, 0);
+    }
+  }
+  if (first_cleared == INT64_MAX || first_cleared <= d - c - 6) {
+    fail("test setup: the ERR_LOG sweep did not span the posting", "", "kept, then cleared",
+         first_cleared == INT64_MAX ? "never cleared" : "cleared from the first point");
+  }
+
+  writer.hold_b = nullptr;
+  writer.watch_aw = nullptr;
+  run_one(h, s, s.build(spec_of({message(60)})));
+  check_counters(h);
+  h.pass(std::to_string(kept) + " IRQ clears kept the bits, " + std::to_string(cleared) + " cleared them from " +
+         std::to_string(irq_first_cleared) + " cycles after the B release; ERR_LOG cleared from " +
+         std::to_string(first_cleared));
+}
+
 // Registers after reset
 
 struct RegReset {
@@ -1411,6 +1688,9 @@ const std::map<std::string, Test> kTests = {
     {"abort_commit", {test_abort_commit, 1}},
     {"abort_outstanding_field", {test_abort_outstanding_field, 1}},
     {"reset_regs", {test_reset_regs, 1}},
+    {"ring_wrap", {test_ring_wrap, 1}},
+    {"search_tail_halt", {test_search_tail_halt, 1}},
+    {"irq_clear", {test_irq_clear, 1}},
 };
 
 }  // namespace

@@ -33,7 +33,9 @@ TOP_TESTS := accept accept_mont lengths page_cross exact_fill exact_fill_col one
              back_to_back latency latency_mont latency_col latency_koalabear latency_goldilocks first_cycle \
              reset_mid accept_koalabear accept_goldilocks accept_col read_error write_error malformed \
              start_error abort record_error cring_full errors_random two_instances occupancy_row occupancy_col \
-             skip_cases abort_commit abort_outstanding_field reset_regs
+             skip_cases abort_commit abort_outstanding_field reset_regs accept_col_mont accept_col_koalabear \
+             accept_col_koalabear_mont accept_col_goldilocks read_outstanding reset_traffic ring_wrap \
+             search_tail_halt irq_clear
 
 top_accept_ARGS             := +test=accept +seed=101 +batch=1:200:96 +batch=1:6:4096 +batch=1:3:1024
 top_accept_mont_ARGS        := +test=accept +seed=102 +mont +batch=1:200:96 +batch=1:6:4096 +tag=_mont
@@ -73,6 +75,19 @@ top_skip_cases_ARGS         := +test=skip_cases +seed=132
 top_abort_commit_ARGS       := +test=abort_commit +seed=133 +fixed
 top_abort_outstanding_field_ARGS := +test=abort_outstanding_field +seed=134
 top_reset_regs_ARGS         := +test=reset_regs +seed=135
+top_accept_col_mont_ARGS    := +test=accept +seed=136 +layout=col +mont +batch=1:20:128 +batch=1:2:1024 \
+                               +tag=_col_mont
+top_accept_col_koalabear_ARGS := +test=accept +seed=137 +layout=col +field=koalabear +batch=1:20:128 \
+                                 +batch=1:2:1024 +tag=_col_koalabear
+top_accept_col_koalabear_mont_ARGS := +test=accept +seed=138 +layout=col +field=koalabear +mont \
+                                      +batch=1:20:128 +batch=1:2:1024 +tag=_col_koalabear_mont
+top_accept_col_goldilocks_ARGS := +test=accept +seed=139 +layout=col +field=goldilocks +batch=1:20:128 \
+                                  +batch=1:2:1024 +tag=_col_goldilocks
+top_read_outstanding_ARGS   := +test=accept +seed=140 +fixed +batch=2:2:1800 +reads=8 +tag=_read_outstanding
+top_reset_traffic_ARGS      := +test=reset_mid +seed=141 +reset_beats=1 +traffic +tag=_traffic
+top_ring_wrap_ARGS          := +test=ring_wrap +seed=142
+top_search_tail_halt_ARGS   := +test=search_tail_halt +seed=143
+top_irq_clear_ARGS          := +test=irq_clear +seed=144 +fixed
 
 TESTS += $(addprefix top_,$(TOP_TESTS))
 
