@@ -25,7 +25,7 @@ SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 TESTS :=
 include $(wildcard dv/*/tests.mk)
 
-.PHONY: lint elab test synth sta clean
+.PHONY: lint elab test coverage synth sta clean
 
 lint:
 	@for entry in $(LINT_TOPS); do \
@@ -63,6 +63,39 @@ elab:
 
 test:
 	@JOBS=$(JOBS) bash dv/scripts/run_tests.sh $(TESTS)
+
+# Line, branch and cover-point coverage over the top-level tests with their
+# own seeds. The occupancy tests add millions of cycles and no new logic, so
+# they are left out.
+VERILATOR_COVERAGE ?= verilator_coverage
+COV_DIR   := $(BUILD)/coverage
+COV_TESTS := $(filter-out occupancy_%,$(TOP_TESTS))
+COV_DATA  := $(COV_TESTS:%=$(COV_DIR)/data/%.dat)
+COV_BUILD := $(MAKE) --no-print-directory -j$(JOBS) BUILD=$(COV_DIR) VERIF_JOBS=$(JOBS) \
+             VERILATOR="$(VERILATOR) --coverage-line --coverage-user" \
+             TOP_EXTRA="dv/coverage/gw_cov_dump.sv dv/coverage/cov_dump.cpp"
+
+coverage:
+	@rm -rf $(COV_DIR)/data
+	@mkdir -p $(COV_DIR)/data
+	@$(COV_BUILD) $(COV_DIR)/verif/top1/Vgw_harness $(COV_DIR)/verif/top2/Vgw_harness \
+	  > $(COV_DIR)/build.log 2>&1 || { tail -n 30 $(COV_DIR)/build.log; exit 1; }
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(COV_DATA)
+	@$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $(COV_DATA)
+	@$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat > /dev/null
+	@$(PYTHON) dv/coverage/report.py --data $(COV_DIR)/merged.dat --files $(RTL_F) \
+	  --exclusions dv/coverage/exclusions.txt --uncovered $(COV_DIR)/uncovered.txt
+
+$(COV_DIR)/data/%.dat:
+	@GW_COVERAGE_FILE=$@.part $(COV_DIR)/verif/top$(or $(top_$*_BUILD),1)/Vgw_harness $(top_$*_ARGS) \
+	  > $(COV_DIR)/data/$*.log 2>&1 && grep -q '^PASS' $(COV_DIR)/data/$*.log && mv $@.part $@ \
+	  || { echo "coverage run $* failed, see $(COV_DIR)/data/$*.log"; exit 1; }
+	@echo "ran $*"
+
+# Planted faults, each run on its own copy of the tree against its unit test
+.PHONY: mutants
+mutants:
+	@JOBS=$(JOBS) bash dv/mutants/run.sh
 
 # Synthesis with the stock OpenROAD flow. Every product goes under
 # build/syn, and the flow reruns from scratch because it does not track

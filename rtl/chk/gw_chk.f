@@ -10,3 +10,4 @@ rtl/chk/gw_round_chk.sv
 rtl/chk/gw_sched_chk.sv
 rtl/chk/gw_tile_chk.sv
 rtl/chk/gw_wdma_chk.sv
+rtl/chk/gw_cover.sv
