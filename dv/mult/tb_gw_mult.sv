@@ -8,6 +8,7 @@ module tb_gw_mult;
   localparam longint unsigned WatchdogCycles = 4_000_000;
   localparam int unsigned WaitCycles = 200_000;
   localparam int unsigned ClearCycles = MultTableLines;
+  localparam longint unsigned EncodeTailCycles = 16;
 
   typedef enum int {
     StreamRandom,
@@ -185,6 +186,24 @@ module tb_gw_mult;
   assign redc.rsp_valid = pipe_valid[RedcLatency-1];
   assign redc.rsp_value = pipe_value[RedcLatency-1];
   assign redc.rsp_tag   = pipe_tag[RedcLatency-1];
+
+  // The encoding pass must end, and the table command rise, within a few
+  // cycles of the last multiply-reduce response. A stall here would hold
+  // back every Montgomery batch.
+  longint unsigned last_rsp_cycle;
+  logic            table_cmd_prev;
+
+  always @(posedge clk) begin
+    if (rst_n && redc.rsp_valid) begin
+      last_rsp_cycle <= cycle;
+    end
+    if (rst_n && table_src.cmd_valid && !table_cmd_prev && !cfg.stop
+        && batch_encoding == EncMontgomery && cycle > last_rsp_cycle + EncodeTailCycles) begin
+      $error("table command %0d cycles after the last multiply-reduce response",
+             cycle - last_rsp_cycle);
+    end
+    table_cmd_prev <= rst_n && table_src.cmd_valid;
+  end
 
   // Stimulus helpers
   task automatic wait_cycles(int unsigned count);
