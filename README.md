@@ -1,0 +1,139 @@
+# Glasswort-SWE
+
+Glasswort-SWE is a SHA-256 witness extractor for zk-EVM proving. One instance
+reads batches of messages over a 256-bit AXI4 read master, hashes them, expands
+every 64-byte block into 65 trace rows of 4-bit limbs, 16-bit halves, carries
+and control cells, encodes every cell as a BabyBear, KoalaBear or Goldilocks
+field element and writes the trace over a 256-bit AXI4 write master. It counts
+every lookup the rows make into an 824-entry multiplicity table, writes the
+table and each message's digest, and posts a completion record. A chip carries
+eight identical instances; the `INSTANCE_ID` parameter is the only difference.
+
+The specification is in `doc/` (reStructuredText), starting at
+`doc/index.rst`. Software includes `sw/include/gw_regs.h`.
+
+```
+ s_axil ──► gw_regs ◄──► gw_desc ──────────── completion record ──────────┐
+ irq ◄────┘               │ ▲  │ jobs                                      │
+                 requests │ │  ▼                                           │
+ m_axi_ar/r ◄──────────► gw_rdma ──bytes──► gw_pad ──words──► gw_sched    │
+                                                                 │        │
+                                                                 ▼        │
+                                                             gw_round ────┤ digests
+                                                                 │ rows   │
+                                                                 ▼        │
+                                     gw_mult ◄──lookups──── gw_decomp     │
+                                      │  ▲                       │ cells  │
+                                      │  │                       ▼        │
+                                      │  │                    gw_tile     │
+                                      │  │ count encoding        │ cells  │
+                                      │  └─────────────────► gw_fenc      │
+                                      │ table                    │ beats  │
+                                      ▼                          ▼        ▼
+ m_axi_aw/w/b ◄───────────────────────────────────────────── gw_wdma ◄────┘
+```
+
+## What works today
+
+- The whole path from doorbell to completion record, in row-major and
+  column-major layout, in BabyBear and KoalaBear (canonical and Montgomery)
+  and in Goldilocks (canonical). That covers descriptor fetch and the check
+  pass, message reads at any byte alignment and across 4 KiB pages, SHA-256
+  padding and continuation entries, the 49-group trace rows of the
+  specification, padding rows up to the height, result slots, the
+  multiplicity table, and the completion ring with its interrupt.
+- Read and write errors, malformed descriptors, height overflow and abort.
+  Each ends the batch with a status code, drains every transfer, and the next
+  batch runs.
+- The AXI4-Lite register map of `doc/interface.rst`.
+- Two instances on one shared memory, in the top-level test.
+
+## Build and test
+
+The tools are Verilator 5.052 or later, slang, Yosys with `read_slang`,
+SymbiYosys, g++ and OpenSSL's headers (Debian package `libssl-dev`).
+`.ci/run` installs the Debian packages and runs the test command:
+
+```
+make lint elab test coverage mutants
+```
+
+- `make lint` runs Verilator `-Wall` and slang on the shipped design and the
+  checkers. Every waiver is in `rtl/lint/` with its reason.
+- `make elab` has Yosys read the whole design and fails on any latch,
+  combinational loop, undriven or multiply driven net.
+- `make test` runs the unit testbenches and the top-level tests under the
+  C++ Verilator harness (reference model, constraint checker, OpenSSL digests,
+  AXI memory models with random delays and error injection) and ends with the
+  line `N passed, N failed`. Tests listed in `dv/known_failures.txt` still run
+  and are reported on their own line.
+- `make coverage` rebuilds the top-level harness with line, branch and cover
+  point coverage and fails below 90% or on a cover point never hit.
+  Exclusions and their reasons are in `dv/coverage/exclusions.txt`.
+- `make mutants` applies each of the 30 deliberate faults of
+  `dv/mutants/mutants.tsv` to a copy of the tree and runs the unit test named
+  for it. Waived survivors and their reasons are in `dv/mutants/waivers.txt`.
+- `make synth` and `make sta` run the OpenROAD flow's synthesis on ASAP7 and a
+  timing check of the netlist before placement. They are not part of CI.
+
+## Measured results
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| latency, 55-byte message, 128-row batch, row-major BabyBear canonical | write beats + 300 = 6,677 cycles | 6,475 | `make test` (`top_latency`) |
+| the same, BabyBear Montgomery | 6,677 | 6,475 | `make test` (`top_latency_mont`) |
+| the same, KoalaBear Montgomery | 6,677 | 6,475 | `make test` (`top_latency_koalabear`) |
+| the same, column-major BabyBear | 6,677 | 6,551 | `make test` (`top_latency_col`) |
+| the same, Goldilocks | 13,052 | 12,850 | `make test` (`top_latency_goldilocks`) |
+| W occupancy, 64 KiB message, row-major | at least 90% | 99.99% | `make test` (`top_occupancy_row`) |
+| W occupancy, 64 KiB message, column-major BabyBear | at least 80% | 96.96% | `make test` (`top_occupancy_col`) |
+| standard cells per instance | under 50,000 | 71,812 (missed) | `make synth` |
+| SRAM macros | at most 64 KiB | 44,032 bytes | `make synth` |
+| worst setup slack before placement, slow corner, 2,083 ps | at least 0 | +685 ps | `make sta` |
+| RTL line and branch coverage | at least 90% | 99.4% lines, 98.9% branches, 64 of 64 cover points | `make coverage` |
+| mutants killed | every one, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
+
+The latency tests use the fixed-latency memory model (64 cycles from AR to R
+and from AW to B, no stalls) and run the batch first after reset with the
+doorbell in the first cycles. Cells per unit from `make synth`:
+
+| unit | cells | budget |
+|---|---|---|
+| gw_regs | 2,172 | 2,500 |
+| gw_desc | 7,207 | 3,000 |
+| gw_rdma | 11,107 | 3,500 |
+| gw_pad | 1,438 | 1,500 |
+| gw_sched | 2,506 | 1,600 |
+| gw_round | 6,780 | 3,000 |
+| gw_decomp | 4,791 | 4,300 |
+| gw_mult | 10,905 | 7,500 |
+| gw_fenc | 10,870 | 12,000 |
+| gw_tile | 8,861 | 3,000 |
+| gw_wdma | 5,126 | 4,000 |
+
+## Known issues
+
+- Area: `make synth` gives 71,812 standard cells per instance against the
+  requirement of under 50,000. One reduction pass took the design from
+  87,006 cells; the remaining excess is mostly wide multiplexers and 256-bit
+  registers in gw_rdma, gw_tile, gw_mult and gw_desc, and three 256-bit
+  state sets in gw_round. The unit budgets of the plan assume about two cells
+  per loaded flop, and an enabled flop maps to three cells here.
+- Layout has not been run: there is no `make pnr` yet, so routing, hold
+  timing, the fast corner and the gate-level test from unknown values are
+  not checked. `make sta` times the netlist before placement at the slow
+  corner only.
+- The formal proofs of gw_mult (no lost or duplicated increment) and gw_wdma
+  (done never before the last B, exact W beats per AW) are not in the
+  repository yet. Their properties run as assertions in every simulation.
+- Lookup content that sends every lookup of many groups to one counter bank
+  slows the row stream (gw_mult stalls gw_decomp), though no count is lost.
+  Throughput figures assume random message bytes.
+- In column-major layout, a padding-only region of eight rows or fewer per
+  column gives one-beat commands, and gw_wdma takes a command every two
+  cycles, so the W channel runs at about half rate over that region.
+- `ERR_LOG` keeps the first error until cleared, so a completion write error
+  that follows an uncleared error is visible only through `IRQ_STATUS`
+  (ERROR and HALT) and `STATUS.HALTED`.
+- The reference model does not compare the entry count of a failed batch's
+  completion record, nor the offset field of a read error.
