@@ -214,9 +214,10 @@ test                           case
 Formal proofs
 -------------
 
-SymbiYosys proves two properties at small sizes. Each is also written as a
-concurrent assertion in the unit's checker module and runs in every
-simulation. A bounded proof states its depth in its run.
+SymbiYosys is to prove two properties at small sizes. The proofs are not in
+the repository yet. Each property is already written as a concurrent
+assertion in the unit's checker module and runs in every simulation. A
+bounded proof will state its depth in its run.
 
 =================  =========  =================================================
 run                unit       property
