@@ -92,6 +92,29 @@ $(COV_DIR)/data/%.dat:
 	  || { echo "coverage run $* failed, see $(COV_DIR)/data/$*.log"; exit 1; }
 	@echo "ran $*"
 
+# SymbiYosys proofs, one run per file in formal/. sby exits non-zero for a
+# proof that fails, errors, times out or stays undecided, and so does the
+# target.
+SBY         ?= sby
+FORMAL_RUNS := $(basename $(notdir $(wildcard formal/*.sby)))
+
+.PHONY: formal
+formal:
+	@mkdir -p $(BUILD)/formal
+	@passed=0; failed=0; \
+	for run in $(FORMAL_RUNS); do \
+	  rm -rf $(BUILD)/formal/$$run $(BUILD)/formal/$${run}_*; \
+	  if (cd formal && $(SBY) -f --prefix ../$(BUILD)/formal/$$run $$run.sby) \
+	      > $(BUILD)/formal/$$run.log 2>&1; then \
+	    passed=$$((passed + 1)); echo "PASS $$run"; \
+	  else \
+	    failed=$$((failed + 1)); echo "FAIL $$run (see $(BUILD)/formal/$$run.log)"; \
+	  fi; \
+	  grep -h "DONE (" $(BUILD)/formal/$$run.log | sed 's/^SBY [0-9:]* //'; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed = 0 ] && [ $$passed -gt 0 ]
+
 # Planted faults, each run on its own copy of the tree against its unit test
 .PHONY: mutants
 mutants:

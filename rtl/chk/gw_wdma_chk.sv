@@ -205,6 +205,10 @@ module gw_wdma_chk
   a_done_after_last_b :
   assert property (@(posedge clk) !rst_n || (done & ~done_ok) == '0);
 
+  // done comes in the cycle after the last B, not later
+  a_done_on_time :
+  assert property (@(posedge clk) !rst_n || (done_ok & ~done) == '0);
+
   a_outstanding_limit :
   assert property (@(posedge clk) !rst_n || outstanding <= (AwIdxW + 1)'(MaxWriteOutstanding));
 

@@ -1,0 +1,543 @@
+// Proof harness for gw_mult: free events and table sink, a multiply-reduce
+// stand-in that adds one, and one tracked entry
+module gw_mult_formal
+  import gw_pkg::*;
+#(
+    parameter int unsigned TrackBank = 0
+) (
+    input logic clk,
+
+    // Batch control
+    input logic      start,
+    input logic      stop,
+    input rows_t     real_rows,
+    input field_e    field,
+    input encoding_e encoding,
+
+    // Lookup events
+    input logic                    lkp_valid,
+    input logic     [LkpLanes-1:0] lane_valid,
+    input lkp_idx_t [LkpLanes-1:0] lkp_idx,
+    input logic                    lkp_last,
+
+    // Multiply-reduce and table sink
+    input logic req_ready,
+    input logic cmd_ready,
+    input logic beat_ready,
+
+    // Read data of the bank lines that are not tracked
+    input logic [63:0] ram_junk
+);
+
+  localparam int unsigned LaneW = $clog2(LkpLanes);
+  localparam int unsigned RedcLatency = 5;
+  localparam int unsigned BeatW = 8;
+  localparam int unsigned PendW = 8;
+
+  typedef logic [CountW-1:0] count_t;
+  typedef logic [MultBankAddrW-1:0] line_t;
+  typedef logic [LaneW-1:0] bank_t;
+  typedef logic [PendW-1:0] pend_t;
+
+  // Reset in the first cycle only
+  logic rst_n = 1'b0;
+
+  always_ff @(posedge clk) begin
+    rst_n <= 1'b1;
+  end
+
+  // The tracked entry holds its value and has no reset, so the solver picks
+  // it freely in the first cycle
+  lkp_idx_t track;
+
+  always_ff @(posedge clk) begin
+    track <= track;
+  end
+
+  // Unit under proof
+  gw_cfg_if cfg ();
+  gw_lkp_if lkp ();
+  gw_redc_if redc ();
+  gw_wsrc_if table_src ();
+
+  logic table_done;
+  logic clearing;
+  logic empty;
+
+  assign cfg.start       = start;
+  assign cfg.active      = 1'b1;
+  assign cfg.stop        = stop;
+  assign cfg.layout      = LayoutRowMajor;
+  assign cfg.field       = field;
+  assign cfg.encoding    = encoding;
+  assign cfg.height      = rows_t'(MinHeight);
+  assign cfg.real_rows   = real_rows;
+  assign cfg.col_stride  = '0;
+  assign cfg.trace_base  = '0;
+  assign cfg.result_base = '0;
+  assign cfg.mult_base   = '0;
+
+  assign lkp.valid       = lkp_valid;
+  assign lkp.lane_valid  = lane_valid;
+  assign lkp.idx         = lkp_idx;
+  assign lkp.last        = lkp_last;
+
+  assign redc.req_ready  = req_ready;
+  assign table_src.cmd_ready = cmd_ready;
+  assign table_src.ready     = beat_ready;
+
+  gw_mult u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .lkp       (lkp),
+      .redc      (redc),
+      .table_src (table_src),
+      .table_done(table_done),
+      .clearing  (clearing),
+      .empty     (empty)
+  );
+
+  // Multiply-reduce stand-in: fixed latency, in order, value plus one, so an
+  // entry encoded twice or never shows in the table
+  logic     [RedcLatency-1:0] redc_valid;
+  lkp_idx_t                   redc_tag  [RedcLatency];
+  count_t                     redc_value[RedcLatency];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      redc_valid <= '0;
+    end else begin
+      redc_valid <= {redc_valid[RedcLatency-2:0], redc.req_valid && req_ready};
+    end
+    redc_tag[0]   <= redc.req_tag;
+    redc_value[0] <= redc.req_value + 1'b1;
+    for (int stage = 1; stage < RedcLatency; stage++) begin
+      redc_tag[stage]   <= redc_tag[stage-1];
+      redc_value[stage] <= redc_value[stage-1];
+    end
+  end
+
+  assign redc.rsp_valid = redc_valid[RedcLatency-1];
+  assign redc.rsp_tag   = redc_tag[RedcLatency-1];
+  assign redc.rsp_value = redc_value[RedcLatency-1];
+
+  // Batch state seen by the producer
+  logic      stop_prev;
+  logic      running;
+  logic      events_open;
+  field_e    field_prev;
+  encoding_e encoding_prev;
+
+  always_ff @(posedge clk) begin
+    field_prev    <= field;
+    encoding_prev <= encoding;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stop_prev   <= 1'b0;
+      running     <= 1'b0;
+      events_open <= 1'b0;
+    end else begin
+      stop_prev <= stop;
+      if (stop) begin
+        running <= 1'b0;
+      end else if (start) begin
+        running <= 1'b1;
+      end else if (table_done) begin
+        running <= 1'b0;
+      end
+      if (stop || lkp_valid && lkp.ready && lkp_last) begin
+        events_open <= 1'b0;
+      end else if (start) begin
+        events_open <= real_rows != '0;
+      end
+    end
+  end
+
+  // The tracked entry lives in one bank, which is fixed for the run, at the
+  // line given by its upper index bits
+  function automatic bank_t bank_of(lkp_idx_t index);
+    line_t line;
+    line = index[LkpIdxW-1:LaneW];
+    return index[LaneW-1:0] ^ line[2:0] ^ line[5:3] ^ {2'b00, line[6]};
+  endfunction
+
+  bank_t track_bank;
+  line_t track_line;
+
+  assign track_bank = bank_of(track);
+  assign track_line = track[LkpIdxW-1:LaneW];
+
+  // Environment
+  logic wide;
+  logic montgomery;
+  logic between;
+
+  assign between = !stop && !running && (empty || clearing);
+
+  assign wide       = field == FieldGoldilocks;
+  assign montgomery = encoding == EncMontgomery && !wide;
+
+  always_comb begin
+    if (rst_n) begin
+      assume (field != FieldReserved);
+      assume (track < lkp_idx_t'(LkpEntries));
+      assume (track_bank == bank_t'(TrackBank));
+
+      // A batch starts once the last one has left the unit, or while the
+      // banks are cleared after reset, and only then may its field and
+      // encoding change
+      assume (!start || between);
+      assume (between || field == field_prev && encoding == encoding_prev);
+
+      // Batch stop falls only once the unit is empty, and while it is high
+      // the multiply-reduce takes every request
+      assume (!(stop_prev && !stop) || empty);
+      assume (!stop || req_ready);
+
+      // Events only between start and the last group, with indices in range
+      assume (!lkp_valid || events_open);
+      for (int lane = 0; lane < LkpLanes; lane++) begin
+        assume (!(lkp_valid && lane_valid[lane]) || lkp_idx[lane] < lkp_idx_t'(LkpEntries));
+      end
+    end
+  end
+
+  // Events of the tracked entry taken in this batch
+  logic   [LaneW:0] group_hits;
+  logic             counted;
+  count_t           total;
+  logic   [BeatW-1:0] beat_count;
+  logic             beat_fire;
+  logic   [BeatW-1:0] track_beat;
+  logic   [63:0]    track_cell;
+  count_t           expected;
+  logic   [BeatW-1:0] release_beat;
+  logic             released;
+
+  always_comb begin
+    group_hits = '0;
+    for (int lane = 0; lane < LkpLanes; lane++) begin
+      group_hits = group_hits + (LaneW + 1)'(lane_valid[lane] && lkp_idx[lane] == track);
+    end
+  end
+
+  assign counted   = lkp_valid && lkp.ready && !stop && !stop_prev;
+  assign beat_fire = table_src.valid && beat_ready;
+
+  // The tracked entry's line is zeroed with its last beat
+  assign release_beat = wide ? {track[LkpIdxW-1:LaneW], 1'b1} : BeatW'(track[LkpIdxW-1:3]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || stop) begin
+      total      <= '0;
+      beat_count <= '0;
+      released   <= 1'b0;
+    end else begin
+      if (beat_fire && beat_count == release_beat) begin
+        released <= 1'b1;
+      end
+      if (counted) begin
+        total <= total + CountW'(group_hits);
+      end
+      if (beat_fire) begin
+        beat_count <= beat_count + 1'b1;
+      end
+    end
+  end
+
+  // Where the tracked entry sits in the table
+  assign track_beat = wide ? BeatW'(track[LkpIdxW-1:2]) : BeatW'(track[LkpIdxW-1:3]);
+  assign track_cell = wide ? table_src.data[track[1:0]*64+:64]
+                           : 64'(table_src.data[track[2:0]*32+:32]);
+  assign expected   = montgomery ? total + 1'b1 : total;
+
+  // The flushed entry equals the number of its events, encoded once
+  always_comb begin
+    if (rst_n && beat_fire && !stop && beat_count == track_beat) begin
+      a_count_exact : assert (track_cell == 64'(expected));
+    end
+  end
+
+  // The table is exactly one cell per entry
+  always_comb begin
+    if (rst_n && beat_fire && !stop) begin
+      a_table_length : assert (beat_count < (wide ? BeatW'(2 * MultTableLines)
+                                                  : BeatW'(MultTableLines)));
+    end
+  end
+
+  // Inductive invariants. They tie the tracked count to the unit's state,
+  // so the proof closes without running the clearing pass from reset.
+  localparam logic [2:0] StClear = 3'd0;
+  localparam logic [2:0] StCount = 3'd1;
+  localparam logic [2:0] StDrain = 3'd2;
+  localparam logic [2:0] StEncode = 3'd3;
+  localparam logic [2:0] StFlush = 3'd4;
+
+  localparam int unsigned IncW = LaneW;
+
+  logic [2:0] state;
+
+  assign state = u_dut.state;
+
+  // The tracked bank
+  count_t                          track_word;
+  count_t                          bank_rdata;
+  count_t                          bank_base;
+  logic                            bank_idle;
+  logic   [LkpLanes-1:0]           bank_queued;
+  line_t  [LkpLanes-1:0]           bank_queue_line;
+  logic   [LkpLanes-1:0][IncW-1:0] bank_queue_count;
+
+  assign track_word       = u_dut.g_bank[TrackBank].u_bank.u_ram.g_128x64.u_macro.word[CountW-1:0];
+  assign bank_rdata       = u_dut.g_bank[TrackBank].u_bank.u_ram.g_128x64.u_macro.rdata_out[CountW-1:0];
+  assign bank_queued      = u_dut.g_bank[TrackBank].u_bank.queued;
+  assign bank_queue_line  = u_dut.g_bank[TrackBank].u_bank.queue_line;
+  assign bank_queue_count = u_dut.g_bank[TrackBank].u_bank.queue_count;
+  assign bank_idle        = bank_queued == '0 && !u_dut.g_bank[TrackBank].u_bank.read_valid
+      && !u_dut.g_bank[TrackBank].u_bank.add_valid;
+
+  // The add stage starts from the word now in the bank
+  assign bank_base = u_dut.g_bank[TrackBank].u_bank.add_forward
+      ? u_dut.g_bank[TrackBank].u_bank.last_sum : bank_rdata;
+
+  // Increments of the tracked entry in its bank: in the lane queues, and in
+  // the read and add stages
+  pend_t queue_pending;
+  pend_t pipe_pending;
+  pend_t granted;
+
+  always_comb begin
+    queue_pending = '0;
+    for (int lane = 0; lane < LkpLanes; lane++) begin
+      if (bank_queued[lane] && bank_queue_line[lane] == track_line) begin
+        queue_pending = queue_pending + PendW'(bank_queue_count[lane]) + 1'b1;
+      end
+    end
+    pipe_pending = '0;
+    if (u_dut.g_bank[TrackBank].u_bank.read_valid
+        && u_dut.g_bank[TrackBank].u_bank.read_line == track_line) begin
+      pipe_pending = pipe_pending + PendW'(u_dut.g_bank[TrackBank].u_bank.read_count) + 1'b1;
+    end
+    if (u_dut.g_bank[TrackBank].u_bank.add_valid
+        && u_dut.g_bank[TrackBank].u_bank.add_line == track_line) begin
+      pipe_pending = pipe_pending + PendW'(u_dut.g_bank[TrackBank].u_bank.add_count) + 1'b1;
+    end
+    granted = '0;
+    if (bank_queued != '0 && u_dut.g_bank[TrackBank].u_bank.grant_line == track_line) begin
+      granted = PendW'(u_dut.g_bank[TrackBank].u_bank.grant_count) + 1'b1;
+    end
+  end
+
+  // Increments of the tracked entry in the dispatch and spare registers.
+  // The merge leaves at most one dispatch lane with the entry, so its amount
+  // and the amount pushed from it are picked rather than added up.
+  localparam int unsigned HitW = LaneW + 1;
+
+  typedef logic [HitW:0] hit_t;
+
+  logic [LkpLanes-1:0] dispatch_hit;
+  logic [LkpLanes-1:0] kept_hit;
+  hit_t                dispatch_amount;
+  hit_t                pushed_amount;
+  hit_t                kept_amount;
+  hit_t                merge_hits;
+  hit_t                spare_hits;
+
+  always_comb begin
+    dispatch_amount = '0;
+    pushed_amount   = '0;
+    kept_amount     = '0;
+    merge_hits      = '0;
+    spare_hits      = '0;
+    for (int lane = 0; lane < LkpLanes; lane++) begin
+      dispatch_hit[lane] = u_dut.dispatch_pending[lane] && u_dut.dispatch_bank[lane] == track_bank
+          && u_dut.dispatch_line[lane] == track_line;
+      kept_hit[lane] = u_dut.merge_keep[lane] && u_dut.merge_group.idx[lane] == track;
+      if (dispatch_hit[lane]) begin
+        dispatch_amount = dispatch_amount | (hit_t'(u_dut.dispatch_count[lane]) + 1'b1);
+      end
+      if (dispatch_hit[lane] && u_dut.dispatch_go[lane]) begin
+        pushed_amount = pushed_amount | (hit_t'(u_dut.dispatch_count[lane]) + 1'b1);
+      end
+      if (kept_hit[lane]) begin
+        kept_amount = kept_amount | (hit_t'(u_dut.merge_count[lane]) + 1'b1);
+      end
+      merge_hits = merge_hits + hit_t'(u_dut.merge_group.lane_valid[lane]
+          && u_dut.merge_group.idx[lane] == track);
+      spare_hits = spare_hits + hit_t'(u_dut.spare_group.lane_valid[lane]
+          && u_dut.spare_group.idx[lane] == track);
+    end
+  end
+
+  // Increments that have entered the dispatch register in this batch
+  count_t front_in;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || stop) begin
+      front_in <= '0;
+    end else if (u_dut.dispatch_load) begin
+      front_in <= front_in + CountW'(kept_amount);
+    end
+  end
+
+  // Increments that have entered the bank's queues and its read stage in
+  // this batch
+  count_t bank_in;
+  count_t read_in;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || stop) begin
+      bank_in <= '0;
+      read_in <= '0;
+    end else begin
+      bank_in <= bank_in + CountW'(pushed_amount);
+      read_in <= read_in + CountW'(granted);
+    end
+  end
+
+  // The tracked entry in the encoding pass
+  logic   [3:0] encode_copies;
+  logic         encode_values_ok;
+  logic   [3:0] redc_in_flight;
+
+  always_comb begin
+    encode_copies    = '0;
+    encode_values_ok = 1'b1;
+    redc_in_flight   = '0;
+    if (u_dut.entry_valid && u_dut.entry_pos == track) begin
+      encode_copies = encode_copies + 1'b1;
+      encode_values_ok = encode_values_ok && bank_rdata == total;
+    end
+    if (redc.req_valid && redc.req_tag == track) begin
+      encode_copies = encode_copies + 1'b1;
+      encode_values_ok = encode_values_ok && redc.req_value == total;
+    end
+    for (int stage = 0; stage < RedcLatency; stage++) begin
+      redc_in_flight = redc_in_flight + 4'(redc_valid[stage]);
+      if (redc_valid[stage] && redc_tag[stage] == track) begin
+        encode_copies = encode_copies + 1'b1;
+        encode_values_ok = encode_values_ok && redc_value[stage] == total + 1'b1;
+      end
+    end
+    if (u_dut.rsp_valid && u_dut.rsp_tag == track) begin
+      encode_copies = encode_copies + 1'b1;
+      encode_values_ok = encode_values_ok && u_dut.rsp_value == total + 1'b1;
+    end
+  end
+
+  // Responses still on their way when batch stop starts the clearing pass
+  logic redc_draining;
+
+  always_comb begin
+    redc_draining = 1'b1;
+    for (int stage = 0; stage < RedcLatency; stage++) begin
+      if (redc_valid[stage] && u_dut.clear_line > 7'(stage)) begin
+        redc_draining = 1'b0;
+      end
+    end
+  end
+
+  // Flush position in beats
+  logic [BeatW-1:0] flush_beats;
+
+  always_comb begin
+    if (u_dut.line_valid) begin
+      flush_beats = wide ? {u_dut.line_pos, u_dut.beat_half} : BeatW'(u_dut.line_pos);
+    end else begin
+      flush_beats = wide ? {u_dut.line_next, 1'b0} : BeatW'(u_dut.line_next);
+    end
+  end
+
+  logic   track_issued;
+  logic   track_in_beat;
+
+  assign track_issued  = u_dut.entry_next > 10'(track);
+  assign track_in_beat = u_dut.line_valid && u_dut.line_pos == track_line;
+
+  always_comb begin
+    if (rst_n) begin
+      // Control state
+      i_state : assert (state <= StFlush);
+      i_stop : assert (u_dut.stop_q == stop_prev);
+      i_clear_line : assert (state != StClear || u_dut.clear_line <= 7'(MultTableLines - 1));
+      i_end_pending : assert (!u_dut.end_pending
+          || ((state == StCount || state == StClear) && !events_open));
+      i_events_open : assert (!events_open
+          || ((state == StCount || state == StClear) && !u_dut.table_done && !released));
+      i_first_clear : assert (!u_dut.first_clear || (state == StClear && !u_dut.line_valid
+          && !u_dut.beat_half && !u_dut.table_done && !u_dut.out_valid));
+      i_pass_stop : assert (!stop_prev || state == StClear || state == StCount);
+      i_clear_stop : assert (state != StClear || u_dut.first_clear || stop_prev);
+      i_running : assert (running || !(events_open || u_dut.end_pending || state == StDrain
+          || state == StEncode || state == StFlush));
+      i_between : assert (running || state == StClear
+          || (track_word == '0 && (released || total == '0)));
+      i_done : assert (!u_dut.table_done || state == StClear
+          || (state == StCount && !u_dut.end_pending && !events_open && (released || !running)));
+      i_stop_ends : assert (!stop_prev || (!u_dut.end_pending && !events_open && !running
+          && total == '0 && !released && beat_count == '0));
+
+      // Event path empty outside counting
+      i_idle : assert (state == StCount && running && !released || state == StDrain
+          || (!u_dut.spare_valid && u_dut.dispatch_pending == '0 && bank_idle));
+      i_base : assert (!(u_dut.g_bank[TrackBank].u_bank.add_valid
+          && u_dut.g_bank[TrackBank].u_bank.add_line == track_line) || bank_base == track_word);
+
+      // Multiply-reduce traffic only in the encoding pass
+      i_redc_idle : assert (state == StEncode || (!u_dut.entry_valid && !redc.req_valid
+          && !u_dut.rsp_valid
+          && (state == StClear ? redc_draining : redc_valid == '0)));
+      i_redc_count : assert (state != StEncode || u_dut.redc_pending == 11'(redc_in_flight));
+      i_encode_mode : assert (state != StEncode || montgomery);
+
+      // Flush position
+      i_line_idle : assert ((state == StFlush || !u_dut.line_valid)
+          && (state == StFlush || state == StClear || state == StCount && stop_prev
+          || !u_dut.out_valid));
+      i_line : assert (state != StFlush || (u_dut.line_valid
+          ? (u_dut.line_next == u_dut.line_pos + 1'b1 && u_dut.line_pos < 7'(MultTableLines))
+          : (u_dut.line_next == '0 || u_dut.line_next == 7'(MultTableLines))));
+      i_half : assert (!u_dut.beat_half || (wide && u_dut.line_valid));
+      i_beats : assert (state != StFlush || ((BeatW + 1)'(beat_count) + (BeatW + 1)'(u_dut.out_valid)
+          == (BeatW + 1)'(flush_beats)
+          && released == (beat_count > release_beat)));
+      i_delivered : assert (!u_dut.beats_delivered
+          || (!u_dut.line_valid && u_dut.line_next == 7'(MultTableLines)));
+      i_no_beats : assert (!(state == StDrain || state == StEncode
+          || state == StCount && !u_dut.table_done) || (beat_count == '0 && !released
+          && (stop_prev || !u_dut.out_valid)));
+
+      // The tracked count
+      i_clear_count : assert (state != StClear || (total == '0 && !released && beat_count == '0
+          && (u_dut.clear_line <= track_line || track_word == '0)));
+      i_merge : assert ((kept_hit & (kept_hit - 1'b1)) == '0 && kept_amount == merge_hits);
+      i_dispatch : assert ((dispatch_hit & (dispatch_hit - 1'b1)) == '0);
+      i_front : assert (total == front_in + (u_dut.spare_valid ? CountW'(spare_hits) : '0));
+      i_dispatch_count : assert (front_in == bank_in + CountW'(dispatch_amount));
+      i_queue : assert (bank_in == read_in + CountW'(queue_pending));
+      i_count : assert (!(state == StCount || state == StDrain)
+          || (released ? '0 : read_in) == track_word + CountW'(pipe_pending));
+      i_encode_before : assert (state != StEncode || track_issued
+          || (encode_copies == '0 && track_word == total));
+      i_encode_after : assert (state != StEncode || !track_issued || (encode_copies <= 4'd1
+          && track_word == (encode_copies == '0 ? total + 1'b1 : total)));
+      i_encode_values : assert (state != StEncode || encode_values_ok);
+      i_entry : assert (state != StEncode || (u_dut.entry_next <= 10'(LkpEntries)
+          && (!u_dut.entry_valid || (u_dut.entry_next == u_dut.entry_pos + 1'b1
+          && u_dut.entry_bank == bank_of(u_dut.entry_pos)))));
+      i_flush_before : assert (state != StFlush || flush_beats <= release_beat
+          || track_word == '0);
+      i_flush_pending : assert (state != StFlush || flush_beats > release_beat
+          || track_word == expected);
+      i_flush_beat : assert (state != StFlush || !track_in_beat
+          || bank_rdata == track_word);
+      i_flush_out : assert (state != StFlush || !(u_dut.out_valid && beat_count == track_beat)
+          || track_cell == 64'(expected));
+    end
+  end
+
+endmodule
