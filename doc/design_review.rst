@@ -80,8 +80,8 @@ so.
      - Counts are plain integers with plain adders, in one-entry queues per
        lane and bank. Encoding is the end-of-batch pass of DR-05. The budget
        is 7.5k.
-     - ``mult_counts``, ``make synth``; the proof of no lost or duplicated
-       increment is not run yet
+     - ``mult_counts``, ``make formal`` (no lost or duplicated increment),
+       ``make synth``
    * - DR-07
      - medium
      - A register loaded under an enable costs 2 cells, since the library has

@@ -214,10 +214,11 @@ test                           case
 Formal proofs
 -------------
 
-SymbiYosys is to prove two properties at small sizes. The proofs are not in
-the repository yet. Each property is already written as a concurrent
-assertion in the unit's checker module and runs in every simulation. A
-bounded proof will state its depth in its run.
+``make formal`` runs two SymbiYosys proofs from ``formal/``. Both close by
+k-induction, so neither is bounded. Each property is also written as a
+concurrent assertion in the unit's checker module and runs in every
+simulation. The gw_mult proof runs one task per counter bank with a register
+file model that stores only the tracked line.
 
 =================  =========  =================================================
 run                unit       property

@@ -55,7 +55,7 @@ SymbiYosys, g++ and OpenSSL's headers (Debian package `libssl-dev`).
 `.ci/run` installs the Debian packages and runs the test command:
 
 ```
-make lint elab test coverage mutants
+make lint elab test coverage mutants formal
 ```
 
 - `make lint` runs Verilator `-Wall` and slang on the shipped design and the
@@ -73,6 +73,10 @@ make lint elab test coverage mutants
 - `make mutants` applies each of the 30 deliberate faults of
   `dv/mutants/mutants.tsv` to a copy of the tree and runs the unit test named
   for it. Waived survivors and their reasons are in `dv/mutants/waivers.txt`.
+- `make formal` runs the SymbiYosys proofs in `formal/`: no lost or duplicated
+  lookup count in gw_mult, and in gw_wdma done never before the last B and
+  exactly the announced W beats for each accepted AW. Both close by
+  k-induction, not as bounded runs.
 - `make synth` and `make sta` run the OpenROAD flow's synthesis on ASAP7 and a
   timing check of the netlist before placement. They are not part of CI.
 
@@ -91,6 +95,7 @@ make lint elab test coverage mutants
 | SRAM macros | at most 64 KiB | 44,032 bytes | `make synth` |
 | worst setup slack before placement, slow corner, 2,083 ps | at least 0 | +685 ps | `make sta` |
 | RTL line and branch coverage | at least 90% | 99.4% lines, 98.9% branches, 64 of 64 cover points | `make coverage` |
+| formal proofs | pass | 2 of 2, by k-induction | `make formal` |
 | mutants killed | every one, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
 
 The latency tests use the fixed-latency memory model (64 cycles from AR to R
@@ -123,9 +128,10 @@ doorbell in the first cycles. Cells per unit from `make synth`:
   timing, the fast corner and the gate-level test from unknown values are
   not checked. `make sta` times the netlist before placement at the slow
   corner only.
-- The formal proofs of gw_mult (no lost or duplicated increment) and gw_wdma
-  (done never before the last B, exact W beats per AW) are not in the
-  repository yet. Their properties run as assertions in every simulation.
+- The formal proofs name internal signals of gw_mult and gw_wdma in their
+  induction invariants, so a rework of either unit needs the invariants
+  updated. They do not cover a reset in mid-run or the W data values, and
+  the gw_mult proof takes about six minutes per counter bank.
 - Lookup content that sends every lookup of many groups to one counter bank
   slows the row stream (gw_mult stalls gw_decomp), though no count is lost.
   Throughput figures assume random message bytes.
