@@ -94,7 +94,8 @@ $(COV_DIR)/data/%.dat:
 
 # SymbiYosys proofs, one run per file in formal/. sby exits non-zero for a
 # proof that fails, errors, times out or stays undecided, and so does the
-# target.
+# target. Its summary line differs from the test target's closing line, which
+# stays the one CI reads.
 SBY         ?= sby
 FORMAL_RUNS := $(basename $(notdir $(wildcard formal/*.sby)))
 
@@ -112,7 +113,7 @@ formal:
 	  fi; \
 	  grep -h "DONE (" $(BUILD)/formal/$$run.log | sed 's/^SBY [0-9:]* //'; \
 	done; \
-	echo "$$passed passed, $$failed failed"; \
+	echo "proofs: $$passed of $$((passed + failed)) passed"; \
 	[ $$failed = 0 ] && [ $$passed -gt 0 ]
 
 # Planted faults, each run on its own copy of the tree against its unit test
