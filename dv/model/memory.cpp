@@ -86,9 +86,8 @@ void Memory::release(uint64_t addr, uint64_t n) {
 
 uint8_t Memory::take_read_fault(uint64_t addr) {
   auto it = read_faults.find(addr & ~(kBeatBytes - 1));
-  if (it == read_faults.end() || it->second.times == 0) return 0;
-  if (it->second.times > 0) it->second.times--;
-  return it->second.resp;
+  if (it == read_faults.end()) return 0;
+  return it->second.fails(it->second.axi_reads++) ? it->second.resp : 0;
 }
 
 }  // namespace gw

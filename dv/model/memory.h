@@ -8,11 +8,18 @@
 
 namespace gw {
 
-// A beat that answers with an error response. times counts the reads that
-// fail before the beat reads clean again; a negative count fails every read.
+// A beat that answers with an error response. The first skip reads are
+// clean, then times reads fail and the beat reads clean again; a negative
+// times fails every read after the skipped ones. The AXI model and the
+// reference model count their reads apart, so each sees the same sequence.
 struct ReadFault {
   uint8_t resp = 2;
   int times = -1;
+  int skip = 0;
+  int axi_reads = 0;
+  mutable int model_reads = 0;
+
+  bool fails(int read) const { return read >= skip && (times < 0 || read < skip + times); }
 };
 
 class Memory {

@@ -22,6 +22,22 @@ std::string hex(uint64_t v) {
   return buf;
 }
 
+// Faults of a batch-start's own fields, wherever it sits in the ring
+uint8_t start_field_reason(const std::array<uint32_t, 8>& w) {
+  if (bits(w[0], 15, 8) || bits(w[1], 31, 23)) return kMalReserved;
+  if ((w[4] & 63) || (w[5] & 31) || (w[6] & 31)) return kMalAlign;
+  const uint32_t height = bits(w[1], 22, 0);
+  if (height < kMinHeight || height > kMaxHeight) return kMalHeight;
+  return 0;
+}
+
+// A descriptor's own fault where a count fault also applies: the lower wins
+uint8_t below_count(uint8_t reason) { return reason ? reason : static_cast<uint8_t>(kMalCount); }
+
+bool end_reserved(const std::array<uint32_t, 8>& w) {
+  return bits(w[0], 31, 5) || w[1] || w[2] || w[3] || w[4] || w[5] || w[6] || w[7];
+}
+
 }  // namespace
 
 std::array<uint8_t, 32> state_bytes(const State& s) {
@@ -69,8 +85,11 @@ std::vector<Region> Batch::regions() const {
 std::string Batch::describe() const {
   std::ostringstream os;
   os << "batch at ring index " << start_index << " tag " << config.tag << ": status " << int{status};
-  if (status == kStatusMalformed) os << " reason " << int{reason} << " offset " << offset;
-  if (status != kStatusOk) os << " error address " << hex(error_addr) << " resp " << int{resp};
+  if (status == kStatusMalformed) os << " reason " << int{reason};
+  if (status != kStatusOk) {
+    os << " offset " << offset << " error address " << hex(error_addr) << " resp " << int{resp} << " record entries "
+       << record_entries;
+  }
   os << ", " << entries.size() << " entries, " << blocks.size() << " blocks, height " << config.height << ", "
      << (config.layout == kRowMajor ? "row-major" : "column-major") << " " << kFieldNames[config.field & 3]
      << (config.montgomery ? " Montgomery" : " canonical");
@@ -98,11 +117,9 @@ std::string Batch::stimulus() const {
 // Descriptor and beat reads
 
 uint8_t Model::read_beat(uint64_t addr) {
-  addr &= ~uint64_t{31};
-  auto it = memory_.read_faults.find(addr);
+  auto it = memory_.read_faults.find(addr & ~uint64_t{31});
   if (it == memory_.read_faults.end()) return 0;
-  const int reads = reads_[addr]++;
-  return it->second.times < 0 || reads < it->second.times ? it->second.resp : 0;
+  return it->second.fails(it->second.model_reads++) ? it->second.resp : 0;
 }
 
 bool Model::read_desc(const Rings& rings, uint32_t index, std::array<uint32_t, 8>* words, uint8_t* resp) {
@@ -129,22 +146,19 @@ bool Model::check_start(const std::array<uint32_t, 8>& w, const Rings& rings, Ba
   c.mult_base = addr48(w[6], bits(w[7], 15, 0));
   c.tag = type == kDescStart ? bits(w[7], 31, 16) : 0;
 
-  uint8_t reason = 0;
-  if (type != kDescStart) {
-    reason = kMalType;
-  } else if (bits(w[0], 15, 8) || bits(w[1], 31, 23)) {
-    reason = kMalReserved;
-  } else if ((w[4] & 63) || (w[5] & 31) || (w[6] & 31)) {
-    reason = kMalAlign;
-  } else if (c.height < kMinHeight || c.height > kMaxHeight) {
-    reason = kMalHeight;
-  } else if (c.count < 2 || c.count > rings.dring_size()) {
-    reason = kMalCount;
-  } else if (c.field == 3 || (c.field == kGoldilocks && c.montgomery)) {
-    reason = kMalFieldEncoding;
-  } else if (c.layout == kColMajor &&
-             (c.stride % 64 != 0 || uint64_t{c.stride} < uint64_t{c.height} * cell_bytes(c.field))) {
-    reason = kMalStride;
+  batch->record_entries = type == kDescStart && c.count >= 2 ? c.count - 2 : 0;
+
+  uint8_t reason = kMalType;
+  if (type == kDescStart) reason = start_field_reason(w);
+  if (reason == 0) {
+    if (c.count < 2 || c.count > rings.dring_size()) {
+      reason = kMalCount;
+    } else if (c.field == 3 || (c.field == kGoldilocks && c.montgomery)) {
+      reason = kMalFieldEncoding;
+    } else if (c.layout == kColMajor &&
+               (c.stride % 64 != 0 || uint64_t{c.stride} < uint64_t{c.height} * cell_bytes(c.field))) {
+      reason = kMalStride;
+    }
   }
   if (reason) {
     batch->status = kStatusMalformed;
@@ -156,9 +170,12 @@ bool Model::check_start(const std::array<uint32_t, 8>& w, const Rings& rings, Ba
 }
 
 uint8_t Model::check_entry(const std::array<uint32_t, 8>& w, const Batch& batch, Entry* entry) {
+  // A batch-start or batch-end inside the batch is a count fault, unless its
+  // own fields carry a lower reason
   const uint32_t type = bits(w[0], 3, 0);
-  if (type == kDescStart || type == kDescEnd) return kMalCount;
-  if (type != kDescMessage && type != kDescContinue) return kMalType;
+  if (type < kDescStart || type > kDescEnd) return kMalType;
+  if (type == kDescStart) return below_count(start_field_reason(w));
+  if (type == kDescEnd) return end_reserved(w) ? kMalReserved : kMalCount;
   entry->cont = type == kDescContinue;
   entry->addr = addr48(w[4], bits(w[5], 15, 0));
   if (!entry->cont) {
@@ -178,9 +195,31 @@ uint8_t Model::check_entry(const std::array<uint32_t, 8>& w, const Batch& batch,
   return 0;
 }
 
-// Run pass: source reads in entry order, then the blocks of every entry
-void Model::run(Batch* batch) {
-  for (const Entry& e : batch->entries) {
+// The descriptor at offset count - 1, where only a batch-end belongs
+uint8_t Model::check_last(const std::array<uint32_t, 8>& w, const Batch& batch) {
+  const uint32_t type = bits(w[0], 3, 0);
+  if (type < kDescStart || type > kDescEnd) return kMalType;
+  if (type == kDescEnd) return end_reserved(w) ? kMalReserved : 0;
+  if (type == kDescStart) return below_count(start_field_reason(w));
+  Entry entry;
+  const uint8_t reason = check_entry(w, batch, &entry);
+  return below_count(reason < kMalCount ? reason : 0);
+}
+
+// Run pass: each entry's descriptor is read again, then its sources, in
+// entry order. The blocks of every entry follow.
+void Model::run(const Rings& rings, Batch* batch) {
+  for (size_t m = 0; m < batch->entries.size(); m++) {
+    const Entry& e = batch->entries[m];
+    const uint64_t desc = rings.desc_addr(batch->start_index + static_cast<uint32_t>(m) + 1);
+    const uint8_t desc_resp = read_beat(desc);
+    if (desc_resp) {
+      batch->status = kStatusReadError;
+      batch->resp = desc_resp;
+      batch->offset = static_cast<uint16_t>(m + 1);
+      batch->error_addr = desc;
+      return;
+    }
     std::vector<uint64_t> beats;
     if (e.cont) beats.push_back(e.chain_addr);
     const uint64_t bytes = e.cont ? 64 * e.blocks : e.length;
@@ -253,10 +292,8 @@ void Model::resume(Rings& rings, Batch* batch, uint32_t s, uint32_t n, bool end_
     std::array<uint32_t, 8> w;
     uint8_t resp;
     if (!read_desc(rings, i, &w, &resp)) {
-      // Where the head stops on a halt is not fixed; the host sets it before
-      // a restart.
       batch->halts = true;
-      batch->next_head = i;
+      batch->next_head = s;
       return;
     }
     const uint32_t type = bits(w[0], 3, 0);
@@ -296,18 +333,12 @@ void Model::finish(Rings& rings, Batch* batch, const Injection& injection) {
   r[0] = batch->status | uint32_t{instance_id} << 8 | uint32_t{batch->config.tag} << 16;
   r[1] = batch->start_index & (rings.dring_size() - 1);
   r[2] = static_cast<uint32_t>(batch->real_rows());
-  r[3] = static_cast<uint32_t>(batch->entries.size());
+  r[3] = batch->record_entries;
   r[4] = batch->offset | uint32_t{batch->reason} << 16 | uint32_t{batch->resp} << 24;
   r[5] = static_cast<uint32_t>(batch->error_addr);
   r[6] = static_cast<uint32_t>(batch->error_addr >> 32) & 0xffff;
   r[7] = phase;
   batch->record_care.fill(0xffffffff);
-  if (!ok) {
-    // The model keeps only the entries it has parsed, so the entry count of a
-    // failed batch is not compared, nor the offset of a read error.
-    batch->record_care[3] = 0;
-    if (batch->status == kStatusReadError) batch->record_care[4] = 0xffff0000;
-  }
 
   batch->irq_bits = 0;
   if ((ok && batch->config.irq) || !ok) batch->irq_bits |= 1;
@@ -365,7 +396,7 @@ bool Model::next(Rings& rings, Batch* batch, const Injection& injection) {
     if (!read_desc(rings, index, &w, &resp)) {
       batch->status = kStatusReadError;
       batch->resp = resp;
-      batch->offset = 0;
+      batch->offset = static_cast<uint16_t>(k);
       batch->error_addr = rings.desc_addr(index);
       break;
     }
@@ -373,13 +404,7 @@ bool Model::next(Rings& rings, Batch* batch, const Injection& injection) {
     uint8_t reason = 0;
     if (k == n - 1) {
       end_read = type == kDescEnd;
-      if (type < kDescStart || type > kDescEnd) {
-        reason = kMalType;
-      } else if (type != kDescEnd) {
-        reason = kMalCount;
-      } else if (bits(w[0], 31, 5) || w[1] || w[2] || w[3] || w[4] || w[5] || w[6] || w[7]) {
-        reason = kMalReserved;
-      }
+      reason = check_last(w, *batch);
       batch->config.irq = bits(w[0], 4, 4);
     } else {
       Entry entry;
@@ -406,7 +431,7 @@ bool Model::next(Rings& rings, Batch* batch, const Injection& injection) {
   }
   if (batch->status == kStatusOk) {
     batch->checked = true;
-    run(batch);
+    run(rings, batch);
   }
 
   if (batch->status == kStatusOk && !injection.write_error && !injection.abort) {

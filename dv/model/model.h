@@ -122,6 +122,7 @@ struct Batch {
   uint8_t status = kStatusOk;
   uint8_t reason = 0;
   uint16_t offset = 0;
+  uint32_t record_entries = 0;  // count - 2 of a readable batch-start, else 0
   uint8_t resp = 0;
   uint64_t error_addr = 0;
 
@@ -145,8 +146,9 @@ struct Batch {
 // at the ring head and moves the ring registers past it.
 class Model {
  public:
-  // Read faults are taken from memory as the model reads, and a counted
-  // fault is used up by the model's own reads only.
+  // Read faults are taken from memory as the model reads. The model reads
+  // every descriptor of a batch once in the check pass and every entry's
+  // descriptor once more in the run pass, right before that entry's sources.
   explicit Model(const Memory& memory) : memory_(memory) {}
 
   // Returns false when the ring holds no batch to run
@@ -159,13 +161,13 @@ class Model {
   uint8_t read_beat(uint64_t addr);
   bool check_start(const std::array<uint32_t, 8>& w, const Rings& rings, Batch* batch);
   uint8_t check_entry(const std::array<uint32_t, 8>& w, const Batch& batch, Entry* entry);
-  void run(Batch* batch);
+  uint8_t check_last(const std::array<uint32_t, 8>& w, const Batch& batch);
+  void run(const Rings& rings, Batch* batch);
   void load_blocks(Batch* batch);
   void resume(Rings& rings, Batch* batch, uint32_t s, uint32_t n, bool end_read);
   void finish(Rings& rings, Batch* batch, const Injection& injection);
 
   const Memory& memory_;
-  std::map<uint64_t, int> reads_;
 };
 
 // Every byte the batch writes, in address order within each region

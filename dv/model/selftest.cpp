@@ -167,6 +167,8 @@ struct RingCase {
   uint8_t status;
   uint8_t reason;
   uint16_t offset;
+  uint32_t entries;  // record word 3
+  bool next_good = true;
 };
 
 std::vector<Desc> good_descs(Stimulus& s, uint16_t tag) {
@@ -185,13 +187,14 @@ std::string run_ring_case(const RingCase& c) {
   Batch batch;
   if (!bench.model.next(bench.rings, &batch)) return "no batch";
   char buf[160];
-  if (batch.status != c.status || batch.reason != c.reason || batch.offset != c.offset) {
-    std::snprintf(buf, sizeof buf, "expected status %d reason %d offset %d, model gives %s", c.status, c.reason,
-                  c.offset, batch.describe().c_str());
+  if (batch.status != c.status || batch.reason != c.reason || batch.offset != c.offset ||
+      batch.record[3] != c.entries || (batch.record[4] & 0xffff) != c.offset) {
+    std::snprintf(buf, sizeof buf, "expected status %d reason %d offset %d entries %u, model gives %s (record %08x %08x)",
+                  c.status, c.reason, c.offset, c.entries, batch.describe().c_str(), batch.record[3], batch.record[4]);
     return buf;
   }
   if ((batch.record[1] & 0xffff) != bad_start) return "start index in record";
-  if (batch.status != kStatusOk) {
+  if (batch.status != kStatusOk && c.next_good) {
     // The good batch must run next
     Batch next;
     if (!bench.model.next(bench.rings, &next)) return "no batch after the bad one";
@@ -223,34 +226,34 @@ void ring_cases() {
   };
 
   const std::vector<RingCase> cases = {
-      {"ring_good", with_start([](BatchConfig&) {}), kStatusOk, 0, 0},
-      {"ring_type_start", with_desc(0, [](Desc& w) { w[0] = (w[0] & ~15u) | 2; }), kStatusMalformed, kMalType, 0},
-      {"ring_type_entry", with_desc(2, [](Desc& w) { w[0] = (w[0] & ~15u) | 7; }), kStatusMalformed, kMalType, 2},
-      {"ring_reserved_start", with_desc(0, [](Desc& w) { w[1] |= 1u << 23; }), kStatusMalformed, kMalReserved, 0},
-      {"ring_reserved_message", with_desc(1, [](Desc& w) { w[6] = 1; }), kStatusMalformed, kMalReserved, 1},
-      {"ring_reserved_end", with_desc(3, [](Desc& w) { w[7] = 1; }), kStatusMalformed, kMalReserved, 3},
-      {"ring_align_trace", with_start([](BatchConfig& c) { c.trace_base += 32; }), kStatusMalformed, kMalAlign, 0},
-      {"ring_align_result", with_start([](BatchConfig& c) { c.result_base += 16; }), kStatusMalformed, kMalAlign, 0},
-      {"ring_align_chain", with_desc(1, [](Desc& w) { w[6] += 8; }, {continuation(1)}), kStatusMalformed, kMalAlign, 1},
-      {"ring_length", with_desc(2, [](Desc& w) { w[2] = 1; w[3] = 1; }), kStatusMalformed, kMalLength, 2},
-      {"ring_blocks_zero", with_desc(1, [](Desc& w) { w[2] = 0; }, {continuation(1)}), kStatusMalformed, kMalLength, 1},
+      {"ring_good", with_start([](BatchConfig&) {}), kStatusOk, 0, 0, 1},
+      {"ring_type_start", with_desc(0, [](Desc& w) { w[0] = (w[0] & ~15u) | 2; }), kStatusMalformed, kMalType, 0, 0},
+      {"ring_type_entry", with_desc(2, [](Desc& w) { w[0] = (w[0] & ~15u) | 7; }), kStatusMalformed, kMalType, 2, 2},
+      {"ring_reserved_start", with_desc(0, [](Desc& w) { w[1] |= 1u << 23; }), kStatusMalformed, kMalReserved, 0, 2},
+      {"ring_reserved_message", with_desc(1, [](Desc& w) { w[6] = 1; }), kStatusMalformed, kMalReserved, 1, 2},
+      {"ring_reserved_end", with_desc(3, [](Desc& w) { w[7] = 1; }), kStatusMalformed, kMalReserved, 3, 2},
+      {"ring_align_trace", with_start([](BatchConfig& c) { c.trace_base += 32; }), kStatusMalformed, kMalAlign, 0, 1},
+      {"ring_align_result", with_start([](BatchConfig& c) { c.result_base += 16; }), kStatusMalformed, kMalAlign, 0, 1},
+      {"ring_align_chain", with_desc(1, [](Desc& w) { w[6] += 8; }, {continuation(1)}), kStatusMalformed, kMalAlign, 1, 1},
+      {"ring_length", with_desc(2, [](Desc& w) { w[2] = 1; w[3] = 1; }), kStatusMalformed, kMalLength, 2, 2},
+      {"ring_blocks_zero", with_desc(1, [](Desc& w) { w[2] = 0; }, {continuation(1)}), kStatusMalformed, kMalLength, 1, 1},
       {"ring_blocks_high", with_desc(1, [](Desc& w) { w[2] = (1u << 26) + 1; }, {continuation(1)}), kStatusMalformed,
-       kMalLength, 1},
-      {"ring_height_low", with_start([](BatchConfig& c) { c.height = 63; }), kStatusMalformed, kMalHeight, 0},
+       kMalLength, 1, 1},
+      {"ring_height_low", with_start([](BatchConfig& c) { c.height = 63; }), kStatusMalformed, kMalHeight, 0, 1},
       {"ring_height_high", with_start([](BatchConfig& c) { c.height = (1u << 22) + 1; }), kStatusMalformed,
-       kMalHeight, 0},
-      {"ring_count_one", with_start([](BatchConfig& c) { c.count = 1; }), kStatusMalformed, kMalCount, 0},
-      {"ring_count_above_ring", with_start([](BatchConfig& c) { c.count = 1025; }), kStatusMalformed, kMalCount, 0},
-      {"ring_count_short", with_desc(0, [](Desc& w) { w[0] -= 1u << 16; }), kStatusMalformed, kMalCount, 2},
-      {"ring_count_long", with_desc(0, [](Desc& w) { w[0] += 1u << 16; }), kStatusMalformed, kMalCount, 3},
-      {"ring_field_reserved", with_start([](BatchConfig& c) { c.field = 3; }), kStatusMalformed, kMalFieldEncoding, 0},
+       kMalHeight, 0, 1},
+      {"ring_count_one", with_start([](BatchConfig& c) { c.count = 1; }), kStatusMalformed, kMalCount, 0, 0},
+      {"ring_count_above_ring", with_start([](BatchConfig& c) { c.count = 1025; }), kStatusMalformed, kMalCount, 0, 1023},
+      {"ring_count_short", with_desc(0, [](Desc& w) { w[0] -= 1u << 16; }), kStatusMalformed, kMalCount, 2, 1},
+      {"ring_count_long", with_desc(0, [](Desc& w) { w[0] += 1u << 16; }), kStatusMalformed, kMalCount, 3, 3},
+      {"ring_field_reserved", with_start([](BatchConfig& c) { c.field = 3; }), kStatusMalformed, kMalFieldEncoding, 0, 1},
       {"ring_goldilocks_mont", with_start([](BatchConfig& c) { c.field = kGoldilocks; c.montgomery = true; }),
-       kStatusMalformed, kMalFieldEncoding, 0},
+       kStatusMalformed, kMalFieldEncoding, 0, 1},
       {"ring_stride_unaligned", with_start([](BatchConfig& c) { c.layout = kColMajor; c.stride = 64 * 1024 + 32; }),
-       kStatusMalformed, kMalStride, 0},
+       kStatusMalformed, kMalStride, 0, 1},
       {"ring_stride_short", with_start([](BatchConfig& c) { c.layout = kColMajor; c.stride = 64 * 3; }),
-       kStatusMalformed, kMalStride, 0},
-      {"ring_overflow", with_start([](BatchConfig& c) { c.height = 64; }), kStatusOverflow, 0, 1},
+       kStatusMalformed, kMalStride, 0, 1},
+      {"ring_overflow", with_start([](BatchConfig& c) { c.height = 64; }), kStatusOverflow, 0, 1, 1},
       {"ring_chain_in_results",
        [](Stimulus& s, Bench&) {
          BatchSpec spec;
@@ -261,7 +264,7 @@ void ring_cases() {
          d[2][7] = static_cast<uint32_t>(c.result_base >> 32);
          return d;
        },
-       kStatusMalformed, kMalChainRegion, 2},
+       kStatusMalformed, kMalChainRegion, 2, 2},
       {"ring_message_read_error",
        [](Stimulus& s, Bench& b) {
          BatchSpec spec;
@@ -270,13 +273,68 @@ void ring_cases() {
          b.memory.read_faults[(uint64_t{d[1][4]} + 100) & ~uint64_t{31}] = {2, -1};
          return d;
        },
-       kStatusReadError, 0, 0},
+       kStatusReadError, 0, 0, 1},
       {"ring_start_read_error_once",
        [](Stimulus& s, Bench& b) {
          b.memory.read_faults[b.rings.desc_addr(b.rings.dring_tail)] = {3, 1};
          return good_descs(s, 1);
        },
-       kStatusReadError, 0, 0},
+       kStatusReadError, 0, 0, 0},
+      {"ring_entry_read_error_check",
+       [](Stimulus& s, Bench& b) {
+         b.memory.read_faults[b.rings.desc_addr(b.rings.dring_tail + 1)] = {2, 1};
+         return good_descs(s, 1);
+       },
+       kStatusReadError, 0, 1, 2},
+      {"ring_end_read_error_check",
+       [](Stimulus& s, Bench& b) {
+         b.memory.read_faults[b.rings.desc_addr(b.rings.dring_tail + 3)] = {3, 1};
+         return good_descs(s, 1);
+       },
+       kStatusReadError, 0, 3, 2},
+      {"ring_entry_read_error_run",
+       [](Stimulus& s, Bench& b) {
+         b.memory.read_faults[b.rings.desc_addr(b.rings.dring_tail + 2)] = {2, 1, 1};
+         return good_descs(s, 1);
+       },
+       kStatusReadError, 0, 2, 2},
+      {"ring_chain_read_error",
+       [](Stimulus& s, Bench& b) {
+         BatchSpec spec;
+         spec.entries = {message(5), continuation(2)};
+         std::vector<Desc> d = s.build(spec);
+         b.memory.read_faults[uint64_t{d[2][6]} | uint64_t{d[2][7] & 0xffff} << 32] = {3, -1};
+         return d;
+       },
+       kStatusReadError, 0, 0, 2},
+      {"ring_inner_start_reserved",
+       with_desc(1, [](Desc& w) {
+         w = Desc{};
+         w[0] = kDescStart | 1u << 9 | 3u << 16;
+         w[1] = 128;
+       }),
+       kStatusMalformed, kMalReserved, 1, 2, false},
+      {"ring_inner_start_height",
+       with_desc(1, [](Desc& w) {
+         w = Desc{};
+         w[0] = kDescStart | 3u << 16;
+         w[1] = 10;
+       }),
+       kStatusMalformed, kMalHeight, 1, 2, false},
+      {"ring_inner_end_reserved",
+       with_desc(2, [](Desc& w) {
+         w = desc_end(false);
+         w[3] = 1;
+       }),
+       kStatusMalformed, kMalReserved, 2, 2, false},
+      {"ring_last_message_reserved",
+       with_desc(3, [](Desc& w) {
+         w = desc_message(0x1000, 5);
+         w[7] = 4;
+       }),
+       kStatusMalformed, kMalReserved, 3, 2},
+      {"ring_last_message", with_desc(3, [](Desc& w) { w = desc_message(0x1000, 5); }), kStatusMalformed, kMalCount,
+       3, 2},
   };
   for (const RingCase& c : cases) report(c.name, run_ring_case(c));
 
@@ -292,6 +350,21 @@ void ring_cases() {
       error = "expected a read error that halts the ring: " + batch.describe();
     }
     report("ring_start_read_error_twice", error);
+  }
+
+  // A read that fails in the search halts the ring with the head at the
+  // failed batch's start
+  {
+    Bench bench(80);
+    bench.memory.read_faults[bench.rings.desc_addr(1)] = {2, -1};
+    post(bench.memory, bench.rings, good_descs(bench.stimulus, 1));
+    Batch batch;
+    std::string error;
+    if (!bench.model.next(bench.rings, &batch) || batch.status != kStatusReadError || batch.offset != 1 ||
+        batch.record[3] != 2 || !batch.halts || !bench.rings.halted || bench.rings.dring_head != 0) {
+      error = "expected a read error at offset 1 that halts the ring at index 0: " + batch.describe();
+    }
+    report("ring_search_read_error_halt", error);
   }
 
   // Completion record fields and the phase bit across a lap

@@ -170,8 +170,8 @@ void WriteSlave::drive(uint64_t cycle) {
     *port_.bvalid = 0;
     return;
   }
-  aw_ready_ = timing_.fixed || chance(timing_.ready);
-  w_ready_ = timing_.fixed || chance(timing_.ready);
+  aw_ready_ = timing_.fixed || chance(timing_.w_ready);
+  w_ready_ = timing_.fixed || chance(timing_.w_ready);
   if (!b_valid_ && !bursts_.empty()) {
     const Burst& b = bursts_.front();
     if (b.beats == b.len + 1u && b.due <= cycle && cycle > b.last_beat && !(hold_b && hold_b()) &&
@@ -201,8 +201,8 @@ void WriteSlave::sample(uint64_t cycle) {
     b.len = *port_.awlen;
     b.accepted = cycle;
     b.due = cycle + (timing_.fixed ? timing_.latency
-                                   : std::uniform_int_distribution<unsigned>(timing_.min_latency,
-                                                                             timing_.max_latency)(rng_));
+                                   : std::uniform_int_distribution<unsigned>(timing_.b_min_latency,
+                                                                             timing_.b_max_latency)(rng_));
     b.resp = bresp ? bresp(b) : 0;
     bursts_.push_back(b);
     max_outstanding = std::max(max_outstanding, bursts_.size());

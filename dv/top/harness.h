@@ -87,10 +87,13 @@ struct Port {
 struct Timing {
   bool fixed = false;
   unsigned latency = 64;
-  unsigned min_latency = 1;
+  unsigned min_latency = 1;  // AR to first R beat
   unsigned max_latency = 120;
-  double ready = 0.75;  // chance that a slave ready is high in a cycle
-  double gap = 0.2;     // chance of an idle cycle before an R beat or a B
+  unsigned b_min_latency = 1;  // AW to B
+  unsigned b_max_latency = 120;
+  double ready = 0.75;    // chance that ARREADY is high in a cycle
+  double w_ready = 0.75;  // the same for AWREADY and WREADY
+  double gap = 0.2;       // chance of an idle cycle before an R beat or a B
 };
 
 struct Burst {
