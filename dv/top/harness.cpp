@@ -136,6 +136,7 @@ void ReadSlave::sample(uint64_t cycle) {
                                                                              timing_.max_latency)(rng_));
     bursts_.push_back(b);
     if (bursts_.size() > 8) fail("more than 8 reads outstanding");
+    if (watch_ar) watch_ar(b, cycle);
     max_outstanding = std::max(max_outstanding, bursts_.size());
   }
   ar_wait_ = arvalid && !ready_;

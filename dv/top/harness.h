@@ -119,6 +119,8 @@ class ReadSlave {
   size_t outstanding() const { return bursts_.size(); }
   size_t max_outstanding = 0;
   uint64_t beats = 0;
+  // Observer of every AR handshake
+  std::function<void(const Burst&, uint64_t cycle)> watch_ar;
 
  private:
   Port& port_;

@@ -36,6 +36,7 @@ struct Args {
 Args g_args;
 
 void check_counters(Harness& h, int i = 0);
+void set_count(Desc& start, uint32_t count);
 
 int field_arg(int def) {
   const std::string f = g_args.get("field");
@@ -54,9 +55,14 @@ int layout_arg(int def) {
 
 bool mont_arg() { return g_args.has("mont"); }
 
+// +r_delay=lo:hi and +b_delay=lo:hi set the R and B delays in cycles,
+// +w_ready=p the chance that AWREADY and WREADY are high
 Timing timing_arg() {
   Timing t;
   t.fixed = g_args.has("fixed");
+  if (g_args.has("r_delay")) std::sscanf(g_args.get("r_delay").c_str(), "%u:%u", &t.min_latency, &t.max_latency);
+  if (g_args.has("b_delay")) std::sscanf(g_args.get("b_delay").c_str(), "%u:%u", &t.b_min_latency, &t.b_max_latency);
+  if (g_args.has("w_ready")) t.w_ready = std::strtod(g_args.get("w_ready").c_str(), nullptr);
   return t;
 }
 
@@ -233,6 +239,149 @@ void test_back_to_back(Harness& h) {
   run_posted(h);
   check_counters(h);
   h.pass("2 batches");
+}
+
+// Moves a batch's trace to a fresh 4 KiB aligned region, so that 16-beat
+// bursts fall on 512-byte boundaries of the trace
+void trace_on_page(Stimulus& s, std::vector<Desc>& descs, BatchConfig& config) {
+  const uint64_t bytes = uint64_t{kCells} * cell_bytes(config.field) * config.height;
+  config.trace_base = s.alloc().take(bytes, 4096);
+  descs[0] = desc_start(config);
+}
+
+// Trace write bursts of row-major batches that carry the last beat of one
+// entry's block and the first beat of the next entry's row 0
+struct EntryJoins {
+  std::vector<std::pair<uint64_t, unsigned>> bursts;  // address and beats
+
+  void watch(WriteSlave& writer) {
+    writer.watch_aw = [this](const Burst& b, uint64_t) { bursts.push_back({b.addr, b.len + 1}); };
+  }
+  unsigned count(const Batch& b) const {
+    const uint64_t row_bytes = uint64_t{kCells} * cell_bytes(b.config.field);
+    unsigned joins = 0;
+    for (size_t m = 1; m < b.entries.size(); m++) {
+      const uint64_t join = b.config.trace_base + b.entries[m].first_block * kBlockRows * row_bytes;
+      for (const auto& burst : bursts) joins += burst.first < join && join < burst.first + 32ull * burst.second;
+    }
+    return joins;
+  }
+};
+
+// Back-to-back short messages and continuations right after messages, in
+// row-major layout, with B slow enough that 32 write bursts stay outstanding.
+// With 3,185 beats a block in BabyBear (6,370 in Goldilocks) most 16-beat
+// bursts at an entry boundary carry the end of one entry and row 0 of the
+// next, and go out before that entry's digest is ready.
+void test_digest_wait(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  const int field = field_arg(kBabyBear);
+  EntryJoins joins;
+  joins.watch(h.writer(0));
+
+  std::vector<std::vector<EntrySpec>> batches = {
+      {message(55), message(55)},
+      {message(55), message(55), message(0), message(55), message(56), message(63), message(55), message(64),
+       message(119), message(55), continuation(1), message(55), continuation(2), message(55), message(20),
+       continuation(1), message(55), message(55)},
+      {message(55), continuation(1), continuation(1), message(55), message(1), message(55)},
+  };
+  // Heights: an exact fill, a tail of two padding rows, and 40 padding rows
+  const int64_t extra[] = {0, 2, 40};
+  for (size_t k = 0; k < batches.size(); k++) {
+    BatchSpec spec = spec_of(batches[k], kRowMajor, field);
+    spec.layout = kRowMajor;
+    spec.extra_rows = extra[k];
+    BatchConfig config;
+    std::vector<Desc> descs = s.build(spec, &config);
+    trace_on_page(s, descs, config);
+    host.post(descs);
+  }
+  const size_t first = host.done.size();
+  run_posted(h);
+  h.writer(0).watch_aw = nullptr;
+
+  unsigned total = 0;
+  for (size_t k = first; k < host.done.size(); k++) {
+    const Batch& b = host.done[k].batch;
+    if (b.status != kStatusOk) fail("batch ended with an error", host.done[k].stimulus, "status 0", b.describe());
+    const unsigned n = joins.count(b);
+    std::printf("batch %zu: %u bursts carry the end of one entry and row 0 of the next\n", k, n);
+    total += n;
+  }
+  const size_t outstanding = h.writer(0).max_outstanding;
+  std::printf("at most %zu write bursts outstanding\n", outstanding);
+  if (outstanding < 32) fail("test setup: 32 write bursts never outstanding", "", "32", std::to_string(outstanding));
+  if (total == 0) fail("test setup: no burst joins two entries", "", "at least 1", "0");
+  check_counters(h);
+  h.pass(std::to_string(batches.size()) + " batches, " + std::to_string(total) + " joining bursts, " +
+         std::to_string(outstanding) + " bursts outstanding");
+}
+
+// Long and short messages interleaved at odd byte offsets, in batches of
+// more than eight entries queued behind one doorbell, so that the run pass
+// reads descriptor lines while message beats wait for a stalled consumer.
+// The test arguments slow W and B and spread the R delays.
+void test_desc_interleave(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  auto odd = [&s] { return static_cast<int64_t>(2 * s.random(0, 2047) + 1); };
+  auto long_message = [&] { return message(s.random(3900, 4200), odd()); };
+  auto short_message = [&] { return message(s.random(0, 100), odd()); };
+
+  // L marks a long message, S a short one
+  const char* patterns[] = {"LSSSSSSSLSSSSSSSSSSS", "SSSLSSSSSSSSSSSSSSSSSSSSS", "SSSSSSSSSSSSSSSSSS"};
+  uint64_t messages = 0, longs = 0;
+  for (const char* pattern : patterns) {
+    std::vector<EntrySpec> entries;
+    for (const char* p = pattern; *p; p++) entries.push_back(*p == 'L' ? long_message() : short_message());
+    longs += std::count(pattern, pattern + std::strlen(pattern), 'L');
+    messages += entries.size();
+    host.post(s.build(spec_of(entries)));
+  }
+  // Descriptor reads that fall between two message reads of one batch. The
+  // message bytes read so far wait in the read buffer for the hash, which
+  // runs at one block per 3,185 trace beats.
+  const uint64_t ring = host.rings.dring_base;
+  const uint64_t ring_end = ring + 32ull * host.rings.dring_size();
+  const uint64_t cring = host.rings.cring_base;
+  const uint64_t cring_end = cring + 32ull * host.rings.cring_size();
+  bool message_read = false;
+  unsigned pending = 0, between = 0;
+  h.reader(0).watch_ar = [&](const Burst& b, uint64_t) {
+    if (b.addr >= ring && b.addr < ring_end) {
+      pending += message_read;
+    } else {
+      message_read = true;
+      between += pending;
+      pending = 0;
+    }
+  };
+  h.writer(0).watch_aw = [&](const Burst& b, uint64_t) {
+    if (b.addr >= cring && b.addr < cring_end) {
+      message_read = false;
+      pending = 0;
+    }
+  };
+  const size_t first = host.done.size();
+  run_posted(h);
+  h.reader(0).watch_ar = nullptr;
+  h.writer(0).watch_aw = nullptr;
+  for (size_t k = first; k < host.done.size(); k++) {
+    if (host.done[k].batch.status != kStatusOk) {
+      fail("batch ended with an error", host.done[k].stimulus, "status 0", host.done[k].batch.describe());
+    }
+  }
+  if (between < std::size(patterns)) {
+    fail("test setup: descriptor reads between message reads", "", "one a batch at least", std::to_string(between));
+  }
+  check_counters(h);
+  h.pass(std::to_string(std::size(patterns)) + " batches, " + std::to_string(messages) + " messages, " +
+         std::to_string(longs) + " of about 4 KiB, " + std::to_string(between) +
+         " descriptor reads between message reads");
 }
 
 // Latency: one 55-byte message in a 128-row batch, the first batch after
@@ -691,24 +840,101 @@ void test_cring_full(Harness& h) {
   h.pass("6 batches through a 2-slot completion ring, seen full at " + std::to_string(full) + " polls");
 }
 
-// Random errors of every kind between good batches
+// Malformed edits for the random error rounds. Each breaks one descriptor of
+// a batch of at least one entry; the model decides the outcome.
+void malformed_edit(Stimulus& s, std::vector<Desc>& d, unsigned rings_size) {
+  const uint32_t n = static_cast<uint32_t>(d.size());
+  const uint32_t k = static_cast<uint32_t>(s.random(1, n - 2));
+  switch (s.random(0, 8)) {
+    case 0:
+      // Not a batch-start at the ring head
+      d[0][0] = (d[0][0] & ~15u) | kDescMessage;
+      break;
+    case 1:
+      d[k][0] &= ~15u;
+      break;
+    case 2:
+      set_count(d[0], n - 1);
+      break;
+    case 3:
+      set_count(d[0], rings_size + 1 + static_cast<uint32_t>(s.random(0, 100)));
+      break;
+    case 4:
+      d[0][1] = (d[0][1] & ~0x7fffffu) | static_cast<uint32_t>(s.random(0, kMinHeight - 1));
+      break;
+    case 5:
+      // A batch-end inside the batch, with a reserved bit that outranks the
+      // count fault
+      d[k] = desc_end(false);
+      d[k][3] = 1u << s.random(0, 31);
+      break;
+    case 6:
+      // A message over 2^32 bytes, or a continuation of no blocks
+      if ((d[k][0] & 15) == kDescContinue) {
+        d[k][2] = 0;
+      } else {
+        d[k][2] = 1 + static_cast<uint32_t>(s.random(0, 1000));
+        d[k][3] = 1;
+      }
+      break;
+    case 7:
+      // Column-major with a stride below height times the cell bytes
+      d[0][0] |= 1u << 4;
+      d[0][2] = 64;
+      break;
+    default:
+      d[n - 1][0] = (d[n - 1][0] & ~15u) | kDescMessage;
+      break;
+  }
+}
+
+// Random errors between good batches. +kinds=a,b,... picks the kinds that
+// the rounds rotate through (default 0 to 4):
+//   0  read error on a random message or continuation data beat
+//   1  write error on a random B of the trace, results or table
+//   2  abort after a random number of W beats
+//   3  reserved bit in a random entry
+//   4  none
+//   5  read error on a random descriptor beat in the check pass, once
+//   6  read error on an entry's descriptor beat in the run pass, once
+//   7  read error on a random descriptor beat on every read, so the ring
+//      halts; the host restarts it at the batch, which then runs clean
+//   8  rows over the height at a random entry
+//   9  a random malformed descriptor
+//  10  read error on a continuation's chaining state
+// Every completion record is compared in full, and DRING_HEAD once the
+// instance is idle.
 void test_errors_random(Harness& h) {
   Stimulus s = stimulus(h, 0);
   bring_up(h, 0, s);
   Host& host = h.host(0);
   const unsigned rounds = static_cast<unsigned>(g_args.num("rounds", 8));
-  unsigned kinds[5] = {};
+  std::vector<unsigned> kind_list = {0, 1, 2, 3, 4};
+  if (g_args.has("kinds")) {
+    kind_list.clear();
+    std::istringstream list(g_args.get("kinds"));
+    for (std::string item; std::getline(list, item, ',');) kind_list.push_back(std::stoul(item));
+  }
+  constexpr unsigned kKinds = 11;
+  unsigned kinds[kKinds] = {};
   for (unsigned round = 0; round < rounds; round++) {
+    const unsigned kind = kind_list[round % kind_list.size()];
+    if (kind >= kKinds) fail("unknown error kind " + std::to_string(kind));
     BatchSpec spec = s.random_spec(1, 6, 600, kRowMajor, field_arg(kBabyBear), mont_arg(), 0.2);
+    if (kind == 6 || kind == 10) {
+      // Room for an entry to fail, and a continuation for its chaining state
+      while (spec.entries.size() < 2) spec.entries.push_back(message(s.random(0, 300)));
+      if (kind == 10) spec.entries[s.random(0, spec.entries.size() - 1)] = continuation(s.random(1, 4));
+    }
     BatchConfig config;
     std::vector<Desc> descs = s.build(spec, &config);
+    const uint32_t start = host.rings.dring_tail;
+    const uint32_t n = static_cast<uint32_t>(descs.size());
     Injection injection;
-    const unsigned kind = round % 5;
     kinds[kind]++;
     h.writer(0).bresp = nullptr;
     switch (kind) {
       case 0: {
-        // Read error on a random beat of a random source
         const unsigned e = s.random(1, spec.entries.size());
         const uint64_t addr = descs[e][4] | uint64_t{descs[e][5] & 0xffff} << 32;
         const uint64_t bytes = spec.entries[e - 1].cont ? 64 * spec.entries[e - 1].blocks : spec.entries[e - 1].length;
@@ -718,11 +944,11 @@ void test_errors_random(Harness& h) {
       }
       case 1: {
         injection.write_error = true;
-        const uint64_t n = s.random(1, 40);
-        auto count = std::make_shared<uint64_t>(0);
+        const uint64_t count = s.random(1, 40);
+        auto seen = std::make_shared<uint64_t>(0);
         const uint64_t record_ring = host.rings.cring_base;
-        inject_b(h, 0, static_cast<uint8_t>(s.random(2, 3)), [count, n, record_ring](const Burst& b) {
-          return b.addr < record_ring || b.addr >= record_ring + 32 * 16 ? ++*count == n : false;
+        inject_b(h, 0, static_cast<uint8_t>(s.random(2, 3)), [seen, count, record_ring](const Burst& b) {
+          return b.addr < record_ring || b.addr >= record_ring + 32 * 16 ? ++*seen == count : false;
         });
         break;
       }
@@ -732,10 +958,53 @@ void test_errors_random(Harness& h) {
       case 3:
         descs[s.random(1, spec.entries.size())][1] = 1;
         break;
+      case 5:
+        h.memory.read_faults[host.rings.desc_addr(start + static_cast<uint32_t>(s.random(0, n - 1)))] = {
+            static_cast<uint8_t>(s.random(2, 3)), 1};
+        break;
+      case 6:
+        h.memory.read_faults[host.rings.desc_addr(start + static_cast<uint32_t>(s.random(1, n - 2)))] = {
+            static_cast<uint8_t>(s.random(2, 3)), 1, 1};
+        break;
+      case 7:
+        h.memory.read_faults[host.rings.desc_addr(start + static_cast<uint32_t>(s.random(0, n - 1)))] = {
+            static_cast<uint8_t>(s.random(2, 3)), -1};
+        break;
+      case 8: {
+        // The height lies between the rows before entry k and the rows with it
+        const uint32_t k = static_cast<uint32_t>(s.random(1, spec.entries.size()));
+        uint64_t before = 0;
+        for (uint32_t m = 0; m + 1 < k; m++) {
+          const EntrySpec& e = spec.entries[m];
+          before += kBlockRows * (e.cont ? e.blocks : (e.length + 72) / 64);
+        }
+        const EntrySpec& e = spec.entries[k - 1];
+        const uint64_t with = before + kBlockRows * (e.cont ? e.blocks : (e.length + 72) / 64);
+        config.height = static_cast<uint32_t>(s.random(std::max<uint64_t>(kMinHeight, before), with - 1));
+        descs[0] = desc_start(config);
+        break;
+      }
+      case 9:
+        malformed_edit(s, descs, host.rings.dring_size());
+        break;
+      case 10:
+        for (size_t m = 0; m < spec.entries.size(); m++) {
+          if (spec.entries[m].cont) {
+            h.memory.read_faults[descs[m + 1][6] | uint64_t{descs[m + 1][7] & 0xffff} << 32] = {
+                static_cast<uint8_t>(s.random(2, 3)), -1};
+            break;
+          }
+        }
+        break;
       default:
         break;
     }
+    const size_t done_before = host.done.size();
     host.post(descs, injection);
+    if (kind != 4 && kind != 0 && kind != 1 && kind != 2 && !host.expected.empty() &&
+        host.expected.front().batch.status == kStatusOk) {
+      fail("test setup: the model expects no error for kind " + std::to_string(kind), host.expected.front().stimulus);
+    }
     h.watchdog = h.cycle + budget(host) + 20000;
     host.doorbell();
     if (injection.abort) {
@@ -744,15 +1013,43 @@ void test_errors_random(Harness& h) {
       h.write_reg(0, kRegCtrl, kCtrlEnable | kCtrlAbort);
     }
     host.drain(budget(host));
-    const Expected& x = host.done.back();
-    if (x.batch.status != kStatusOk) check_err_log(h, 0, x);
+    for (size_t k = done_before; k < host.done.size(); k++) {
+      if (host.done[k].batch.status != kStatusOk) {
+        check_err_log(h, 0, host.done[k]);
+        break;
+      }
+    }
+
+    // The search for the next batch ends with the head where the model put it
+    h.run_until([&] { return (h.read_reg(0, kRegStatus) & 1) == 0; }, 20000, "STATUS.BUSY to fall");
+    const uint32_t head = h.read_reg(0, kRegDringHead);
+    const Expected& last = host.done.back();
+    if (head != host.model_rings.dring_head) {
+      fail("DRING_HEAD after " + last.batch.describe(), last.stimulus, hex(host.model_rings.dring_head), hex(head));
+    }
+    const bool halted = (h.read_reg(0, kRegStatus) & 2) != 0;
+    if (halted != host.model_rings.halted) {
+      fail("STATUS.HALTED after " + last.batch.describe(), last.stimulus, std::to_string(host.model_rings.halted),
+           std::to_string(halted));
+    }
+    h.memory.read_faults.clear();
+    if (halted) {
+      const size_t done_halted = host.done.size();
+      h.write_reg(0, kRegDringHead, host.model_rings.dring_head);
+      host.restart();
+      h.watchdog = h.cycle + budget(host) + 20000;
+      host.drain(budget(host));
+      for (size_t k = done_halted; k < host.done.size(); k++) {
+        if (host.done[k].batch.status != kStatusOk) fail("batch after restart", host.done[k].stimulus);
+      }
+    }
     run_one(h, s, s.build(s.random_spec(1, 4, 300, kRowMajor, field_arg(kBabyBear), mont_arg())));
   }
   h.writer(0).bresp = nullptr;
   check_counters(h);
-  h.pass(std::to_string(rounds) + " error rounds: " + std::to_string(kinds[0]) + " read, " + std::to_string(kinds[1]) +
-         " write, " + std::to_string(kinds[2]) + " abort, " + std::to_string(kinds[3]) + " malformed, " +
-         std::to_string(kinds[4]) + " none");
+  std::string summary = std::to_string(rounds) + " error rounds, by kind:";
+  for (unsigned k = 0; k < kKinds; k++) summary += " " + std::to_string(kinds[k]);
+  h.pass(summary);
 }
 
 // Two instances on one memory with interleaved batches, and an abort on one
@@ -973,9 +1270,6 @@ void expect_aborted(Expected& x) {
   b.record[0] = (b.record[0] & ~0xffu) | kStatusAborted;
   b.record[2] = 0;
   b.record[4] = 0;
-  b.record_care[3] = 0;
-  b.record_care[5] = 0;
-  b.record_care[6] = 0;
   b.irq_bits = 3;
 }
 
@@ -1691,6 +1985,8 @@ const std::map<std::string, Test> kTests = {
     {"ring_wrap", {test_ring_wrap, 1}},
     {"search_tail_halt", {test_search_tail_halt, 1}},
     {"irq_clear", {test_irq_clear, 1}},
+    {"dr16_digest_wait", {test_digest_wait, 1}},
+    {"dr17_desc_interleave", {test_desc_interleave, 1}},
 };
 
 }  // namespace

@@ -35,7 +35,8 @@ TOP_TESTS := accept accept_mont lengths page_cross exact_fill exact_fill_col one
              start_error abort record_error cring_full errors_random two_instances occupancy_row occupancy_col \
              skip_cases abort_commit abort_outstanding_field reset_regs accept_col_mont accept_col_koalabear \
              accept_col_koalabear_mont accept_col_goldilocks read_outstanding reset_traffic ring_wrap \
-             search_tail_halt irq_clear
+             search_tail_halt irq_clear errors_random_desc_read errors_random_check errors_random_chain \
+             dr16_digest_wait dr16_digest_wait_goldilocks dr17_desc_interleave
 
 top_accept_ARGS             := +test=accept +seed=101 +batch=1:200:96 +batch=1:6:4096 +batch=1:3:1024
 top_accept_mont_ARGS        := +test=accept +seed=102 +mont +batch=1:200:96 +batch=1:6:4096 +tag=_mont
@@ -88,6 +89,14 @@ top_reset_traffic_ARGS      := +test=reset_mid +seed=141 +reset_beats=1 +traffic
 top_ring_wrap_ARGS          := +test=ring_wrap +seed=142
 top_search_tail_halt_ARGS   := +test=search_tail_halt +seed=143
 top_irq_clear_ARGS          := +test=irq_clear +seed=144 +fixed
+top_errors_random_desc_read_ARGS := +test=errors_random +seed=145 +rounds=9 +kinds=5,6,7 +tag=_desc_read
+top_errors_random_check_ARGS     := +test=errors_random +seed=146 +rounds=8 +kinds=8,9 +tag=_check
+top_errors_random_chain_ARGS     := +test=errors_random +seed=147 +rounds=4 +kinds=10,0 +tag=_chain
+top_dr16_digest_wait_ARGS        := +test=dr16_digest_wait +seed=148 +b_delay=800:1000 +w_ready=1
+top_dr16_digest_wait_goldilocks_ARGS := +test=dr16_digest_wait +seed=149 +b_delay=800:1000 +w_ready=1 \
+                                        +field=goldilocks +tag=_goldilocks
+top_dr17_desc_interleave_ARGS    := +test=dr17_desc_interleave +seed=150 +r_delay=1:300 +b_delay=50:600 \
+                                    +w_ready=0.5
 
 TESTS += $(addprefix top_,$(TOP_TESTS))
 
