@@ -4,8 +4,8 @@ Design review
 The architecture plan was reviewed before design work by working concrete
 cases through it, recomputing its budgets, and keeping only faults that could
 be shown with a failing case. Each fault below changed the plan, and no
-requirement was eased. DR-12 to DR-15 came from later cases and were reviewed
-the same way. The last column names the tests of ``make test`` and the make
+requirement was eased. DR-12 to DR-15 came from later cases, and DR-16 and DR-17
+from the rework of the units for area. They were reviewed the same way. The last column names the tests of ``make test`` and the make
 targets that cover each fault. Where a run does not exist yet, the entry says
 so.
 
@@ -161,6 +161,41 @@ so.
      - ``CRING_HEAD`` is written by the host, a batch starts only when a slot
        is free, and the wrap bits tell a full ring from an empty one.
      - ``top_cring_full``, ``desc_errors``
+   * - DR-16
+     - high
+     - Two 55-byte messages back to back, row-major BabyBear. A block is
+       3,185 beats and 3,185 mod 16 = 1, so one 16-beat burst carries the
+       last beat of message 0 and 15 beats of message 1's row 0, and its AW
+       goes out before message 0's digest is ready. If the digest waits in
+       the chaining registers, message 1's row 0 can never be built (its IV
+       or chaining state needs those registers) and the digest's W beat
+       waits behind it, so the block hangs. Goldilocks is the same (6,370
+       mod 16 = 2).
+     - The digest waits in its own one-entry buffer, never in the chaining
+       registers.
+     - ``top_dr16_digest_wait``, ``top_dr16_digest_wait_goldilocks`` (two
+       55-byte messages alone, then runs of short messages and
+       continuations right after messages, B delayed 800 to 1,000 cycles
+       with 32 bursts outstanding, each checked byte for byte and against
+       OpenSSL)
+   * - DR-17
+     - high
+     - A 4 KiB message at an odd offset, then a 55-byte message. gw_rdma
+       offers word 0 of the next block straight from the read-buffer macro
+       output, and gw_pad takes it about 2,400 cycles later. Meanwhile
+       gw_desc reads a descriptor (or an R beat is written) through the same
+       one-port macro, the output changes, and gw_pad takes descriptor bytes
+       as message word 0. A realigner read in the middle of gw_desc's parse
+       corrupts the descriptor the same way.
+     - gw_rdma registers the 32-bit word it offers, tracks which beat the
+       macro output holds and invalidates it on any other access. The
+       realigner and gw_desc re-read their beat before using it again.
+     - ``top_dr17_desc_interleave`` (messages of about 4 KiB and short ones
+       at odd offsets in batches of 18 to 25 entries behind one doorbell,
+       random R delays, W ready half the time and slow B, with descriptor
+       lines read between message reads). The gw_rdma unit test that holds
+       the consumer across descriptor reads and R writes does not exist
+       yet.
 
 Two notes from the review are not faults. Heights below 65 hold only an
 empty batch, and the column-major write ceiling with two-beat bursts is about

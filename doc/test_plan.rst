@@ -44,12 +44,16 @@ constraint checker      Takes the emitted trace, decoded from memory for the
 OpenSSL check           Every digest the model produces is compared with
                         OpenSSL's SHA-256 of the message.
 AXI memory models       Read and write slaves over one shared sparse memory,
-                        with random ready and response delays on fixed seeds,
-                        or a fixed-latency mode for performance (see
+                        with random ready and response delays on fixed seeds
+                        (R and B delays and the W ready chance set apart), or
+                        a fixed-latency mode for performance (see
                         Performance). They check every handshake and burst
                         rule of Interface (AXI usage), including no VALID or
                         READY during reset, and inject SLVERR or DECERR on
-                        chosen or random read beats and B responses.
+                        chosen or random read beats and B responses. A read
+                        fault can let the first reads of a beat pass, so the
+                        run pass re-read of a descriptor fails and the check
+                        pass read does not.
 write recorder          Checks that every write lands in the running batch's
                         trace, result or multiplicity region or its
                         completion slot, and that every trace byte of a good
@@ -137,6 +141,11 @@ one precompile table per batch  ``top_accept``,              Random batches of 1
                                 ``top_accept_col``           The same in column-major BabyBear.
                                 ``top_accept_koalabear``,    The same in KoalaBear Montgomery and Goldilocks.
                                 ``top_accept_goldilocks``
+                                ``make test-top_long``       The full range outside ``make test``: three
+                                                             batches of 1 to 200 messages of 0 to 4 KiB with
+                                                             continuations, on four seeds in canonical and in
+                                                             Montgomery BabyBear, and on one seed each in
+                                                             column-major BabyBear and in Goldilocks.
 keeping the prover fed          ``make synth``               Cells per instance and SRAM against the area
                                                              target.
                                 ``top_occupancy_row``,       W occupancy on a 64 KiB message (see
@@ -146,7 +155,8 @@ keeping the prover fed          ``make synth``               Cells per instance 
                                                              the bound and fails when over.
 errors and abort under traffic  ``top_errors_random``        SLVERR and DECERR injected at random read beats
                                                              and B responses, and aborts at random times,
-                                                             while batches run.
+                                                             while batches run. The variants below add the
+                                                             other kinds of error.
                                 ``top_malformed``            Every kind of malformed batch and an overflow,
                                                              each followed by a good batch.
 several instances               ``top_two_instances``        Two instances on one memory model with interleaved
@@ -159,57 +169,94 @@ several instances               ``top_two_instances``        Two instances on on
 For every error test, the batch must end with the right status, write
 nothing outside its trace, result and multiplicity regions, send W data for
 every AW it issued, collect every B before its completion, and the next
-batch must match the model byte for byte.
+batch must match the model byte for byte. Every completion record, of a good
+or a failed batch, is compared with the model's in all eight words, so the
+entry count, the offset of a malformed or overflowing descriptor and of a
+descriptor read error, the response and the error address are all checked.
 
 Corner cases
 ------------
 
-=============================  ===============================================================
-test                           case
-=============================  ===============================================================
-``top_lengths``                Messages of 0, 55, 56, 63 and 64 bytes, alone and in one batch.
-``top_page_cross``             A message range that crosses a 4 KiB page at an odd address.
-``top_exact_fill``,            Batches that exactly fill their height (130 and 1,040 rows),
-``top_exact_fill_col``         in row-major and column-major.
-``top_one_pad_row``            A batch that leaves exactly one padding row.
-``top_continuation``           Continuation entries mixed with full messages.
-``top_abort``                  An abort while 32 write bursts are outstanding, then batches
-                               in other fields (also ``top_abort_outstanding_field``).
-``top_empty``                  A batch with no entries.
-``top_back_to_back``           Two batches posted with one doorbell.
-``top_first_cycle``            A register access in the first cycle after reset.
-``top_reset_mid``              A reset in mid-traffic, with the memory model's port reset
-                               alongside, then a good batch.
-``top_reset_regs``             Reset values, partial strobes and unmapped offsets.
-=============================  ===============================================================
+=====================================  ===============================================================
+test                                   case
+=====================================  ===============================================================
+``top_lengths``                        Messages of 0, 55, 56, 63 and 64 bytes, alone and in one batch.
+``top_page_cross``                     A message range that crosses a 4 KiB page at an odd address.
+``top_exact_fill``,                    Batches that exactly fill their height (130 and 1,040 rows),
+``top_exact_fill_col``                 in row-major and column-major.
+``top_one_pad_row``                    A batch that leaves exactly one padding row.
+``top_continuation``                   Continuation entries mixed with full messages.
+``top_abort``                          An abort while 32 write bursts are outstanding, then batches
+                                       in other fields (also ``top_abort_outstanding_field``).
+``top_empty``                          A batch with no entries.
+``top_back_to_back``                   Two batches posted with one doorbell.
+``top_first_cycle``                    A register access in the first cycle after reset.
+``top_reset_mid``                      A reset in mid-traffic, with the memory model's port reset
+                                       alongside, then a good batch.
+``top_reset_regs``                     Reset values, partial strobes and unmapped offsets.
+``top_dr16_digest_wait``,              Back-to-back short messages (two 55-byte messages alone, then
+``top_dr16_digest_wait_goldilocks``    runs of 0 to 119 bytes) and continuations right after messages,
+                                       in row-major BabyBear and Goldilocks, with the trace on a 4 KiB
+                                       boundary so that most bursts at an entry boundary carry the end
+                                       of one entry and row 0 of the next. B comes 800 to 1,000 cycles
+                                       after AW, so 32 write bursts are outstanding. The test prints the
+                                       joining bursts and fails when there are none or when 32 bursts
+                                       were never outstanding.
+``top_dr17_desc_interleave``           Three batches of 18 to 25 entries behind one doorbell, with
+                                       messages of about 4 KiB and of 0 to 100 bytes interleaved at odd
+                                       byte offsets. R comes 1 to 300 cycles after AR, W is ready half
+                                       the time and B comes 50 to 600 cycles after AW, so the datapath
+                                       backs up while the run pass reads descriptor lines. The test
+                                       fails unless descriptor lines are read between the message reads
+                                       of a batch.
+=====================================  ===============================================================
 
 Error injection
 ---------------
 
 Besides the random tests, each error path has a directed test.
 
-=============================  ===============================================================
-test                           case
-=============================  ===============================================================
-``top_read_error``             SLVERR on a message beat in mid-block and on a chaining state,
-                               each followed by a good batch.
-``top_write_error``            Error B on a trace burst and on a table burst, each followed
-                               by a good batch.
-``top_start_error``            SLVERR on the batch-start beat, once (the re-read succeeds) and
-                               twice (the ring halts and is restarted).
-``top_malformed``              Goldilocks with Montgomery, a reserved bit, a count one short
-                               and one long, a height below 64, an overflow, a chaining state
-                               in the result region and a short column stride, each followed
-                               by a good batch.
-``top_skip_cases``             An undefined type where the batch-end should be, a count that
-                               reaches the next batch's batch-end, a count one short and one
-                               long. The next batch runs in every case.
-``top_abort_commit``           Aborts around the completion request and during the record's
-                               write, swept over the cycles around the last B.
-``top_record_error``           An error B on the completion record, then restart and a good
-                               batch.
-``top_cring_full``             A host that reads completions slowly. No record is overwritten.
-=============================  ===============================================================
+=================================  ===============================================================
+test                               case
+=================================  ===============================================================
+``top_read_error``                 SLVERR on a message beat in mid-block and on a chaining state,
+                                   each followed by a good batch.
+``top_write_error``                Error B on a trace burst and on a table burst, each followed
+                                   by a good batch.
+``top_start_error``                SLVERR on the batch-start beat, once (the re-read succeeds) and
+                                   twice (the ring halts and is restarted).
+``top_malformed``                  Goldilocks with Montgomery, a reserved bit, a count one short
+                                   and one long, a height below 64, an overflow, a chaining state
+                                   in the result region and a short column stride, each followed
+                                   by a good batch.
+``top_skip_cases``                 An undefined type where the batch-end should be, a count that
+                                   reaches the next batch's batch-end, a count one short and one
+                                   long. The next batch runs in every case.
+``top_abort_commit``               Aborts around the completion request and during the record's
+                                   write, swept over the cycles around the last B.
+``top_record_error``               An error B on the completion record, then restart and a good
+                                   batch.
+``top_cring_full``                 A host that reads completions slowly. No record is overwritten.
+``top_errors_random_desc_read``    Read errors on a random descriptor beat of a batch: once in the
+                                   check pass, once in the run pass re-read of an entry's
+                                   descriptor, and on every read, so that the search halts the ring
+                                   with ``DRING_HEAD`` at the batch-start and the host restarts it
+                                   there.
+``top_errors_random_check``        Rows over the height at a random entry, and random malformed
+                                   descriptors: no batch-start at the head, an undefined type, a
+                                   count one short and one above the ring size, a height below 64,
+                                   a batch-end inside the batch, an oversized entry, a short column
+                                   stride and a message where the batch-end belongs.
+``top_errors_random_chain``        Read errors on a continuation's chaining state and on message
+                                   data beats.
+``top_malformed_rank``             Descriptors with a count fault from their place and a lower
+                                   fault of their own (a batch-start or batch-end inside the batch,
+                                   an entry where the batch-end belongs). The lower reason is
+                                   reported, and the search resumes as the model predicts.
+=================================  ===============================================================
+
+Each ``top_errors_random`` run checks ``DRING_HEAD`` and ``STATUS.HALTED``
+against the model once the instance is idle after every error round.
 
 Formal proofs
 -------------

@@ -712,6 +712,82 @@ void test_malformed(Harness& h) {
   h.pass(std::to_string(cases.size()) + " malformed cases");
 }
 
+// Descriptors with two faults, a count fault from their place in the batch
+// and a lower one of their own fields, which is the one reported. The
+// search after each case may stop at the misplaced descriptor, so the model
+// may expect more than one failed record before the good batch.
+void test_malformed_rank(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  struct Case {
+    const char* name;
+    size_t index;
+    std::function<void(Desc&)> edit;
+    uint8_t reason;
+  };
+  const std::vector<Case> cases = {
+      {"batch-start at offset 2 with a reserved bit", 2,
+       [](Desc& w) {
+         w = Desc{};
+         w[0] = kDescStart | 1u << 9 | 3u << 16;
+         w[1] = 128;
+       },
+       kMalReserved},
+      {"batch-start at offset 2 with a height of 10", 2,
+       [](Desc& w) {
+         w = Desc{};
+         w[0] = kDescStart | 3u << 16;
+         w[1] = 10;
+       },
+       kMalHeight},
+      {"batch-end at offset 1 with a reserved bit", 1,
+       [](Desc& w) {
+         w = desc_end(false);
+         w[5] = 0x100;
+       },
+       kMalReserved},
+      {"message with a reserved bit in place of the batch-end", 4,
+       [](Desc& w) {
+         w = desc_message(0x1000, 9);
+         w[6] = 1;
+       },
+       kMalReserved},
+      {"message of 2^32 + 7 bytes in place of the batch-end", 4,
+       [](Desc& w) {
+         w = desc_message(0x1000, 7);
+         w[3] = 1;
+       },
+       kMalLength},
+      {"continuation with an unaligned chaining state in place of the batch-end", 4,
+       [](Desc& w) { w = desc_continue(0x1000, 1, 0x2010); }, kMalAlign},
+  };
+  for (const Case& c : cases) {
+    std::printf("case: %s\n", c.name);
+    std::vector<Desc> descs = s.build(spec_of({message(8), message(9), message(10)}));
+    c.edit(descs[c.index]);
+    const std::vector<Desc> good = s.build(spec_of({message(30)}));
+    descs.insert(descs.end(), good.begin(), good.end());
+    const size_t done_before = host.done.size();
+    host.post(descs);
+    const Expected bad = host.expected.front();
+    expect_status(bad, kStatusMalformed, c.reason);
+    if (bad.batch.offset != c.index) {
+      fail("test setup: the model reports another offset", bad.stimulus, std::to_string(c.index),
+           std::to_string(bad.batch.offset));
+    }
+    run_posted(h);
+    check_err_log(h, 0, host.done[done_before]);
+    if (host.done.back().batch.status != kStatusOk) fail("good batch after the case", host.done.back().stimulus);
+    const uint32_t head = h.read_reg(0, kRegDringHead);
+    if (head != host.model_rings.dring_head) {
+      fail("DRING_HEAD after the case", bad.stimulus, hex(host.model_rings.dring_head), hex(head));
+    }
+  }
+  check_counters(h);
+  h.pass(std::to_string(cases.size()) + " cases");
+}
+
 // An unreadable batch-start: read once and then twice
 void test_start_error(Harness& h) {
   Stimulus s = stimulus(h, 0);
@@ -1985,6 +2061,7 @@ const std::map<std::string, Test> kTests = {
     {"ring_wrap", {test_ring_wrap, 1}},
     {"search_tail_halt", {test_search_tail_halt, 1}},
     {"irq_clear", {test_irq_clear, 1}},
+    {"malformed_rank", {test_malformed_rank, 1}},
     {"dr16_digest_wait", {test_digest_wait, 1}},
     {"dr17_desc_interleave", {test_desc_interleave, 1}},
 };

@@ -36,7 +36,7 @@ TOP_TESTS := accept accept_mont lengths page_cross exact_fill exact_fill_col one
              skip_cases abort_commit abort_outstanding_field reset_regs accept_col_mont accept_col_koalabear \
              accept_col_koalabear_mont accept_col_goldilocks read_outstanding reset_traffic ring_wrap \
              search_tail_halt irq_clear errors_random_desc_read errors_random_check errors_random_chain \
-             dr16_digest_wait dr16_digest_wait_goldilocks dr17_desc_interleave
+             dr16_digest_wait dr16_digest_wait_goldilocks dr17_desc_interleave malformed_rank
 
 top_accept_ARGS             := +test=accept +seed=101 +batch=1:200:96 +batch=1:6:4096 +batch=1:3:1024
 top_accept_mont_ARGS        := +test=accept +seed=102 +mont +batch=1:200:96 +batch=1:6:4096 +tag=_mont
@@ -90,13 +90,14 @@ top_ring_wrap_ARGS          := +test=ring_wrap +seed=142
 top_search_tail_halt_ARGS   := +test=search_tail_halt +seed=143
 top_irq_clear_ARGS          := +test=irq_clear +seed=144 +fixed
 top_errors_random_desc_read_ARGS := +test=errors_random +seed=145 +rounds=9 +kinds=5,6,7 +tag=_desc_read
-top_errors_random_check_ARGS     := +test=errors_random +seed=146 +rounds=8 +kinds=8,9 +tag=_check
+top_errors_random_check_ARGS     := +test=errors_random +seed=146 +rounds=24 +kinds=8,9,9 +tag=_check
 top_errors_random_chain_ARGS     := +test=errors_random +seed=147 +rounds=4 +kinds=10,0 +tag=_chain
 top_dr16_digest_wait_ARGS        := +test=dr16_digest_wait +seed=148 +b_delay=800:1000 +w_ready=1
 top_dr16_digest_wait_goldilocks_ARGS := +test=dr16_digest_wait +seed=149 +b_delay=800:1000 +w_ready=1 \
                                         +field=goldilocks +tag=_goldilocks
 top_dr17_desc_interleave_ARGS    := +test=dr17_desc_interleave +seed=150 +r_delay=1:300 +b_delay=50:600 \
                                     +w_ready=0.5
+top_malformed_rank_ARGS          := +test=malformed_rank +seed=151
 
 TESTS += $(addprefix top_,$(TOP_TESTS))
 
@@ -107,8 +108,11 @@ $(addprefix test-top_,$(TOP_TESTS)): test-top_%:
 	$(VERIF_BUILD)/top$(or $(top_$*_BUILD),1)/Vgw_harness $(top_$*_ARGS)
 
 # Long acceptance run, outside make test: the full 1 to 200 messages of 0 to
-# 4 KiB on several seeds, canonical and Montgomery, far past the CI budget.
+# 4 KiB on several seeds, canonical and Montgomery, then one seed in
+# column-major BabyBear and one in Goldilocks, far past the CI budget.
 TOP_LONG_SEEDS ?= 1 2 3 4
+TOP_LONG_COL_SEED ?= 5
+TOP_LONG_GOLDILOCKS_SEED ?= 6
 .PHONY: test-top_long
 test-top_long:
 	@mkdir -p $(VERIF_BUILD)
@@ -117,5 +121,9 @@ test-top_long:
 	  $(VERIF_BUILD)/top1/Vgw_harness +test=accept +seed=$$seed +batches=3 +cont +tag=_long; \
 	  $(VERIF_BUILD)/top1/Vgw_harness +test=accept +seed=$$seed +batches=3 +mont +tag=_long_mont; \
 	done
+	$(VERIF_BUILD)/top1/Vgw_harness +test=accept +seed=$(TOP_LONG_COL_SEED) +batches=3 +cont +layout=col \
+	  +tag=_long_col
+	$(VERIF_BUILD)/top1/Vgw_harness +test=accept +seed=$(TOP_LONG_GOLDILOCKS_SEED) +batches=3 +cont \
+	  +field=goldilocks +tag=_long_goldilocks
 
 endif
