@@ -979,10 +979,11 @@ void malformed_edit(Stimulus& s, std::vector<Desc>& d, unsigned rings_size) {
 //   9  a random malformed descriptor
 //  10  read error on a continuation's chaining state
 // Every completion record is compared in full, and DRING_HEAD once the
-// instance is idle.
+// instance is idle. +entries=N sets the most entries of a failing batch
+// (default 6) and +dring_log2=k the descriptor ring size (default 10).
 void test_errors_random(Harness& h) {
   Stimulus s = stimulus(h, 0);
-  bring_up(h, 0, s);
+  bring_up(h, 0, s, static_cast<unsigned>(g_args.num("dring_log2", 10)));
   Host& host = h.host(0);
   const unsigned rounds = static_cast<unsigned>(g_args.num("rounds", 8));
   std::vector<unsigned> kind_list = {0, 1, 2, 3, 4};
@@ -996,7 +997,8 @@ void test_errors_random(Harness& h) {
   for (unsigned round = 0; round < rounds; round++) {
     const unsigned kind = kind_list[round % kind_list.size()];
     if (kind >= kKinds) fail("unknown error kind " + std::to_string(kind));
-    BatchSpec spec = s.random_spec(1, 6, 600, kRowMajor, field_arg(kBabyBear), mont_arg(), 0.2);
+    BatchSpec spec = s.random_spec(1, static_cast<int>(g_args.num("entries", 6)), 600, kRowMajor,
+                                   field_arg(kBabyBear), mont_arg(), 0.2);
     if (kind == 6 || kind == 10) {
       // Room for an entry to fail, and a continuation for its chaining state
       while (spec.entries.size() < 2) spec.entries.push_back(message(s.random(0, 300)));

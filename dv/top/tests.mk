@@ -89,7 +89,8 @@ top_reset_traffic_ARGS      := +test=reset_mid +seed=141 +reset_beats=1 +traffic
 top_ring_wrap_ARGS          := +test=ring_wrap +seed=142
 top_search_tail_halt_ARGS   := +test=search_tail_halt +seed=143
 top_irq_clear_ARGS          := +test=irq_clear +seed=144 +fixed
-top_errors_random_desc_read_ARGS := +test=errors_random +seed=145 +rounds=9 +kinds=5,6,7 +tag=_desc_read
+top_errors_random_desc_read_ARGS := +test=errors_random +seed=145 +rounds=12 +kinds=5,6,7 +entries=20 +dring_log2=5 \
+                                    +tag=_desc_read
 top_errors_random_check_ARGS     := +test=errors_random +seed=146 +rounds=24 +kinds=8,9,9 +tag=_check
 top_errors_random_chain_ARGS     := +test=errors_random +seed=147 +rounds=4 +kinds=10,0 +tag=_chain
 top_dr16_digest_wait_ARGS        := +test=dr16_digest_wait +seed=148 +b_delay=800:1000 +w_ready=1
