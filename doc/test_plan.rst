@@ -237,11 +237,11 @@ test                               case
 ``top_record_error``               An error B on the completion record, then restart and a good
                                    batch.
 ``top_cring_full``                 A host that reads completions slowly. No record is overwritten.
-``top_errors_random_desc_read``    Read errors on a random descriptor beat of a batch: once in the
-                                   check pass, once in the run pass re-read of an entry's
-                                   descriptor, and on every read, so that the search halts the ring
-                                   with ``DRING_HEAD`` at the batch-start and the host restarts it
-                                   there.
+``top_errors_random_desc_read``    Read errors on a random descriptor beat of a batch of up to 20
+                                   entries in a 32-entry ring: once in the check pass, once in the
+                                   run pass re-read of an entry's descriptor, and on every read, so
+                                   that the search halts the ring with ``DRING_HEAD`` at the
+                                   batch-start and the host restarts it there.
 ``top_errors_random_check``        Rows over the height at a random entry, and random malformed
                                    descriptors: no batch-start at the head, an undefined type, a
                                    count one short and one above the ring size, a height below 64,
