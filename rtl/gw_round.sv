@@ -2,11 +2,11 @@
 // terms one per cycle into a carry-save accumulator and resolves new_e and
 // new_a on a two-lane carry-propagate adder in two passes, the second adding
 // the low carry into the high lane, so ce and ca come out per half as the
-// trace needs them. After round 63 the same adder forms H_out = H_in + state
-// word by word while the working and chaining registers rotate, leaving H_in
-// in the working registers and H_out in the chaining registers. The last
-// block of an entry copies its H_out into a result register for the entry's
-// result slot.
+// trace needs them. The block's start state H_in is written whole into a
+// chaining macro, and after round 63 the same adder forms H_out = H_in +
+// state word by word into the rotating working registers. The last block of
+// an entry writes H_out into a one-entry result macro, which drives the
+// result slot's beat while the next entry goes on.
 module gw_round
   import gw_pkg::*;
 (
@@ -21,6 +21,9 @@ module gw_round
 );
 
   localparam int unsigned StateWords = 8;
+  localparam int unsigned StateW = 32 * StateWords;
+  localparam int unsigned RamDepth = 64;
+  localparam int unsigned RamAddrW = $clog2(RamDepth);
   localparam int unsigned LaneW = CellW + CarryW;
   localparam int unsigned Lanes = 2;
   localparam int unsigned ResultShift = 5;
@@ -34,7 +37,6 @@ module gw_round
   typedef enum logic [2:0] {
     StIdle,
     StChain,
-    StCopy,
     StWait,
     StRound,
     StRoundOut,
@@ -81,7 +83,6 @@ module gw_round
   logic [5:0] round_q;
   logic [2:0] chain_count_q;
   logic [31:0] work_q[StateWords];
-  logic [31:0] chain_q[StateWords];
   logic [31:0] new_a_q;
   logic [31:0] new_e_q;
   logic [CarryW-1:0] carry_q[RecCarries];
@@ -95,7 +96,6 @@ module gw_round
   logic res_cmd_q;
   logic res_data_q;
   addr_t res_addr_q;
-  data_t res_beat_q;
 
   logic [31:0] a;
   logic [31:0] b;
@@ -124,6 +124,13 @@ module gw_round
   logic [CarryW-1:0] cpa_carry_lo;
   logic [CarryW-1:0] cpa_carry_hi;
 
+  logic chain_write;
+  logic [StateW-1:0] state_word;
+  logic [StateW-1:0] h_in_word;
+  logic [31:0] h_in;
+  logic result_write;
+  data_t result_beat;
+
   logic result_busy;
   logic row_valid;
   logic row_fire;
@@ -131,7 +138,6 @@ module gw_round
   logic final_fire;
   logic chain_fire;
   logic final_carry;
-  logic rotate;
   row_rec_t rec;
 
   // Working state names
@@ -242,7 +248,7 @@ module gw_round
   // pass then adds it in, so no stage chains the two lanes.
   always_comb begin
     if ((state_q == StFinal) && (cpa_op == CpaSplit)) begin
-      cpa_x = to_lanes(chain_q[0]);
+      cpa_x = to_lanes(h_in);
       cpa_y = to_lanes(work_q[0]);
     end else begin
       cpa_x = csa_sum_q;
@@ -295,7 +301,6 @@ module gw_round
   assign sched.ready = cfg.stop || round_fire;
 
   assign final_carry = (state_q == StFinal) && (cpa_op == CpaCarry);
-  assign rotate = final_carry || (state_q == StCopy);
 
   // Sequencing
   always_ff @(posedge clk) begin
@@ -310,12 +315,6 @@ module gw_round
           if (chain_fire) begin
             chain_count_q <= chain_count_q + 3'd1;
             state_q <= (chain_count_q == 3'(StateWords - 1)) ? StWait : StChain;
-          end
-        end
-        StCopy: begin
-          chain_count_q <= chain_count_q + 3'd1;
-          if (chain_count_q == 3'(StateWords - 1)) begin
-            state_q <= StWait;
           end
         end
         StWait: begin
@@ -347,7 +346,7 @@ module gw_round
         end
         StFinalOut: begin
           if (final_fire) begin
-            state_q <= last_q ? StIdle : StCopy;
+            state_q <= last_q ? StIdle : StWait;
           end
         end
       endcase
@@ -365,8 +364,8 @@ module gw_round
     end
   end
 
-  // Working state: the round update, a chaining word, or a rotation that
-  // takes in the next chaining register word
+  // Working state: the round update, or a rotation that takes in a chaining
+  // word or the next H_out word
   always_ff @(posedge clk) begin
     if (round_fire) begin
       work_q[0] <= new_a_q;
@@ -377,33 +376,40 @@ module gw_round
       work_q[5] <= e;
       work_q[6] <= f;
       work_q[7] <= g;
-    end else if (chain_fire || rotate) begin
+    end else if (chain_fire || final_carry) begin
       for (int i = 0; i < StateWords - 1; i++) begin
         work_q[i] <= work_q[i+1];
       end
-      work_q[StateWords-1] <= chain_fire ? sched.chain_word : chain_q[0];
+      work_q[StateWords-1] <= chain_fire ? sched.chain_word : cpa_word;
     end
   end
 
-  // Chaining state. Chaining words shift into it alongside the working
-  // registers, so it holds the block's start state without a copy at round
-  // 0, and it takes H_out during the finalization. A following block of the
-  // same entry copies H_out back into the working registers by rotating both
-  // sets once more, which leaves H_out here as that block's start state.
-  always_ff @(posedge clk) begin
-    if (chain_fire || rotate) begin
-      for (int i = 0; i < StateWords - 1; i++) begin
-        chain_q[i] <= chain_q[i+1];
-      end
-      if (chain_fire) begin
-        chain_q[StateWords-1] <= sched.chain_word;
-      end else if (final_carry) begin
-        chain_q[StateWords-1] <= cpa_word;
-      end else begin
-        chain_q[StateWords-1] <= chain_q[0];
-      end
+  always_comb begin
+    for (int i = 0; i < StateWords; i++) begin
+      state_word[32*i+:32] = work_q[i];
     end
   end
+
+  // Chaining state. The working registers hold the block's start state when
+  // its first schedule record comes, either the chaining words of a new entry
+  // or the previous block's H_out, and we write it whole into the macro then.
+  // The macro is read in every cycle it is not written, so its output holds
+  // H_in for the finalization and its record.
+  assign chain_write = (state_q == StWait) && sched.valid;
+
+  gw_ram_sp #(
+    .DEPTH(RamDepth),
+    .WIDTH(StateW)
+  ) u_chain (
+    .clk  (clk),
+    .ce   (1'b1),
+    .we   (chain_write),
+    .addr (RamAddrW'(0)),
+    .wdata(state_word),
+    .rdata(h_in_word)
+  );
+
+  assign h_in = h_in_word[32*step_q[3:1]+:32];
 
   // New words and carries
   always_ff @(posedge clk) begin
@@ -436,17 +442,18 @@ module gw_round
     rec.ctrl.cont = cont_q;
     rec.ctrl.batch_last = batch_last_q;
     rec.ctrl.slot = slot_q;
-    for (int i = 0; i < StateWords; i++) begin
-      rec.word[RecA+i] = work_q[i];
-    end
     if (state_q == StFinalOut) begin
       for (int i = 0; i < StateWords; i++) begin
-        rec.word[RecHOut+i] = chain_q[i];
+        rec.word[RecHIn+i] = h_in_word[32*i+:32];
+        rec.word[RecHOut+i] = work_q[i];
       end
       for (int i = 0; i < RecCarries; i++) begin
         rec.carry[i] = carry_q[i];
       end
     end else begin
+      for (int i = 0; i < StateWords; i++) begin
+        rec.word[RecA+i] = work_q[i];
+      end
       rec.word[RecW] = sched.w;
       rec.word[RecK] = round_k;
       rec.word[RecNewA] = new_a_q;
@@ -467,10 +474,10 @@ module gw_round
   assign row.valid = row_valid;
   assign row.rec = rec;
 
-  // Result slot write, command first and then its one beat. The beat has its
-  // own register because gw_wdma can order it behind trace bursts that need
-  // rows of the next entry, so the rounds must go on while it waits. Only a
-  // second result waits for the first.
+  // Result slot write, command first and then its one beat. The beat waits
+  // in its own macro because gw_wdma can order it behind trace bursts that
+  // need rows of the next entry, so the rounds must go on while it waits.
+  // Only a second result waits for the first.
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.stop) begin
       res_cmd_q <= 1'b0;
@@ -488,19 +495,37 @@ module gw_round
   always_ff @(posedge clk) begin
     if (final_fire && last_q) begin
       res_addr_q <= cfg.result_base + addr_t'({slot_q, ResultShift'(0)});
-      for (int i = 0; i < StateWords; i++) begin
-        for (int j = 0; j < 4; j++) begin
-          res_beat_q[(4*i+j)*8+:8] <= chain_q[i][31-8*j-:8];
-        end
+    end
+  end
+
+  // H_out goes in big-endian byte order. The macro is read in every cycle
+  // the result is owed, so its output holds the beat until it is taken.
+  assign result_write = final_fire && last_q;
+
+  always_comb begin
+    for (int i = 0; i < StateWords; i++) begin
+      for (int j = 0; j < 4; j++) begin
+        result_beat[(4*i+j)*8+:8] = work_q[i][31-8*j-:8];
       end
     end
   end
+
+  gw_ram_sp #(
+    .DEPTH(RamDepth),
+    .WIDTH(DataW)
+  ) u_result (
+    .clk  (clk),
+    .ce   (result_write || result_busy),
+    .we   (result_write),
+    .addr (RamAddrW'(0)),
+    .wdata(result_beat),
+    .rdata(res.data)
+  );
 
   assign res.cmd_valid = res_cmd_q && !cfg.stop;
   assign res.cmd_addr = res_addr_q;
   assign res.cmd_beats = 32'd1;
   assign res.valid = res_data_q && !cfg.stop;
-  assign res.data = res_beat_q;
   assign res.strb = '1;
 
   always_ff @(posedge clk) begin

@@ -1,8 +1,10 @@
 // Message schedule of the hash core. Message words from gw_pad go straight
-// into the record register for rounds 0 to 15 and then into a 16-word shift
-// window, and for rounds 16 to 63 we build W from the window taps in four
-// cycles on a two-lane adder, so the half carries cw.lo and cw.hi come out
-// with it. Chaining words pass through to gw_round between blocks.
+// into the record register for rounds 0 to 15, and every round's W is kept in
+// a 16-word window in a register-file macro, addressed by round modulo 16.
+// For rounds 16 to 63 we read the four taps one a cycle into the record's tap
+// registers and add them on a two-lane adder as they arrive, so the half
+// carries cw.lo and cw.hi come out with W. Chaining words pass through to
+// gw_round between blocks.
 module gw_sched
   import gw_pkg::*;
 (
@@ -15,14 +17,24 @@ module gw_sched
 );
 
   localparam int unsigned WindowWords = 16;
+  localparam int unsigned WindowW = $clog2(WindowWords);
+  localparam int unsigned RamDepth = 32;
+  localparam int unsigned RamAddrW = $clog2(RamDepth);
   localparam int unsigned LaneW = CellW + CarryW;
   localparam int unsigned SchedStartRound = 16;
+
+  // Tap distances back from the round being scheduled
+  localparam logic [WindowW-1:0] TapW2 = WindowW'(2);
+  localparam logic [WindowW-1:0] TapW7 = WindowW'(7);
+  localparam logic [WindowW-1:0] TapW15 = WindowW'(15);
+  localparam logic [WindowW-1:0] TapW16 = WindowW'(16);
 
   typedef logic [LaneW-1:0] lane_t;
   typedef lane_t [1:0] lanes_t;
 
   typedef enum logic [2:0] {
     StLoad,
+    StTakeW2,
     StAddW7,
     StAddSigma0,
     StAddW16,
@@ -47,8 +59,11 @@ module gw_sched
 
   state_e state_q;
   logic [5:0] round_q;
-  logic [31:0] window_q[WindowWords];
   lanes_t acc_q;
+  logic [31:0] w2_q;
+  logic [31:0] w7_q;
+  logic [31:0] w15_q;
+  logic [31:0] w16_q;
   logic first_q;
   logic last_q;
   logic cont_q;
@@ -60,19 +75,14 @@ module gw_sched
   logic chain_word;
   logic load;
   logic advance;
-  logic [31:0] w2;
-  logic [31:0] w7;
-  logic [31:0] w15;
-  logic [31:0] w16;
+  logic [WindowW-1:0] tap;
+  logic [WindowW-1:0] read_index;
+  logic [31:0] window_word;
   lanes_t add_x;
   lanes_t add_y;
   lanes_t add_sum;
 
   assign sched_on = round_q >= 6'(SchedStartRound);
-  assign w2 = window_q[WindowWords-2];
-  assign w7 = window_q[WindowWords-7];
-  assign w15 = window_q[WindowWords-15];
-  assign w16 = window_q[WindowWords-16];
 
   // Block words
   assign msg_word = blk.valid && (blk.kind == BlkMsgWord);
@@ -91,10 +101,10 @@ module gw_sched
   assign sched.w = {acc_q[1][CellW-1:0], acc_q[0][CellW-1:0]};
   assign sched.cw_lo = acc_q[0][LaneW-1:CellW];
   assign sched.cw_hi = acc_q[1][LaneW-1:CellW];
-  assign sched.w2 = sched_on ? w2 : '0;
-  assign sched.w7 = sched_on ? w7 : '0;
-  assign sched.w15 = sched_on ? w15 : '0;
-  assign sched.w16 = sched_on ? w16 : '0;
+  assign sched.w2 = sched_on ? w2_q : '0;
+  assign sched.w7 = sched_on ? w7_q : '0;
+  assign sched.w15 = sched_on ? w15_q : '0;
+  assign sched.w16 = sched_on ? w16_q : '0;
   assign sched.first = first_q;
   assign sched.last = last_q;
   assign sched.cont = cont_q;
@@ -103,19 +113,48 @@ module gw_sched
 
   assign advance = sched.valid && sched.ready;
 
+  // Window reads, one tap a cycle. In StOut round_q is still the round on
+  // offer, so the first tap of the next round is one further back.
+  always_comb begin
+    case (state_q)
+      StTakeW2: tap = TapW7;
+      StAddW7: tap = TapW15;
+      StAddSigma0: tap = TapW16;
+      default: tap = TapW2 - WindowW'(1);
+    endcase
+  end
+
+  assign read_index = round_q[WindowW-1:0] - tap;
+
+  // The word written at an advance is the round's own W, which no tap of the
+  // next round reads, so a read never meets the write to its address.
+  gw_ram_1r1w #(
+    .DEPTH      (RamDepth),
+    .WIDTH      (32),
+    .FORCE_MACRO(1'b1)
+  ) u_window (
+    .clk  (clk),
+    .we   (advance),
+    .waddr(RamAddrW'(round_q[WindowW-1:0])),
+    .wdata(sched.w),
+    .re   (1'b1),
+    .raddr(RamAddrW'(read_index)),
+    .rdata(window_word)
+  );
+
   // Two-lane adder operands
   always_comb begin
     add_x = acc_q;
     add_y = '0;
     unique case (state_q)
       StAddW7: begin
-        add_x = to_lanes(sigma1(w2));
-        add_y = to_lanes(w7);
+        add_x = to_lanes(sigma1(w2_q));
+        add_y = to_lanes(window_word);
       end
-      StAddSigma0: add_y = to_lanes(sigma0(w15));
-      StAddW16: add_y = to_lanes(w16);
+      StAddSigma0: add_y = to_lanes(sigma0(window_word));
+      StAddW16: add_y = to_lanes(window_word);
       StCarry: add_y[1] = lane_t'(acc_q[0][LaneW-1:CellW]);
-      StLoad, StOut: ;
+      StLoad, StTakeW2, StOut: ;
     endcase
   end
 
@@ -135,6 +174,7 @@ module gw_sched
             state_q <= StOut;
           end
         end
+        StTakeW2: state_q <= StAddW7;
         StAddW7: state_q <= StAddSigma0;
         StAddSigma0: state_q <= StAddW16;
         StAddW16: state_q <= StCarry;
@@ -143,7 +183,7 @@ module gw_sched
           if (advance) begin
             round_q <= round_q + 6'd1;
             if (round_q >= 6'(SchedStartRound - 1) && round_q != 6'(RoundRows - 1)) begin
-              state_q <= StAddW7;
+              state_q <= StTakeW2;
             end else begin
               state_q <= StLoad;
             end
@@ -167,14 +207,15 @@ module gw_sched
     end
   end
 
-  // Window shifts once per round
+  // Taps of the record, each taken as it is read
   always_ff @(posedge clk) begin
-    if (advance) begin
-      for (int i = 0; i < WindowWords - 1; i++) begin
-        window_q[i] <= window_q[i+1];
-      end
-      window_q[WindowWords-1] <= sched.w;
-    end
+    case (state_q)
+      StTakeW2: w2_q <= window_word;
+      StAddW7: w7_q <= window_word;
+      StAddSigma0: w15_q <= window_word;
+      StAddW16: w16_q <= window_word;
+      default: ;
+    endcase
   end
 
   assign empty = (state_q == StLoad) && (round_q == '0);
