@@ -2,11 +2,11 @@
 // terms one per cycle into a carry-save accumulator and resolves new_e and
 // new_a on a two-lane carry-propagate adder in two passes, the second adding
 // the low carry into the high lane, so ce and ca come out per half as the
-// trace needs them. The block's start state H_in is written whole into a
-// chaining macro, and after round 63 the same adder forms H_out = H_in +
-// state word by word into the rotating working registers. The last block of
-// an entry writes H_out into a one-entry result macro, which drives the
-// result slot's beat while the next entry goes on.
+// trace needs them. The working state sits in eight one-word register files
+// that a round rewrites whole at a new address, and a chaining macro holds
+// H_in for the word-by-word H_out = H_in + state after round 63. The last
+// block of an entry writes H_out into a one-entry result macro, which drives
+// the result slot's beat while the next entry goes on.
 module gw_round
   import gw_pkg::*;
 (
@@ -24,6 +24,8 @@ module gw_round
   localparam int unsigned StateW = 32 * StateWords;
   localparam int unsigned RamDepth = 64;
   localparam int unsigned RamAddrW = $clog2(RamDepth);
+  localparam int unsigned SliceDepth = 32;
+  localparam int unsigned SliceAddrW = $clog2(SliceDepth);
   localparam int unsigned LaneW = CellW + CarryW;
   localparam int unsigned Lanes = 2;
   localparam int unsigned ResultShift = 5;
@@ -34,13 +36,17 @@ module gw_round
   typedef logic [LaneW-1:0] lane_t;
   typedef lane_t [Lanes-1:0] lanes_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     StIdle,
     StChain,
     StWait,
     StRound,
     StRoundOut,
+    StSettle,
     StFinal,
+    StFinalRead,
+    StFinalWrite,
+    StFinalLoad,
     StFinalOut
   } state_e;
 
@@ -71,6 +77,16 @@ module gw_round
     return (x >> r) | (x << (32 - r));
   endfunction
 
+  // Slice addresses. The state alternates between 0 and 1, and H_in and H_out
+  // swap between 2 and 3 at every block.
+  function automatic logic [SliceAddrW-1:0] next_state_addr(input logic [SliceAddrW-1:0] x);
+    return (x == SliceAddrW'(0)) ? SliceAddrW'(1) : SliceAddrW'(0);
+  endfunction
+
+  function automatic logic [SliceAddrW-1:0] chain_addr(input logic sel);
+    return SliceAddrW'({1'b1, sel});
+  endfunction
+
   function automatic lanes_t to_lanes(input logic [31:0] x);
     lanes_t y;
     y[0] = lane_t'(x[15:0]);
@@ -82,7 +98,8 @@ module gw_round
   logic [4:0] step_q;
   logic [5:0] round_q;
   logic [2:0] chain_count_q;
-  logic [31:0] work_q[StateWords];
+  logic [SliceAddrW-1:0] read_addr_q;
+  logic hin_sel_q;
   logic [31:0] new_a_q;
   logic [31:0] new_e_q;
   logic [CarryW-1:0] carry_q[RecCarries];
@@ -124,10 +141,19 @@ module gw_round
   logic [CarryW-1:0] cpa_carry_lo;
   logic [CarryW-1:0] cpa_carry_hi;
 
-  logic chain_write;
+  logic [31:0] work[StateWords];
+  logic [StateWords-1:0] slice_write;
+  logic [SliceAddrW-1:0] slice_addr;
+  logic [31:0] slice_word[StateWords];
+  logic [31:0] insert_word;
   logic [StateW-1:0] state_word;
-  logic [StateW-1:0] h_in_word;
+  logic chain_write;
+  logic hout_write;
+  logic chain_hout;
+  logic [StateW-1:0] chain_rdata;
+  logic [2:0] final_index;
   logic [31:0] h_in;
+  logic [31:0] state_in;
   logic result_write;
   data_t result_beat;
 
@@ -141,14 +167,14 @@ module gw_round
   row_rec_t rec;
 
   // Working state names
-  assign a = work_q[0];
-  assign b = work_q[1];
-  assign c = work_q[2];
-  assign d = work_q[3];
-  assign e = work_q[4];
-  assign f = work_q[5];
-  assign g = work_q[6];
-  assign h = work_q[7];
+  assign a = work[0];
+  assign b = work[1];
+  assign c = work[2];
+  assign d = work[3];
+  assign e = work[4];
+  assign f = work[5];
+  assign g = work[6];
+  assign h = work[7];
 
   assign big_sigma0 = rotr(a, 2) ^ rotr(a, 13) ^ rotr(a, 22);
   assign big_sigma1 = rotr(e, 6) ^ rotr(e, 11) ^ rotr(e, 25);
@@ -156,29 +182,31 @@ module gw_round
   assign majority = (a & b) ^ (a & c) ^ (b & c);
   assign round_k = ShaK[round_q];
 
-  // Round micro-steps: new_e from d, h, S1, Ch, K, W, then new_a from h, S1,
-  // Ch, K, S0, Maj, W. W goes last in each sum to give gw_sched time.
+  // Round micro-steps: new_e from K, d, h, S1, Ch, W, then new_a from h, S1,
+  // Ch, K, S0, Maj, W. K goes first because the state read after the round
+  // update is not back until the second step, and W goes last in each sum to
+  // give gw_sched time.
   always_comb begin
-    term = TermD;
+    term = TermK;
     csa_op = CsaHold;
     cpa_op = CpaNone;
     if (state_q == StRound) begin
       case (step_q)
         5'd0: csa_op = CsaLoad;
         5'd1: begin
-          term = TermH;
+          term = TermD;
           csa_op = CsaAdd;
         end
         5'd2: begin
-          term = TermSigma1;
+          term = TermH;
           csa_op = CsaAdd;
         end
         5'd3: begin
-          term = TermCh;
+          term = TermSigma1;
           csa_op = CsaAdd;
         end
         5'd4: begin
-          term = TermK;
+          term = TermCh;
           csa_op = CsaAdd;
         end
         5'd5: begin
@@ -249,7 +277,7 @@ module gw_round
   always_comb begin
     if ((state_q == StFinal) && (cpa_op == CpaSplit)) begin
       cpa_x = to_lanes(h_in);
-      cpa_y = to_lanes(work_q[0]);
+      cpa_y = to_lanes(state_in);
     end else begin
       cpa_x = csa_sum_q;
       cpa_y = csa_carry_q;
@@ -335,15 +363,19 @@ module gw_round
           if (round_fire) begin
             step_q <= '0;
             round_q <= round_q + 6'd1;
-            state_q <= (round_q == 6'(RoundRows - 1)) ? StFinal : StRound;
+            state_q <= (round_q == 6'(RoundRows - 1)) ? StSettle : StRound;
           end
         end
+        StSettle: state_q <= StFinal;
         StFinal: begin
           step_q <= step_q + 5'd1;
           if (step_q == FinalLastStep) begin
-            state_q <= StFinalOut;
+            state_q <= StFinalRead;
           end
         end
+        StFinalRead: state_q <= StFinalWrite;
+        StFinalWrite: state_q <= StFinalLoad;
+        StFinalLoad: state_q <= StFinalOut;
         StFinalOut: begin
           if (final_fire) begin
             state_q <= last_q ? StIdle : StWait;
@@ -364,38 +396,78 @@ module gw_round
     end
   end
 
-  // Working state: the round update, or a rotation that takes in a chaining
-  // word or the next H_out word
+  // Slice read address: the state during rounds, H_out once it is complete,
+  // and H_in for the finalization record and the next block
   always_ff @(posedge clk) begin
-    if (round_fire) begin
-      work_q[0] <= new_a_q;
-      work_q[1] <= a;
-      work_q[2] <= b;
-      work_q[3] <= c;
-      work_q[4] <= new_e_q;
-      work_q[5] <= e;
-      work_q[6] <= f;
-      work_q[7] <= g;
-    end else if (chain_fire || final_carry) begin
-      for (int i = 0; i < StateWords - 1; i++) begin
-        work_q[i] <= work_q[i+1];
-      end
-      work_q[StateWords-1] <= chain_fire ? sched.chain_word : cpa_word;
+    if (!rst_n || cfg.stop) begin
+      read_addr_q <= chain_addr(1'b0);
+      hin_sel_q <= 1'b0;
+    end else if (round_fire) begin
+      read_addr_q <= next_state_addr(read_addr_q);
+    end else if ((state_q == StFinal) && (step_q == FinalLastStep)) begin
+      read_addr_q <= chain_addr(!hin_sel_q);
+    end else if (state_q == StFinalWrite) begin
+      read_addr_q <= chain_addr(hin_sel_q);
+    end else if (final_fire) begin
+      read_addr_q <= chain_addr(!hin_sel_q);
+      hin_sel_q <= !hin_sel_q;
     end
   end
+
+  // Slice writes: the whole state after a round, a chaining word at H_in, or
+  // an H_out word. Every write goes to an address the slices are not reading.
+  assign insert_word = chain_fire ? sched.chain_word : cpa_word;
 
   always_comb begin
+    if (round_fire) begin
+      slice_addr = next_state_addr(read_addr_q);
+    end else if (chain_fire) begin
+      slice_addr = chain_addr(hin_sel_q);
+    end else begin
+      slice_addr = chain_addr(!hin_sel_q);
+    end
     for (int i = 0; i < StateWords; i++) begin
-      state_word[32*i+:32] = work_q[i];
+      slice_write[i] = round_fire ||
+          ((chain_fire || final_carry) && (final_index == 3'(i)));
+      slice_word[i] = insert_word;
+    end
+    if (round_fire) begin
+      slice_word[0] = new_a_q;
+      slice_word[1] = a;
+      slice_word[2] = b;
+      slice_word[3] = c;
+      slice_word[4] = new_e_q;
+      slice_word[5] = e;
+      slice_word[6] = f;
+      slice_word[7] = g;
     end
   end
 
-  // Chaining state. The working registers hold the block's start state when
-  // its first schedule record comes, either the chaining words of a new entry
-  // or the previous block's H_out, and we write it whole into the macro then.
-  // The macro is read in every cycle it is not written, so its output holds
-  // H_in for the finalization and its record.
-  assign chain_write = (state_q == StWait) && sched.valid;
+  for (genvar i = 0; i < StateWords; i++) begin : g_slice
+    gw_ram_1r1w #(
+      .DEPTH      (SliceDepth),
+      .WIDTH      (32),
+      .FORCE_MACRO(1'b1)
+    ) u_slice (
+      .clk  (clk),
+      .we   (slice_write[i]),
+      .waddr(slice_addr),
+      .wdata(slice_word[i]),
+      .re   (1'b1),
+      .raddr(read_addr_q),
+      .rdata(work[i])
+    );
+
+    assign state_word[32*i+:32] = work[i];
+  end
+
+  // Chaining macro. Round 0 writes H_in from the slices, and the finalization
+  // writes H_out beside it, which becomes the next block's H_in. The macro is
+  // read in every cycle it is not written, so its output holds H_in for the
+  // finalization and then H_out for its record.
+  assign chain_write = (state_q == StRound) && (round_q == '0) && (step_q == 5'd1);
+  assign hout_write = (state_q == StFinalWrite);
+  assign chain_hout = state_q inside {StFinalWrite, StFinalLoad, StFinalOut};
 
   gw_ram_sp #(
     .DEPTH(RamDepth),
@@ -403,13 +475,16 @@ module gw_round
   ) u_chain (
     .clk  (clk),
     .ce   (1'b1),
-    .we   (chain_write),
-    .addr (RamAddrW'(0)),
+    .we   (chain_write || hout_write),
+    .addr (RamAddrW'(chain_hout ? !hin_sel_q : hin_sel_q)),
     .wdata(state_word),
-    .rdata(h_in_word)
+    .rdata(chain_rdata)
   );
 
-  assign h_in = h_in_word[32*step_q[3:1]+:32];
+  // Word of the finalization step, or of the chaining word being loaded
+  assign final_index = (state_q == StFinal) ? step_q[3:1] : chain_count_q;
+  assign h_in = chain_rdata[32*final_index+:32];
+  assign state_in = work[final_index];
 
   // New words and carries
   always_ff @(posedge clk) begin
@@ -442,18 +517,17 @@ module gw_round
     rec.ctrl.cont = cont_q;
     rec.ctrl.batch_last = batch_last_q;
     rec.ctrl.slot = slot_q;
+    for (int i = 0; i < StateWords; i++) begin
+      rec.word[RecA+i] = work[i];
+    end
     if (state_q == StFinalOut) begin
       for (int i = 0; i < StateWords; i++) begin
-        rec.word[RecHIn+i] = h_in_word[32*i+:32];
-        rec.word[RecHOut+i] = work_q[i];
+        rec.word[RecHOut+i] = chain_rdata[32*i+:32];
       end
       for (int i = 0; i < RecCarries; i++) begin
         rec.carry[i] = carry_q[i];
       end
     end else begin
-      for (int i = 0; i < StateWords; i++) begin
-        rec.word[RecA+i] = work_q[i];
-      end
       rec.word[RecW] = sched.w;
       rec.word[RecK] = round_k;
       rec.word[RecNewA] = new_a_q;
@@ -505,7 +579,7 @@ module gw_round
   always_comb begin
     for (int i = 0; i < StateWords; i++) begin
       for (int j = 0; j < 4; j++) begin
-        result_beat[(4*i+j)*8+:8] = work_q[i][31-8*j-:8];
+        result_beat[(4*i+j)*8+:8] = chain_rdata[32*i+31-8*j-:8];
       end
     end
   end
