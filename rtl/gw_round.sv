@@ -3,10 +3,12 @@
 // new_a on a two-lane carry-propagate adder in two passes, the second adding
 // the low carry into the high lane, so ce and ca come out per half as the
 // trace needs them. The working state sits in eight one-word register files
-// that a round rewrites whole at a new address, and a chaining macro holds
-// H_in for the word-by-word H_out = H_in + state after round 63. The last
-// block of an entry writes H_out into a one-entry result macro, which drives
-// the result slot's beat while the next entry goes on.
+// that a round rewrites whole at a new address. They also keep H_in twice,
+// once in place and once rotated by four words, so after round 63 each half
+// of the files gives one operand of H_out = H_in + state word by word. H_out
+// is gathered into a macro for the finalization record, and the last block
+// of an entry copies it into a one-entry result macro, which drives the
+// result slot's beat while the next entry goes on.
 module gw_round
   import gw_pkg::*;
 (
@@ -26,6 +28,9 @@ module gw_round
   localparam int unsigned RamAddrW = $clog2(RamDepth);
   localparam int unsigned SliceDepth = 32;
   localparam int unsigned SliceAddrW = $clog2(SliceDepth);
+  localparam int unsigned Halves = 2;
+  localparam int unsigned HalfWords = StateWords / Halves;
+  localparam logic [4:0] FinalSwapStep = 5'd6;
   localparam int unsigned LaneW = CellW + CarryW;
   localparam int unsigned Lanes = 2;
   localparam int unsigned ResultShift = 5;
@@ -77,14 +82,19 @@ module gw_round
     return (x >> r) | (x << (32 - r));
   endfunction
 
-  // Slice addresses. The state alternates between 0 and 1, and H_in and H_out
-  // swap between 2 and 3 at every block.
+  // Slice addresses. The state alternates between 0 and 1. H_in and H_out
+  // swap between 2 and 3 at every block, and their rotated copies between 4
+  // and 5.
   function automatic logic [SliceAddrW-1:0] next_state_addr(input logic [SliceAddrW-1:0] x);
     return (x == SliceAddrW'(0)) ? SliceAddrW'(1) : SliceAddrW'(0);
   endfunction
 
   function automatic logic [SliceAddrW-1:0] chain_addr(input logic sel);
-    return SliceAddrW'({1'b1, sel});
+    return SliceAddrW'({2'b01, sel});
+  endfunction
+
+  function automatic logic [SliceAddrW-1:0] rotated_addr(input logic sel);
+    return SliceAddrW'({2'b10, sel});
   endfunction
 
   function automatic lanes_t to_lanes(input logic [31:0] x);
@@ -98,7 +108,7 @@ module gw_round
   logic [4:0] step_q;
   logic [5:0] round_q;
   logic [2:0] chain_count_q;
-  logic [SliceAddrW-1:0] read_addr_q;
+  logic [SliceAddrW-1:0] read_addr_q[Halves];
   logic hin_sel_q;
   logic [31:0] new_a_q;
   logic [31:0] new_e_q;
@@ -143,17 +153,17 @@ module gw_round
 
   logic [31:0] work[StateWords];
   logic [StateWords-1:0] slice_write;
-  logic [SliceAddrW-1:0] slice_addr;
+  logic [SliceAddrW-1:0] slice_addr[Halves];
   logic [31:0] slice_word[StateWords];
+  logic insert;
+  logic insert_sel;
   logic [31:0] insert_word;
   logic [StateW-1:0] state_word;
-  logic chain_write;
   logic hout_write;
-  logic chain_hout;
-  logic [StateW-1:0] chain_rdata;
-  logic [2:0] final_index;
-  logic [31:0] h_in;
-  logic [31:0] state_in;
+  logic [StateW-1:0] hout_word;
+  logic [2:0] word_index;
+  logic [31:0] low_half_word;
+  logic [31:0] high_half_word;
   logic result_write;
   data_t result_beat;
 
@@ -276,8 +286,8 @@ module gw_round
   // pass then adds it in, so no stage chains the two lanes.
   always_comb begin
     if ((state_q == StFinal) && (cpa_op == CpaSplit)) begin
-      cpa_x = to_lanes(h_in);
-      cpa_y = to_lanes(state_in);
+      cpa_x = to_lanes(low_half_word);
+      cpa_y = to_lanes(high_half_word);
     end else begin
       cpa_x = csa_sum_q;
       cpa_y = csa_carry_q;
@@ -396,39 +406,51 @@ module gw_round
     end
   end
 
-  // Slice read address: the state during rounds, H_out once it is complete,
-  // and H_in for the finalization record and the next block
+  // Slice read addresses, one per half: the state during rounds, the state
+  // and rotated H_in during the finalization, then H_out once it is complete,
+  // and H_in for the finalization record and the next block. Word i of the
+  // finalization reads the state in its own half and H_in from the other.
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.stop) begin
-      read_addr_q <= chain_addr(1'b0);
+      read_addr_q <= '{default: chain_addr(1'b0)};
       hin_sel_q <= 1'b0;
     end else if (round_fire) begin
-      read_addr_q <= next_state_addr(read_addr_q);
+      read_addr_q[0] <= next_state_addr(read_addr_q[0]);
+      read_addr_q[1] <= (round_q == 6'(RoundRows - 1)) ? rotated_addr(hin_sel_q) :
+          next_state_addr(read_addr_q[0]);
+    end else if ((state_q == StFinal) && (step_q == FinalSwapStep)) begin
+      read_addr_q[0] <= rotated_addr(hin_sel_q);
+      read_addr_q[1] <= read_addr_q[0];
     end else if ((state_q == StFinal) && (step_q == FinalLastStep)) begin
-      read_addr_q <= chain_addr(!hin_sel_q);
+      read_addr_q <= '{default: chain_addr(!hin_sel_q)};
     end else if (state_q == StFinalWrite) begin
-      read_addr_q <= chain_addr(hin_sel_q);
+      read_addr_q <= '{default: chain_addr(hin_sel_q)};
     end else if (final_fire) begin
-      read_addr_q <= chain_addr(!hin_sel_q);
+      read_addr_q <= '{default: chain_addr(!hin_sel_q)};
       hin_sel_q <= !hin_sel_q;
     end
   end
 
-  // Slice writes: the whole state after a round, a chaining word at H_in, or
-  // an H_out word. Every write goes to an address the slices are not reading.
+  // Slice writes: the whole state after a round, or a chaining word or H_out
+  // word written in place in its own half and rotated into the other. Every
+  // write goes to an address the slices are not reading.
+  assign word_index = (state_q == StFinal) ? step_q[3:1] : chain_count_q;
+  assign insert = chain_fire || final_carry;
+  assign insert_sel = chain_fire ? hin_sel_q : !hin_sel_q;
   assign insert_word = chain_fire ? sched.chain_word : cpa_word;
 
   always_comb begin
-    if (round_fire) begin
-      slice_addr = next_state_addr(read_addr_q);
-    end else if (chain_fire) begin
-      slice_addr = chain_addr(hin_sel_q);
-    end else begin
-      slice_addr = chain_addr(!hin_sel_q);
+    for (int i = 0; i < Halves; i++) begin
+      if (round_fire) begin
+        slice_addr[i] = next_state_addr(read_addr_q[0]);
+      end else if (word_index[2] == 1'(i)) begin
+        slice_addr[i] = chain_addr(insert_sel);
+      end else begin
+        slice_addr[i] = rotated_addr(insert_sel);
+      end
     end
     for (int i = 0; i < StateWords; i++) begin
-      slice_write[i] = round_fire ||
-          ((chain_fire || final_carry) && (final_index == 3'(i)));
+      slice_write[i] = round_fire || (insert && (word_index[1:0] == 2'(i)));
       slice_word[i] = insert_word;
     end
     if (round_fire) begin
@@ -451,40 +473,34 @@ module gw_round
     ) u_slice (
       .clk  (clk),
       .we   (slice_write[i]),
-      .waddr(slice_addr),
+      .waddr(slice_addr[i/HalfWords]),
       .wdata(slice_word[i]),
       .re   (1'b1),
-      .raddr(read_addr_q),
+      .raddr(read_addr_q[i/HalfWords]),
       .rdata(work[i])
     );
 
     assign state_word[32*i+:32] = work[i];
   end
 
-  // Chaining macro. Round 0 writes H_in from the slices, and the finalization
-  // writes H_out beside it, which becomes the next block's H_in. The macro is
-  // read in every cycle it is not written, so its output holds H_in for the
-  // finalization and then H_out for its record.
-  assign chain_write = (state_q == StRound) && (round_q == '0) && (step_q == 5'd1);
+  assign low_half_word = work[{1'b0, word_index[1:0]}];
+  assign high_half_word = work[{1'b1, word_index[1:0]}];
+
+  // H_out for the finalization record, gathered from the slices once its last
+  // word is in. The macro is read in every cycle it is not written.
   assign hout_write = (state_q == StFinalWrite);
-  assign chain_hout = state_q inside {StFinalWrite, StFinalLoad, StFinalOut};
 
   gw_ram_sp #(
     .DEPTH(RamDepth),
     .WIDTH(StateW)
-  ) u_chain (
+  ) u_hout (
     .clk  (clk),
     .ce   (1'b1),
-    .we   (chain_write || hout_write),
-    .addr (RamAddrW'(chain_hout ? !hin_sel_q : hin_sel_q)),
+    .we   (hout_write),
+    .addr (RamAddrW'(0)),
     .wdata(state_word),
-    .rdata(chain_rdata)
+    .rdata(hout_word)
   );
-
-  // Word of the finalization step, or of the chaining word being loaded
-  assign final_index = (state_q == StFinal) ? step_q[3:1] : chain_count_q;
-  assign h_in = chain_rdata[32*final_index+:32];
-  assign state_in = work[final_index];
 
   // New words and carries
   always_ff @(posedge clk) begin
@@ -522,7 +538,7 @@ module gw_round
     end
     if (state_q == StFinalOut) begin
       for (int i = 0; i < StateWords; i++) begin
-        rec.word[RecHOut+i] = chain_rdata[32*i+:32];
+        rec.word[RecHOut+i] = hout_word[32*i+:32];
       end
       for (int i = 0; i < RecCarries; i++) begin
         rec.carry[i] = carry_q[i];
@@ -579,7 +595,7 @@ module gw_round
   always_comb begin
     for (int i = 0; i < StateWords; i++) begin
       for (int j = 0; j < 4; j++) begin
-        result_beat[(4*i+j)*8+:8] = chain_rdata[32*i+31-8*j-:8];
+        result_beat[(4*i+j)*8+:8] = hout_word[32*i+31-8*j-:8];
       end
     end
   end
