@@ -5,7 +5,8 @@
 // trace needs them. The working state sits in eight one-word register files
 // that a round rewrites whole at a new address. They also keep H_in twice,
 // once in place and once rotated by four words, so after round 63 each half
-// of the files gives one operand of H_out = H_in + state word by word. H_out
+// of the files gives one operand of H_out = H_in + state word by word, with
+// the other three files of each half reading a zero word. H_out
 // is gathered into a macro for the finalization record, and the last block
 // of an entry copies it into a one-entry result macro, which drives the
 // result slot's beat while the next entry goes on.
@@ -31,6 +32,7 @@ module gw_round
   localparam int unsigned Halves = 2;
   localparam int unsigned HalfWords = StateWords / Halves;
   localparam logic [4:0] FinalSwapStep = 5'd6;
+  localparam logic [SliceAddrW-1:0] ZeroAddr = SliceAddrW'(6);
   localparam int unsigned LaneW = CellW + CarryW;
   localparam int unsigned Lanes = 2;
   localparam int unsigned ResultShift = 5;
@@ -83,8 +85,8 @@ module gw_round
   endfunction
 
   // Slice addresses. The state alternates between 0 and 1. H_in and H_out
-  // swap between 2 and 3 at every block, and their rotated copies between 4
-  // and 5.
+  // swap between 2 and 3 at every block, their rotated copies between 4 and
+  // 5, and 6 holds zero.
   function automatic logic [SliceAddrW-1:0] next_state_addr(input logic [SliceAddrW-1:0] x);
     return (x == SliceAddrW'(0)) ? SliceAddrW'(1) : SliceAddrW'(0);
   endfunction
@@ -156,6 +158,10 @@ module gw_round
   logic [SliceAddrW-1:0] slice_addr[Halves];
   logic [31:0] slice_word[StateWords];
   logic insert;
+  logic zero_write;
+  logic final_read;
+  logic [1:0] pick;
+  logic [SliceAddrW-1:0] slice_read_addr[StateWords];
   logic insert_sel;
   logic [31:0] insert_word;
   logic [StateW-1:0] state_word;
@@ -431,18 +437,45 @@ module gw_round
     end
   end
 
-  // Slice writes: the whole state after a round, or a chaining word or H_out
-  // word written in place in its own half and rotated into the other. Every
-  // write goes to an address the slices are not reading.
+  // Only the two files that hold the next finalization word read the half's
+  // address, and the others read zero, so each half gives its word through
+  // an OR. The word is picked a cycle ahead of its step.
+  assign final_read = state_q inside {StSettle, StFinal};
+  assign pick = step_q[2:1] + 2'(step_q[0]);
+
+  always_comb begin
+    for (int i = 0; i < StateWords; i++) begin
+      slice_read_addr[i] = read_addr_q[i/HalfWords];
+      if (final_read && (2'(i) != pick)) begin
+        slice_read_addr[i] = ZeroAddr;
+      end
+    end
+  end
+
+  // Slice writes: the whole state after a round, a chaining word or H_out
+  // word written in place in its own half and rotated into the other, or the
+  // zero word while a block waits for its first round. Every write goes to an
+  // address the slices are not reading.
   assign word_index = (state_q == StFinal) ? step_q[3:1] : chain_count_q;
   assign insert = chain_fire || final_carry;
+  assign zero_write = (state_q == StWait);
   assign insert_sel = chain_fire ? hin_sel_q : !hin_sel_q;
-  assign insert_word = chain_fire ? sched.chain_word : cpa_word;
+
+  always_comb begin
+    insert_word = cpa_word;
+    if (zero_write) begin
+      insert_word = '0;
+    end else if (chain_fire) begin
+      insert_word = sched.chain_word;
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < Halves; i++) begin
       if (round_fire) begin
         slice_addr[i] = next_state_addr(read_addr_q[0]);
+      end else if (zero_write) begin
+        slice_addr[i] = ZeroAddr;
       end else if (word_index[2] == 1'(i)) begin
         slice_addr[i] = chain_addr(insert_sel);
       end else begin
@@ -450,7 +483,7 @@ module gw_round
       end
     end
     for (int i = 0; i < StateWords; i++) begin
-      slice_write[i] = round_fire || (insert && (word_index[1:0] == 2'(i)));
+      slice_write[i] = round_fire || zero_write || (insert && (word_index[1:0] == 2'(i)));
       slice_word[i] = insert_word;
     end
     if (round_fire) begin
@@ -476,15 +509,15 @@ module gw_round
       .waddr(slice_addr[i/HalfWords]),
       .wdata(slice_word[i]),
       .re   (1'b1),
-      .raddr(read_addr_q[i/HalfWords]),
+      .raddr(slice_read_addr[i]),
       .rdata(work[i])
     );
 
     assign state_word[32*i+:32] = work[i];
   end
 
-  assign low_half_word = work[{1'b0, word_index[1:0]}];
-  assign high_half_word = work[{1'b1, word_index[1:0]}];
+  assign low_half_word = work[0] | work[1] | work[2] | work[3];
+  assign high_half_word = work[4] | work[5] | work[6] | work[7];
 
   // H_out for the finalization record, gathered from the slices once its last
   // word is in. The macro is read in every cycle it is not written.
