@@ -1,15 +1,13 @@
 // Compression rounds and chaining update of the hash core. A round feeds its
 // terms one per cycle into a carry-save accumulator and resolves new_e and
-// new_a on a two-lane carry-propagate adder in two passes, the second adding
-// the low carry into the high lane, so ce and ca come out per half as the
-// trace needs them. The working state sits in eight one-word register files
-// that a round rewrites whole at a new address. They also keep H_in twice,
-// once in place and once rotated by four words, so after round 63 each half
-// of the files gives one operand of H_out = H_in + state word by word, with
-// the other three files of each half reading a zero word. H_out
-// is gathered into a macro for the finalization record, and the last block
-// of an entry copies it into a one-entry result macro, which drives the
-// result slot's beat while the next entry goes on.
+// new_a on a two-lane carry-propagate adder in two passes, so ce and ca come
+// out per half as the trace needs them. The state sits in eight one-word
+// register files (slices) that a round rewrites at a new address, and each
+// half of them also keeps the other half's H_in, so after round 63 the two
+// halves give the operands of H_out = H_in + state word by word. H_out is
+// gathered into a macro for the finalization record, and the last block of an
+// entry copies it into a one-entry result macro that holds the result slot's
+// beat while the next entry goes on.
 module gw_round
   import gw_pkg::*;
 (
@@ -31,13 +29,13 @@ module gw_round
   localparam int unsigned SliceAddrW = $clog2(SliceDepth);
   localparam int unsigned Halves = 2;
   localparam int unsigned HalfWords = StateWords / Halves;
-  localparam logic [4:0] FinalSwapStep = 5'd6;
   localparam logic [SliceAddrW-1:0] ZeroAddr = SliceAddrW'(6);
   localparam int unsigned LaneW = CellW + CarryW;
   localparam int unsigned Lanes = 2;
   localparam int unsigned ResultShift = 5;
   localparam logic [4:0] RoundNewEStep = 5'd7;
   localparam logic [4:0] RoundLastStep = 5'd16;
+  localparam logic [4:0] FinalSwapStep = 5'd6;
   localparam logic [4:0] FinalLastStep = 5'd15;
 
   typedef logic [LaneW-1:0] lane_t;
@@ -420,10 +418,11 @@ module gw_round
     if (!rst_n || cfg.stop) begin
       read_addr_q <= '{default: chain_addr(1'b0)};
       hin_sel_q <= 1'b0;
-    end else if (round_fire) begin
+    end else if (round_fire && (round_q == 6'(RoundRows - 1))) begin
       read_addr_q[0] <= next_state_addr(read_addr_q[0]);
-      read_addr_q[1] <= (round_q == 6'(RoundRows - 1)) ? rotated_addr(hin_sel_q) :
-          next_state_addr(read_addr_q[0]);
+      read_addr_q[1] <= rotated_addr(hin_sel_q);
+    end else if (round_fire) begin
+      read_addr_q <= '{default: next_state_addr(read_addr_q[0])};
     end else if ((state_q == StFinal) && (step_q == FinalSwapStep)) begin
       read_addr_q[0] <= rotated_addr(hin_sel_q);
       read_addr_q[1] <= read_addr_q[0];
