@@ -23,7 +23,10 @@ module gw_round_chk
   input data_t       res_data,
   input strb_t       res_strb,
   input logic        block_done,
-  input logic        empty
+  input logic        empty,
+  input logic [ 7:0] slice_write,
+  input logic [ 4:0] slice_waddr [2],
+  input logic [ 4:0] slice_raddr [8]
 );
 
   localparam int unsigned StateWords = 8;
@@ -292,6 +295,14 @@ module gw_round_chk
   assert property (block_done == $past(row_fire && is_final && !stop))
   else $error("block_done not one pulse per block");
 
+  // A slice's read data is undefined when a read meets a write to its
+  // address, which only the chaining load may do
+  for (genvar i = 0; i < StateWords; i++) begin : g_slice_hazard
+    a_slice_hazard :
+    assert property (slice_write[i] && !chain_ready |-> slice_waddr[i/4] != slice_raddr[i])
+    else $error("slice read meets the write to its address");
+  end
+
   // Batch stop
   a_stop_quiet :
   assert property (stop |-> !row_valid && !cmd_valid && !res_valid && sched_ready && chain_ready)
@@ -325,5 +336,8 @@ bind gw_round gw_round_chk u_gw_round_chk (
   .res_data   (res.data),
   .res_strb   (res.strb),
   .block_done (block_done),
-  .empty      (empty)
+  .empty      (empty),
+  .slice_write(slice_write),
+  .slice_waddr(slice_addr),
+  .slice_raddr(slice_read_addr)
 );

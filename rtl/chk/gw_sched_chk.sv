@@ -32,7 +32,10 @@ module gw_sched_chk
   input logic        chain_valid,
   input logic        chain_ready,
   input logic [31:0] chain_word,
-  input logic        empty
+  input logic        empty,
+  input logic        window_write,
+  input logic [ 3:0] window_waddr,
+  input logic [ 3:0] window_raddr
 );
 
   localparam int unsigned BlockWords = 16;
@@ -97,6 +100,11 @@ module gw_sched_chk
       (blk_batch_last == sched_batch_last) && (blk_slot == sched_slot))
   else $error("block flags changed inside a block");
 
+  // The register file's read data is undefined when a read meets a write
+  a_window_hazard :
+  assert property (window_write |-> window_raddr != window_waddr)
+  else $error("window read meets the write to its address");
+
   // Round counter
   a_round_step :
   assert property (advance ##1 !stop && sched_valid |-> sched_round == $past(next_round))
@@ -150,5 +158,8 @@ bind gw_sched gw_sched_chk u_gw_sched_chk (
   .chain_valid     (sched.chain_valid),
   .chain_ready     (sched.chain_ready),
   .chain_word      (sched.chain_word),
-  .empty           (empty)
+  .empty           (empty),
+  .window_write    (advance),
+  .window_waddr    (round_q[3:0]),
+  .window_raddr    (read_index)
 );
