@@ -122,7 +122,7 @@ module gw_round
   slot_t slot_q;
   logic res_cmd_q;
   logic res_data_q;
-  addr_t res_addr_q;
+  logic [AddrW-1:ResultShift] res_addr_q;
 
   logic [31:0] a;
   logic [31:0] b;
@@ -616,7 +616,7 @@ module gw_round
 
   always_ff @(posedge clk) begin
     if (final_fire && last_q) begin
-      res_addr_q <= cfg.result_base + addr_t'({slot_q, ResultShift'(0)});
+      res_addr_q <= cfg.result_base[AddrW-1:ResultShift] + (AddrW - ResultShift)'(slot_q);
     end
   end
 
@@ -645,7 +645,8 @@ module gw_round
   );
 
   assign res.cmd_valid = res_cmd_q && !cfg.stop;
-  assign res.cmd_addr = res_addr_q;
+  // The result base is 32-byte aligned, so only bits 47:5 are kept
+  assign res.cmd_addr = {res_addr_q, ResultShift'(0)};
   assign res.cmd_beats = 32'd1;
   assign res.valid = res_data_q && !cfg.stop;
   assign res.strb = '1;
