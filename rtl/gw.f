@@ -3,6 +3,7 @@ rtl/if/gw_cfg_if.sv
 rtl/if/gw_ctl_if.sv
 rtl/if/gw_rdreq_if.sv
 rtl/if/gw_rddata_if.sv
+rtl/if/gw_msg_if.sv
 rtl/if/gw_job_if.sv
 rtl/if/gw_blk_if.sv
 rtl/if/gw_sched_if.sv

@@ -1,19 +1,19 @@
 // SHA-256 padding in front of the hash core. Each job starts with eight
 // chaining words (the IV for a message, the stored state for a continuation)
-// and then streams 16 words per block, read one at a time straight out of
-// the realigned beat that gw_rdma holds, so only the output word is stored.
-// A message gets 0x80, zeros and its bit length after the data, and the
-// block count from its length marks the last block before it starts.
+// and then streams 16 words per block, taking gw_rdma's message words one at
+// a time, so only the output word is stored. A message gets 0x80, zeros and
+// its bit length after the data, and the block count from its length marks
+// the last block before it starts.
 module gw_pad
   import gw_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    gw_cfg_if.dst    cfg,
-    gw_job_if.dst    job,
-    gw_rddata_if.dst pad_data,
-    gw_blk_if.src    blk,
+    gw_cfg_if.dst cfg,
+    gw_job_if.dst job,
+    gw_msg_if.dst msg,
+    gw_blk_if.src blk,
 
     output logic empty
 );
@@ -37,35 +37,26 @@ module gw_pad
   logic      [BlockCountW-1:0] blocks_left;
   logic                        first_block;
   logic      [            3:0] word_pos;
-  logic      [            2:0] beat_word;
+  logic      [            2:0] chain_word;
   logic                        last_block;
   logic                        blk_valid;
 
   assign last_block = (blocks_left == BlockCountW'(1));
 
-  // Word from the held beat, big-endian over its four bytes
+  // Message word, big-endian over its four bytes
   logic [31:0] data_word;
-  logic [ 5:0] word_end;
-  logic [ 5:0] data_left;
   logic        data_ends;
   logic [31:0] end_word;
 
-  assign data_word = {
-    pad_data.data[32*beat_word+:8],
-    pad_data.data[32*beat_word+8+:8],
-    pad_data.data[32*beat_word+16+:8],
-    pad_data.data[32*beat_word+24+:8]
-  };
-  assign word_end = {beat_word, 2'b00} + 6'd4;
-  assign data_left = pad_data.bytes - {1'b0, beat_word, 2'b00};
-  assign data_ends = pad_data.last && pad_data.bytes <= word_end;
+  assign data_word = {msg.data[7:0], msg.data[15:8], msg.data[23:16], msg.data[31:24]};
+  assign data_ends = msg.last;
 
   // The word holding the last message bytes carries the 0x80 right after them
   always_comb begin
-    case (data_left[1:0])
-      2'd1:    end_word = {data_word[31:24], 24'h80_0000};
-      2'd2:    end_word = {data_word[31:16], 16'h8000};
-      2'd3:    end_word = {data_word[31:8], 8'h80};
+    case (msg.bytes)
+      3'd1:    end_word = {data_word[31:24], 24'h80_0000};
+      3'd2:    end_word = {data_word[31:16], 16'h8000};
+      3'd3:    end_word = {data_word[31:8], 8'h80};
       default: end_word = data_word;
     endcase
   end
@@ -77,21 +68,20 @@ module gw_pad
   assign intake = (state == StIdle) && job.valid && !blk_valid;
 
   // Next word
-  logic        need_beat;
+  logic        need_word;
   logic        can_emit;
   logic        emit;
-  logic        release_beat;
   logic [31:0] next_word;
 
-  assign need_beat = (state == StData) || (state == StChain && kind == JobContinue);
+  assign need_word = (state == StData) || (state == StChain && kind == JobContinue);
   assign can_emit  = (state == StChain || state == StData || state == StPad80 || state == StZero)
-                     && (!need_beat || pad_data.valid);
+                     && (!need_word || msg.valid);
   assign emit = can_emit && (!blk.valid || blk.ready);
 
   always_comb begin
     next_word = '0;
     case (state)
-      StChain: next_word = (kind == JobContinue) ? data_word : ShaIv[beat_word];
+      StChain: next_word = (kind == JobContinue) ? data_word : ShaIv[chain_word];
       StData:  next_word = (kind == JobMessage && data_ends) ? end_word : data_word;
       StPad80: next_word = 32'h8000_0000;
       default: begin
@@ -104,9 +94,7 @@ module gw_pad
     endcase
   end
 
-  assign release_beat = emit && need_beat
-                        && (beat_word == 3'd7 || (state == StData && kind == JobMessage && data_ends));
-  assign pad_data.ready = release_beat || cfg.stop;
+  assign msg.ready = (emit && need_word) || cfg.stop;
   assign job.ready = (state == StIdle && !blk_valid) || cfg.stop;
 
   // Sequencing
@@ -126,7 +114,7 @@ module gw_pad
         end
         StLoad:  state <= StChain;
         StChain: begin
-          if (emit && beat_word == 3'd7) begin
+          if (emit && chain_word == 3'd7) begin
             if (kind == JobMessage && len == '0) begin
               state <= StPad80;
             end else begin
@@ -136,7 +124,7 @@ module gw_pad
         end
         StData: begin
           if (emit && kind == JobMessage && data_ends) begin
-            state <= (data_left == 6'd4) ? StPad80 : StZero;
+            state <= (msg.bytes == 3'd4) ? StPad80 : StZero;
           end else if (block_end && last_block) begin
             state <= StIdle;
           end
@@ -172,17 +160,17 @@ module gw_pad
     if (state == StLoad) begin
       first_block <= 1'b1;
       word_pos    <= '0;
-      beat_word   <= '0;
+      chain_word  <= '0;
     end
-    if (emit && (state == StChain || state == StData)) begin
-      beat_word <= beat_word + 3'd1;
+    if (emit && state == StChain) begin
+      chain_word <= chain_word + 3'd1;
     end
     if (emit && state != StChain) begin
       word_pos <= word_pos + 4'd1;
     end
     if (block_end) begin
       blocks_left <= blocks_left - 1'b1;
-      first_block  <= 1'b0;
+      first_block <= 1'b0;
     end
   end
 

@@ -1,11 +1,11 @@
 // The read master. Descriptor lines and message ranges are cut into bursts
 // that take turns on AR, each issued only once its destination has room
 // reserved in the 64-beat read buffer (8 beats for descriptors, 56 for
-// messages), so a stalled consumer never blocks the other. R is always
-// ready: a beat goes straight to its output stage when the stage can take it
-// and nothing older of its destination is stored, and is written into the
-// buffer otherwise. The output stages read the one-port buffer in the cycles
-// without a write.
+// messages). Every R beat is written into the buffer, and the descriptor
+// output and the message realigner read it back in the cycles without a
+// write. The buffer's read data is valid only in the cycle after a read, so
+// each reader repeats its read for as long as it needs the beat, and the two
+// take turns when both do.
 module gw_rdma
   import gw_pkg::*;
 (
@@ -18,7 +18,7 @@ module gw_rdma
            gw_rddata_if.src       desc_data,
     output logic            [1:0] desc_resp,
            gw_rdreq_if.dst        msg_req,
-           gw_rddata_if.src       pad_data,
+           gw_msg_if.src          msg,
 
     output logic        m_axi_arvalid,
     input  logic        m_axi_arready,
@@ -45,9 +45,11 @@ module gw_rdma
   localparam int unsigned BufAddrW = $clog2(BufDepth);
   localparam int unsigned DescSlots = MaxReadBurstBeats;
   localparam int unsigned MsgSlots = BufDepth - DescSlots;
-  localparam int unsigned DescBeatsW = 4;
+  localparam int unsigned DescPtrW = $clog2(DescSlots);
   localparam int unsigned MsgBeatsW = 28;
   localparam int unsigned BeatAddrW = AddrW - 5;
+  localparam int unsigned PageBeatW = 7;
+  localparam int unsigned LenW = 3;
   localparam int unsigned OutstW = $clog2(MaxReadOutstanding) + 1;
   localparam int unsigned BurstPtrW = $clog2(MaxReadOutstanding);
   localparam logic [BufAddrW-1:0] MsgFirst = BufAddrW'(DescSlots);
@@ -55,11 +57,12 @@ module gw_rdma
 
   // Batch stop. Reads already issued still return and are dropped, even if
   // stop falls before the last of them.
-  logic              clear;
-  logic              flushing;
-  logic              drop;
-  logic [OutstW-1:0] outstanding;
-  logic              ar_pending;
+  logic                  clear;
+  logic                  flushing;
+  logic                  drop;
+  logic     [OutstW-1:0] outstanding;
+  logic                  ar_pending;
+  rd_dest_e              ar_dest;
 
   assign clear = cfg.stop;
   assign drop  = cfg.stop || flushing;
@@ -72,77 +75,133 @@ module gw_rdma
     end
   end
 
-  // Request front ends
-  logic                  desc_burst_valid;
-  logic [ BeatAddrW-1:0] desc_burst_addr;
-  logic [           3:0] desc_burst_beats;
-  logic                  desc_take;
-  logic                  desc_info_valid;
-  logic [DescBeatsW-1:0] desc_info_beats;
-  logic                  desc_info_pop;
-  logic                  desc_idle;
+  logic ar_fire;
+  logic desc_ar_wait;
+  logic desc_ar_done;
+  logic msg_ar_done;
 
-  logic                  msg_burst_valid;
-  logic [ BeatAddrW-1:0] msg_burst_addr;
-  logic [           3:0] msg_burst_beats;
-  logic                  msg_take;
-  logic                  msg_info_valid;
-  logic [           4:0] msg_info_offset;
-  logic [ MsgBeatsW-1:0] msg_info_beats;
-  logic [           5:0] msg_info_last_bytes;
-  logic                  msg_info_tail;
-  logic [ BeatAddrW-1:0] msg_info_start;
-  logic                  msg_info_pop;
-  logic                  msg_idle;
+  assign ar_fire      = ar_pending && m_axi_arready;
+  assign desc_ar_wait = ar_pending && ar_dest == RdDestDesc;
+  assign desc_ar_done = ar_fire && ar_dest == RdDestDesc;
+  assign msg_ar_done  = ar_fire && ar_dest == RdDestPad;
+
+  // Descriptor bursts. A line is at most 8 beats, so it splits at most once
+  // at a page end, and gw_desc holds the request until its last burst has
+  // been accepted on AR.
+  logic [BeatAddrW-1:0] desc_first_beat;
+  logic [     LenW-1:0] desc_total;
+  logic [PageBeatW-1:0] desc_to_page;
+  logic                 desc_split;
+  logic                 desc_second;
+  logic [BeatAddrW-1:0] desc_burst_addr;
+  logic [     LenW-1:0] desc_burst_len;
+  logic [          3:0] desc_burst_beats;
+  logic                 desc_last_burst;
+
+  assign desc_first_beat = desc_req.addr[AddrW-1:5];
+  assign desc_total = LenW'(desc_req.len[8:5] - 4'd1);
+  assign desc_to_page = ~desc_first_beat[PageBeatW-1:0];
+  assign desc_split = desc_to_page[PageBeatW-1:LenW] == '0 && desc_to_page[LenW-1:0] < desc_total;
+  assign desc_burst_len   = desc_second ? desc_total - desc_to_page[LenW-1:0] - 1'b1
+                          : desc_split ? desc_to_page[LenW-1:0] : desc_total;
+  assign desc_burst_beats = {1'b0, desc_burst_len} + 4'd1;
+  assign desc_last_burst = desc_second || !desc_split;
+
+  always_comb begin
+    desc_burst_addr = desc_first_beat;
+    if (desc_second) begin
+      desc_burst_addr = {desc_first_beat[BeatAddrW-1:PageBeatW] + 1'b1, PageBeatW'(0)};
+    end
+  end
+
+  // During stop a request is dropped at once, unless ARADDR still shows it
+  assign desc_req.ready = (desc_ar_done && (desc_last_burst || clear)) || (clear && !desc_ar_wait);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_second <= 1'b0;
+    end else if (desc_ar_done) begin
+      desc_second <= !desc_second && desc_split && !clear;
+    end else if (clear && !desc_ar_wait) begin
+      desc_second <= 1'b0;
+    end
+  end
+
+  // Beat count of each descriptor request taken, for the last flag. The
+  // beats of a request still being split are not shown before it is taken.
+  localparam int unsigned DescInfoDepth = 2;
+
+  logic [LenW-1:0] desc_info       [DescInfoDepth];
+  logic            desc_info_wr;
+  logic            desc_info_rd;
+  logic [     1:0] desc_info_count;
+  logic            desc_info_full;
+  logic            desc_info_push;
+  logic            desc_info_pop;
+
+  assign desc_info_full = desc_info_count == 2'(DescInfoDepth);
+
+  // Message requests. The next request waits here for the realigner while
+  // the burst cutter reads it. A request is only taken while the descriptor
+  // output is valid or has nothing to show, since the requester may still
+  // be reading the request out of the descriptor beat it holds.
+  logic                 next_valid;
+  logic [BeatAddrW-1:0] next_start;
+  logic [          4:0] next_offset;
+  logic [          4:0] next_end;
+  logic [MsgBeatsW-1:0] next_beats_m1;
+  logic                 next_pop;
+  logic                 msg_idle;
+  logic                 msg_load;
+  logic [          5:0] offset_m1;
+  logic [         32:0] msg_end;
+  logic [          3:0] desc_stored;
+
+  assign offset_m1 = {1'b0, msg_req.addr[4:0]} - 6'd1;
+  assign msg_end = msg_req.len + {{27{offset_m1[5]}}, offset_m1};
+  assign msg_req.ready = clear || (!drop && msg_idle && !next_valid
+                                   && (desc_stored == '0 || desc_data.valid));
+  assign msg_load = msg_req.valid && msg_req.ready && !clear;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      next_valid <= 1'b0;
+    end else if (msg_load) begin
+      next_valid <= 1'b1;
+    end else if (next_pop) begin
+      next_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (msg_load) begin
+      next_start    <= msg_req.addr[AddrW-1:5];
+      next_offset   <= msg_req.addr[4:0];
+      next_end      <= msg_end[4:0];
+      next_beats_m1 <= msg_end[32:5];
+    end
+  end
+
+  logic [BeatAddrW-1:0] msg_burst_addr;
+  logic [     LenW-1:0] msg_burst_len;
+  logic [          3:0] msg_burst_beats;
+  logic                 msg_burst_valid;
 
   gw_rdma_req #(
-      .BeatsW   (DescBeatsW),
-      .InfoDepth(2)
-  ) u_desc_req (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .flush          (clear),
-      .req_valid      (desc_req.valid),
-      .req_ready      (desc_req.ready),
-      .req_addr       (desc_req.addr),
-      .req_len        (desc_req.len),
-      .burst_valid    (desc_burst_valid),
-      .burst_beat_addr(desc_burst_addr),
-      .burst_beats    (desc_burst_beats),
-      .burst_take     (desc_take),
-      .info_valid     (desc_info_valid),
-      .info_offset    (),
-      .info_beats     (desc_info_beats),
-      .info_last_bytes(),
-      .info_tail      (),
-      .info_start     (),
-      .info_pop       (desc_info_pop),
-      .idle           (desc_idle)
-  );
-
-  gw_rdma_req #(
-      .BeatsW   (MsgBeatsW),
-      .InfoDepth(2)
+      .BeatsW(MsgBeatsW)
   ) u_msg_req (
       .clk            (clk),
       .rst_n          (rst_n),
       .flush          (clear),
-      .req_valid      (msg_req.valid),
-      .req_ready      (msg_req.ready),
-      .req_addr       (msg_req.addr),
-      .req_len        (msg_req.len),
+      .load           (msg_load),
+      .load_beat      (msg_req.addr[AddrW-1:5]),
+      .load_beats_m1  (msg_end[32:5]),
+      .idle           (msg_idle),
       .burst_valid    (msg_burst_valid),
       .burst_beat_addr(msg_burst_addr),
+      .burst_len      (msg_burst_len),
       .burst_beats    (msg_burst_beats),
-      .burst_take     (msg_take),
-      .info_valid     (msg_info_valid),
-      .info_offset    (msg_info_offset),
-      .info_beats     (msg_info_beats),
-      .info_last_bytes(msg_info_last_bytes),
-      .info_tail      (msg_info_tail),
-      .info_start     (msg_info_start),
-      .info_pop       (msg_info_pop),
-      .idle           (msg_idle)
+      .burst_take     (msg_ar_done)
   );
 
   // Buffer reservations
@@ -154,17 +213,23 @@ module gw_rdma
   assign desc_fits = ({1'b0, desc_reserved} + 5'(desc_burst_beats)) <= 5'(DescSlots);
   assign msg_fits  = ({1'b0, msg_reserved} + 7'(msg_burst_beats)) <= 7'(MsgSlots);
 
-  // AR arbitration, one burst at a time, turns alternate when both can go
+  // AR arbitration, one burst at a time, turns alternate when both can go.
+  // A granted burst is shown on AR straight from its source, which holds it
+  // until the handshake.
   logic desc_turn;
   logic can_issue;
   logic desc_ok;
   logic msg_ok;
+  logic desc_take;
+  logic msg_take;
+  logic issue;
 
   assign can_issue = !drop && !ar_pending && (outstanding < OutstW'(MaxReadOutstanding));
-  assign desc_ok   = desc_burst_valid && desc_fits;
+  assign desc_ok   = desc_req.valid && desc_fits && (desc_second || !desc_info_full);
   assign msg_ok    = msg_burst_valid && msg_fits;
   assign desc_take = can_issue && desc_ok && (desc_turn || !msg_ok);
   assign msg_take  = can_issue && msg_ok && !(desc_turn && desc_ok);
+  assign issue     = desc_take || msg_take;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -175,17 +240,6 @@ module gw_rdma
       desc_turn <= 1'b1;
     end
   end
-
-  // AR register
-  logic [BeatAddrW-1:0] ar_beat_addr;
-  logic [          2:0] ar_len;
-  logic                 issue;
-  logic [BeatAddrW-1:0] issue_addr;
-  logic [          3:0] issue_beats;
-
-  assign issue       = desc_take || msg_take;
-  assign issue_addr  = msg_take ? msg_burst_addr : desc_burst_addr;
-  assign issue_beats = msg_take ? msg_burst_beats : desc_burst_beats;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -199,15 +253,14 @@ module gw_rdma
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      ar_beat_addr <= issue_addr;
-      ar_len       <= 3'(issue_beats - 4'd1);
+      ar_dest <= msg_take ? RdDestPad : RdDestDesc;
     end
   end
 
   // Outputs are held low while in reset, since the reset is synchronous.
   assign m_axi_arvalid = ar_pending && rst_n;
-  assign m_axi_araddr  = {ar_beat_addr, 5'b0};
-  assign m_axi_arlen   = {5'b0, ar_len};
+  assign m_axi_araddr  = (ar_dest == RdDestDesc) ? {desc_burst_addr, 5'b0} : {msg_burst_addr, 5'b0};
+  assign m_axi_arlen   = {5'b0, (ar_dest == RdDestDesc) ? desc_burst_len : msg_burst_len};
   assign m_axi_arsize  = 3'b101;
   assign m_axi_arburst = 2'b01;
   assign m_axi_arcache = 4'b0011;
@@ -249,65 +302,57 @@ module gw_rdma
   end
 
   // Buffer queues
-  logic  [         2:0] desc_wr_ptr;
-  logic  [         2:0] desc_rd_ptr;
-  logic  [         3:0] desc_stored;
-  logic  [BufAddrW-1:0] msg_wr_ptr;
-  logic  [BufAddrW-1:0] msg_rd_ptr;
-  logic  [         5:0] msg_stored;
-  logic  [         1:0] resp_flags     [BufDepth];
+  logic     [DescPtrW-1:0] desc_wr_ptr;
+  logic     [DescPtrW-1:0] desc_rd_ptr;
+  logic     [BufAddrW-1:0] msg_wr_ptr;
+  logic     [BufAddrW-1:0] msg_rd_ptr;
+  logic     [         5:0] msg_stored;
+  logic     [         1:0] resp_flags  [BufDepth];
 
-  // Output stages
-  logic                 desc_out_valid;
-  logic                 align_take;
-  logic                 align_idle;
+  // Buffer port. R writes win, and the readers share the other cycles. The
+  // read data belongs to the reader that read in the last cycle, and any
+  // other access, a write included, takes it away.
+  logic                    port_valid;
+  rd_dest_e                port_dest;
+  logic     [         1:0] read_resp;
+  logic                    buf_write;
+  logic                    desc_write;
+  logic                    msg_write;
+  logic                    desc_fire;
+  logic                    msg_pop;
+  logic                    align_want;
+  logic                    desc_want;
+  logic                    msg_want;
+  logic                    read_turn;
+  logic                    desc_read;
+  logic                    msg_read;
+  logic                    buf_read;
+  logic     [DescPtrW-1:0] desc_head;
+  logic     [BufAddrW-1:0] msg_head;
+  logic     [BufAddrW-1:0] buf_addr;
+  data_t                   buf_rdata;
 
-  // Buffer port: an R beat that cannot go straight on is written, and the
-  // output stages read in the other cycles. A read for the message stage is
-  // only issued when the realigner is free to take the data next cycle.
-  logic                 read_inflight;
-  logic                 read_dest;
-  logic  [         1:0] read_resp;
-  logic                 r_keep;
-  logic                 bypass_ok;
-  logic                 bypass;
-  logic                 desc_read;
-  logic                 msg_read;
-  logic                 buf_read;
-  logic                 buf_write;
-  logic  [BufAddrW-1:0] buf_addr;
-  data_t                buf_rdata;
+  assign buf_write = r_fire && !drop;
+  assign desc_write = buf_write && head_dest == RdDestDesc;
+  assign msg_write = buf_write && head_dest == RdDestPad;
 
-  always_comb begin
-    bypass_ok = 1'b0;
-    if (!read_inflight) begin
-      if (head_dest == RdDestDesc) begin
-        bypass_ok = (desc_stored == '0) && !desc_out_valid;
-      end else begin
-        bypass_ok = (msg_stored == '0) && align_take;
-      end
-    end
-  end
-
-  assign r_keep = r_fire && !drop;
-  assign bypass = r_keep && bypass_ok;
-  assign buf_write = r_keep && !bypass_ok;
-
-  assign desc_read = !clear && !buf_write && desc_stored != '0 && !desc_out_valid
-                     && !(read_inflight && read_dest == RdDestDesc);
-  assign msg_read  = !clear && !buf_write && !desc_read && msg_stored != '0 && align_take
-                     && !(read_inflight && read_dest == RdDestPad);
+  // A reader that takes its beat this cycle reads the next one at once
+  assign desc_head = desc_rd_ptr + DescPtrW'(desc_fire);
+  assign msg_head = !msg_pop ? msg_rd_ptr : (msg_rd_ptr == MsgLast) ? MsgFirst : msg_rd_ptr + 1'b1;
+  assign desc_want  = !clear && (desc_stored > 4'(desc_fire))
+                      && (desc_info_count > 2'(desc_info_pop));
+  assign msg_want = !clear && (msg_stored > 6'(msg_pop)) && align_want;
+  assign desc_read = !buf_write && desc_want && (!msg_want || read_turn);
+  assign msg_read = !buf_write && msg_want && !desc_read;
   assign buf_read = desc_read || msg_read;
 
   always_comb begin
-    if (desc_read) begin
-      buf_addr = {3'b000, desc_rd_ptr};
-    end else if (msg_read) begin
-      buf_addr = msg_rd_ptr;
-    end else if (head_dest == RdDestDesc) begin
-      buf_addr = {3'b000, desc_wr_ptr};
+    if (buf_write) begin
+      buf_addr = (head_dest == RdDestDesc) ? BufAddrW'(desc_wr_ptr) : msg_wr_ptr;
+    end else if (desc_read) begin
+      buf_addr = BufAddrW'(desc_head);
     end else begin
-      buf_addr = msg_wr_ptr;
+      buf_addr = msg_head;
     end
   end
 
@@ -329,23 +374,23 @@ module gw_rdma
     end
     if (buf_read) begin
       read_resp <= resp_flags[buf_addr];
-      read_dest <= desc_read ? RdDestDesc : RdDestPad;
+      port_dest <= desc_read ? RdDestDesc : RdDestPad;
     end
   end
 
-  logic desc_write;
-  logic msg_write;
-  logic desc_bypass;
-  logic msg_bypass;
-
-  assign desc_write  = buf_write && head_dest == RdDestDesc;
-  assign msg_write   = buf_write && head_dest == RdDestPad;
-  assign desc_bypass = bypass && head_dest == RdDestDesc;
-  assign msg_bypass  = bypass && head_dest == RdDestPad;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_turn <= 1'b1;
+    end else if (desc_read && msg_want) begin
+      read_turn <= 1'b0;
+    end else if (msg_read && desc_want) begin
+      read_turn <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      read_inflight <= 1'b0;
+      port_valid    <= 1'b0;
       desc_wr_ptr   <= '0;
       desc_rd_ptr   <= '0;
       desc_stored   <= '0;
@@ -355,106 +400,94 @@ module gw_rdma
       desc_reserved <= '0;
       msg_reserved  <= '0;
     end else begin
-      read_inflight <= buf_read;
+      port_valid <= buf_read;
       if (desc_write) begin
-        desc_wr_ptr <= desc_wr_ptr + 3'd1;
+        desc_wr_ptr <= desc_wr_ptr + 1'b1;
       end
-      if (desc_read) begin
-        desc_rd_ptr <= desc_rd_ptr + 3'd1;
-      end
+      desc_rd_ptr <= desc_head;
       if (msg_write) begin
         msg_wr_ptr <= (msg_wr_ptr == MsgLast) ? MsgFirst : msg_wr_ptr + 1'b1;
       end
-      if (msg_read) begin
-        msg_rd_ptr <= (msg_rd_ptr == MsgLast) ? MsgFirst : msg_rd_ptr + 1'b1;
-      end
-      desc_stored <= desc_stored + 4'(desc_write) - 4'(desc_read);
-      msg_stored <= msg_stored + 6'(msg_write) - 6'(msg_read);
+      msg_rd_ptr <= msg_head;
+      desc_stored <= desc_stored + 4'(desc_write) - 4'(desc_fire);
+      msg_stored <= msg_stored + 6'(msg_write) - 6'(msg_pop);
 
       // A slot is reserved from AR until the beat leaves the buffer
-      desc_reserved <= desc_reserved + (desc_take ? desc_burst_beats : 4'd0)
-                       - 4'(desc_read) - 4'(desc_bypass);
-      msg_reserved  <= msg_reserved + (msg_take ? 6'(msg_burst_beats) : 6'd0)
-                       - 6'(msg_read) - 6'(msg_bypass);
+      desc_reserved <= desc_reserved + (desc_take ? desc_burst_beats : 4'd0) - 4'(desc_fire);
+      msg_reserved <= msg_reserved + (msg_take ? 6'(msg_burst_beats) : 6'd0) - 6'(msg_pop);
     end
   end
 
-  // Fill path into the output stages, from the buffer or straight from R
-  data_t       fill_data;
-  logic  [1:0] fill_resp;
-  logic        desc_fill;
-  logic        msg_fill;
+  // Descriptor output, straight from the read port
+  logic [LenW-1:0] desc_beat;
+  logic            desc_out_last;
 
-  assign fill_data = read_inflight ? buf_rdata : m_axi_rdata;
-  assign fill_resp = read_inflight ? read_resp : m_axi_rresp;
-  assign desc_fill = !clear && ((read_inflight && read_dest == RdDestDesc) || desc_bypass);
-  assign msg_fill  = !clear && ((read_inflight && read_dest == RdDestPad) || msg_bypass);
+  assign desc_fire       = desc_data.valid && desc_data.ready && !clear;
+  assign desc_out_last   = desc_beat == desc_info[desc_info_rd];
+  assign desc_info_push  = desc_ar_done && desc_last_burst && !clear;
+  assign desc_info_pop   = desc_fire && desc_out_last;
 
-  // Descriptor output, one descriptor per beat
-  data_t                  desc_out_data;
-  logic  [           1:0] desc_out_resp;
-  logic                   desc_out_last;
-  logic  [DescBeatsW-1:0] desc_beat;
-  logic                   desc_fill_last;
-
-  assign desc_fill_last = (desc_beat == desc_info_beats - 1'b1);
-  assign desc_info_pop  = desc_fill && desc_fill_last;
+  assign desc_data.valid = port_valid && port_dest == RdDestDesc;
+  assign desc_data.data  = buf_rdata;
+  assign desc_data.bytes = 6'd32;
+  assign desc_data.last  = desc_out_last;
+  assign desc_data.err   = read_resp[1];
+  assign desc_resp       = read_resp;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      desc_out_valid <= 1'b0;
-      desc_beat      <= '0;
+      desc_info_wr    <= 1'b0;
+      desc_info_rd    <= 1'b0;
+      desc_info_count <= '0;
+      desc_beat       <= '0;
     end else begin
-      if (desc_fill) begin
-        desc_out_valid <= 1'b1;
-        desc_beat      <= desc_fill_last ? '0 : desc_beat + 1'b1;
-      end else if (desc_data.ready) begin
-        desc_out_valid <= 1'b0;
+      if (desc_info_push) begin
+        desc_info_wr <= !desc_info_wr;
+      end
+      if (desc_info_pop) begin
+        desc_info_rd <= !desc_info_rd;
+      end
+      desc_info_count <= desc_info_count + 2'(desc_info_push) - 2'(desc_info_pop);
+      if (desc_fire) begin
+        desc_beat <= desc_out_last ? '0 : desc_beat + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (desc_fill) begin
-      desc_out_data <= fill_data;
-      desc_out_resp <= fill_resp;
-      desc_out_last <= desc_fill_last;
+    if (desc_info_push) begin
+      desc_info[desc_info_wr] <= desc_total;
     end
   end
 
-  assign desc_data.valid = desc_out_valid;
-  assign desc_data.data  = desc_out_data;
-  assign desc_data.bytes = 6'd32;
-  assign desc_data.last  = desc_out_last;
-  assign desc_data.err   = desc_out_resp[1];
-  assign desc_resp       = desc_out_resp;
-
   // Message output
+  logic align_idle;
+
   gw_rdma_align #(
       .BeatsW(MsgBeatsW)
   ) u_align (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .flush          (clear),
-      .beat_valid     (msg_fill),
-      .beat_data      (fill_data),
-      .beat_resp      (fill_resp),
-      .take           (align_take),
-      .info_valid     (msg_info_valid),
-      .info_offset    (msg_info_offset),
-      .info_beats     (msg_info_beats),
-      .info_last_bytes(msg_info_last_bytes),
-      .info_tail      (msg_info_tail),
-      .info_start     (msg_info_start),
-      .info_pop       (msg_info_pop),
-      .out            (pad_data),
-      .rd_err         (rd_err),
-      .rd_err_resp    (rd_err_resp),
-      .rd_err_addr    (rd_err_addr),
-      .idle           (align_idle)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (clear),
+      .beat_valid   (port_valid && port_dest == RdDestPad),
+      .beat_data    (buf_rdata),
+      .beat_resp    (read_resp),
+      .beat_done    (msg_pop),
+      .want_beat    (align_want),
+      .info_valid   (next_valid),
+      .info_offset  (next_offset),
+      .info_end     (next_end),
+      .info_beats_m1(next_beats_m1),
+      .info_start   (next_start),
+      .info_pop     (next_pop),
+      .out          (msg),
+      .rd_err       (rd_err),
+      .rd_err_resp  (rd_err_resp),
+      .rd_err_addr  (rd_err_addr),
+      .idle         (align_idle)
   );
 
-  assign empty = desc_idle && msg_idle && !ar_pending && outstanding == '0 && desc_stored == '0
-                 && msg_stored == '0 && !read_inflight && !desc_out_valid && align_idle;
+  assign empty = msg_idle && !next_valid && !desc_second && desc_info_count == '0 && !ar_pending
+                 && outstanding == '0 && desc_stored == '0 && msg_stored == '0 && align_idle;
 
 endmodule

@@ -1,9 +1,9 @@
-// Byte realignment of the message stream. Each AXI beat is rotated by the
-// request's start offset as it arrives, and its lower lanes wait in a holding
-// register until the next AXI beat supplies the upper lanes (32 - offset and
-// up) on the way into the output register. A request whose bytes end in the
-// lower part of its last AXI beat finishes there, otherwise one more AXI beat
-// (the tail) only finishes the last output beat.
+// Byte realignment of the message stream into 32-bit words. It walks the
+// 4-byte lanes of each buffered beat while the beat sits on the buffer's read
+// port, so only one lane is selected at a time. With the stream starting at
+// byte s of a lane, the upper 4 - s bytes of every lane wait in a 24-bit
+// holding register and are completed by the low s bytes of the next lane,
+// which can be the first lane of the next beat.
 module gw_rdma_align
   import gw_pkg::*;
 #(
@@ -13,23 +13,23 @@ module gw_rdma_align
     input logic rst_n,
     input logic flush,
 
-    // AXI beats of the message destination, in order. A beat is only offered
-    // when take was high in this cycle or, for a buffer read, in the last one.
+    // Oldest stored beat of the message destination, valid while it sits on
+    // the read port
     input  logic        beat_valid,
     input  data_t       beat_data,
     input  logic  [1:0] beat_resp,
-    output logic        take,
+    output logic        beat_done,
+    output logic        want_beat,
 
-    // Shape of the current request
+    // Next request
     input  logic              info_valid,
     input  logic [       4:0] info_offset,
-    input  logic [BeatsW-1:0] info_beats,
-    input  logic [       5:0] info_last_bytes,
-    input  logic              info_tail,
+    input  logic [       4:0] info_end,
+    input  logic [BeatsW-1:0] info_beats_m1,
     input  logic [ AddrW-6:0] info_start,
     output logic              info_pop,
 
-    gw_rddata_if.src out,
+    gw_msg_if.src out,
 
     output logic        rd_err,
     output logic  [1:0] rd_err_resp,
@@ -38,163 +38,144 @@ module gw_rdma_align
     output logic idle
 );
 
-  localparam int unsigned Lanes = BeatBytes;
-  localparam int unsigned OffsetW = $clog2(Lanes);
+  localparam int unsigned Lanes = BeatBytes / 4;
+  localparam int unsigned LaneW = $clog2(Lanes);
   localparam int unsigned BeatAddrW = AddrW - 5;
+  localparam int unsigned HeldW = 24;
 
-  typedef enum logic [1:0] {
-    HoldEmpty,
-    HoldPart,
-    HoldFull
-  } hold_state_e;
-
-  // Request position
-  logic                 first;
-  logic [   BeatsW-1:0] out_left_q;
-  logic [   BeatsW-1:0] out_left;
+  // Current request, loaded from the next request at its first lane
+  logic                 busy;
+  logic                 tail_pending;
+  logic [    LaneW-1:0] lane_q;
+  logic [          1:0] shift_q;
+  logic [          4:0] end_q;
+  logic [   BeatsW-1:0] beats_q;
   logic [BeatAddrW-1:0] taken_addr;
-  logic [BeatAddrW-1:0] beat_addr;
-  logic                 need_high;
-  logic                 need_low;
-  logic                 last_out;
-  logic                 low_complete;
 
-  assign out_left     = first ? info_beats : out_left_q;
-  assign beat_addr    = first ? info_start : taken_addr + 1'b1;
-  assign need_high    = !first && (info_offset != '0);
-  assign need_low     = (out_left != '0);
-  assign last_out     = (out_left == BeatsW'(1));
-  assign low_complete = (info_offset == '0) || (last_out && !info_tail);
+  logic [    LaneW-1:0] lane;
+  logic [          1:0] shift;
+  logic [          4:0] end_pos;
+  logic [   BeatsW-1:0] beats_m1;
+  logic                 last_lane;
+  logic                 tail_word;
+  logic                 prime;
+  logic                 beat_first;
+  logic [          2:0] last_bytes;
 
-  // Holding and output registers
-  hold_state_e             hold_state;
-  data_t                   hold_data;
-  logic        [      5:0] hold_bytes;
-  logic                    hold_last;
-  logic                    hold_err;
-  logic                    out_valid;
-  data_t                   out_data;
-  logic        [      5:0] out_bytes;
-  logic                    out_last;
-  logic                    out_err;
+  assign lane       = busy ? lane_q : info_offset[4:2];
+  assign shift      = busy ? shift_q : info_offset[1:0];
+  assign end_pos    = busy ? end_q : info_end;
+  assign beats_m1   = busy ? beats_q : info_beats_m1;
+  assign last_lane  = (beats_m1 == '0) && (lane == end_pos[4:2]);
+  assign beat_first = !busy || (lane == '0);
+  assign last_bytes = {1'b0, end_pos[1:0] - shift} + 3'd1;
 
-  logic                    out_free;
-  logic                    hold_free;
-  logic                    consume;
-  logic                    do_high;
-  logic                    do_low;
-  logic                    err_beat;
-  logic                    low_to_out;
-  logic                    move;
-  logic                    out_load;
-  logic                    hold_load;
-  logic        [      5:0] low_bytes;
-  data_t                   rotated;
-  logic        [Lanes-1:0] high_lanes;
-  logic        [Lanes-1:0] lane_rotated;
-  logic        [Lanes-1:0] lane_held;
+  // An unaligned stream spends its first lane filling the holding register,
+  // and ends with a word of held bytes alone when the last lane holds more
+  // than s of its bytes.
+  assign prime      = !busy && (shift != '0);
+  assign tail_word  = (shift != '0) && (end_pos[1:0] >= shift);
 
-  assign out_free  = !out_valid || out.ready;
-  assign hold_free = (hold_state == HoldEmpty) || (hold_state == HoldFull && out_free);
-  assign take      = info_valid && (need_high ? out_free : (!need_low || hold_free));
-  assign consume   = beat_valid && take;
-  assign do_high   = consume && need_high;
-  assign do_low    = consume && need_low;
-  assign info_pop  = consume && (!need_low || (last_out && !info_tail));
-  assign err_beat  = beat_resp[1];
-  assign low_bytes = last_out ? info_last_bytes : 6'd32;
+  // Steps
+  logic word_free;
+  logic lane_step;
+  logic tail_step;
+  logic word_load;
+  logic word_last;
 
-  // A complete low step goes straight out when nothing is held and the
-  // output is free, and a full holding register moves out when it can.
-  assign move       = (hold_state == HoldFull) && out_free;
-  assign low_to_out = do_low && low_complete && (hold_state == HoldEmpty) && out_free;
-  assign out_load   = do_high || move || low_to_out;
-  assign hold_load  = do_low && !low_to_out;
+  assign word_free = !out.valid || out.ready;
+  assign lane_step = !tail_pending && (busy || info_valid) && beat_valid && (prime || word_free);
+  assign tail_step = tail_pending && word_free;
+  assign word_load = (lane_step && !prime) || tail_step;
+  assign word_last = tail_step || (lane_step && last_lane && !tail_word);
+  assign beat_done = lane_step && (lane == '1 || last_lane);
+  assign info_pop  = lane_step && !busy;
 
-  // Rotate right by the offset, so byte offset + i of the beat lands in lane
-  // i. Every select below is written as AND-OR so that each bit maps to one
-  // AO22 or AO222 cell.
+  // The beat on the read port is only worth keeping there while a word can
+  // move on in the next cycle
+  assign want_beat = word_free && !tail_pending && !(lane_step && last_lane && tail_word);
+
+  // Lane select and byte merge
+  logic [     31:0] lane_data;
+  logic [HeldW-1:0] held;
+  logic             held_err;
+  logic [     31:0] merged;
+  logic [HeldW-1:0] held_next;
+  logic             lane_err;
+
+  assign lane_data = beat_data[32*lane+:32];
+  assign lane_err  = beat_resp[1];
+
   always_comb begin
-    rotated = beat_data;
-    for (int level = 0; level < OffsetW; level++) begin
-      rotated = (DataW'({rotated, rotated} >> (8 << level)) & {DataW{info_offset[level]}})
-                | (rotated & {DataW{!info_offset[level]}});
+    for (int k = 0; k < 4; k++) begin
+      if (shift == '0) begin
+        merged[8*k+:8] = lane_data[8*k+:8];
+      end else if (k < 4 - int'(shift)) begin
+        merged[8*k+:8] = held[8*k+:8];
+      end else begin
+        merged[8*k+:8] = lane_data[8*(k+int'(shift)-4)+:8];
+      end
+    end
+    for (int k = 0; k < 3; k++) begin
+      held_next[8*k+:8] = (k + int'(shift) < 4) ? lane_data[8*(k+int'(shift))+:8] : 8'd0;
     end
   end
 
-  assign high_lanes = ~({Lanes{1'b1}} >> info_offset);
-
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      lane_rotated[lane] = low_to_out || (do_high && high_lanes[lane]);
-      lane_held[lane]    = out_load && !lane_rotated[lane];
-    end
-  end
-
+  // Request state
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      hold_state <= HoldEmpty;
-      out_valid  <= 1'b0;
-      first      <= 1'b1;
-    end else begin
-      if (out_load) begin
-        out_valid <= 1'b1;
-      end else if (out.ready) begin
-        out_valid <= 1'b0;
-      end
-      if (hold_load) begin
-        hold_state <= low_complete ? HoldFull : HoldPart;
-      end else if (do_high || move) begin
-        hold_state <= HoldEmpty;
-      end
-      if (consume) begin
-        first <= info_pop;
-      end
+      busy         <= 1'b0;
+      tail_pending <= 1'b0;
+    end else if (tail_step) begin
+      busy         <= 1'b0;
+      tail_pending <= 1'b0;
+    end else if (lane_step) begin
+      busy         <= !(last_lane && !tail_word);
+      tail_pending <= last_lane && tail_word;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      out_data[8*lane+:8] <= (rotated[8*lane+:8] & {8{lane_rotated[lane]}})
-                             | (hold_data[8*lane+:8] & {8{lane_held[lane]}})
-                             | (out_data[8*lane+:8] & {8{!out_load}});
+    if (lane_step) begin
+      lane_q   <= lane + 1'b1;
+      shift_q  <= shift;
+      end_q    <= end_pos;
+      beats_q  <= beat_done ? beats_m1 - 1'b1 : beats_m1;
+      held     <= held_next;
+      held_err <= lane_err;
     end
-    if (low_to_out) begin
-      out_bytes <= low_bytes;
-      out_last  <= last_out;
-      out_err   <= err_beat;
-    end else if (out_load) begin
-      out_bytes <= hold_bytes;
-      out_last  <= hold_last;
-      out_err   <= hold_err || (do_high && err_beat);
-    end
-    hold_data <= (rotated & {DataW{hold_load}}) | (hold_data & {DataW{!hold_load}});
-    if (hold_load) begin
-      hold_bytes <= low_bytes;
-      hold_last  <= last_out;
-      hold_err   <= err_beat;
-    end
-    if (do_low) begin
-      out_left_q <= out_left - 1'b1;
-    end
-    if (consume) begin
-      taken_addr <= beat_addr;
+    if (lane_step && beat_first) begin
+      taken_addr <= busy ? taken_addr + 1'b1 : info_start;
     end
   end
 
-  assign out.valid = out_valid;
-  assign out.data  = out_data;
-  assign out.bytes = out_bytes;
-  assign out.last  = out_last;
-  assign out.err   = out_err;
+  // Output word
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      out.valid <= 1'b0;
+    end else if (word_load) begin
+      out.valid <= 1'b1;
+    end else if (out.ready) begin
+      out.valid <= 1'b0;
+    end
+  end
 
-  // Read errors of the message destination. The response and address are
-  // only valid while rd_err is high, so neither is held after the pulse.
+  always_ff @(posedge clk) begin
+    if (word_load) begin
+      out.data  <= merged;
+      out.bytes <= word_last ? last_bytes : 3'd4;
+      out.last  <= word_last;
+      out.err   <= tail_step ? held_err : lane_err || (shift != '0 && held_err);
+    end
+  end
+
+  // Read errors, one pulse per message beat at its first lane. The response
+  // and address are only valid while rd_err is high.
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       rd_err <= 1'b0;
     end else begin
-      rd_err <= consume && err_beat;
+      rd_err <= lane_step && beat_first && lane_err;
     end
   end
 
@@ -204,6 +185,6 @@ module gw_rdma_align
 
   assign rd_err_addr = {taken_addr, 5'b0};
 
-  assign idle = (hold_state == HoldEmpty) && !out_valid && first;
+  assign idle = !busy && !tail_pending && !out.valid;
 
 endmodule

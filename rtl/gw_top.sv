@@ -71,7 +71,7 @@ module gw_top
   gw_rdreq_if  desc_req ();
   gw_rddata_if desc_data ();
   gw_rdreq_if  msg_req ();
-  gw_rddata_if pad_data ();
+  gw_msg_if    msg ();
   gw_job_if    job ();
   gw_blk_if    blk ();
   gw_sched_if  sched ();
@@ -192,7 +192,7 @@ module gw_top
     .desc_data    (desc_data),
     .desc_resp    (desc_resp),
     .msg_req      (msg_req),
-    .pad_data     (pad_data),
+    .msg          (msg),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
     .m_axi_araddr (m_axi_araddr),
@@ -217,7 +217,7 @@ module gw_top
     .rst_n   (rst_n),
     .cfg     (cfg),
     .job     (job),
-    .pad_data(pad_data),
+    .msg     (msg),
     .blk     (blk),
     .empty   (pad_empty)
   );

@@ -54,7 +54,7 @@ module tb_gw_pad;
   gw_rdreq_if desc_req ();
   gw_rddata_if desc_data ();
   gw_rdreq_if msg_req ();
-  gw_rddata_if pad_data ();
+  gw_msg_if msg ();
   gw_job_if job ();
   gw_blk_if blk ();
 
@@ -85,7 +85,7 @@ module tb_gw_pad;
       .desc_data    (desc_data),
       .desc_resp    (),
       .msg_req      (msg_req),
-      .pad_data     (pad_data),
+      .msg          (msg),
       .m_axi_arvalid(arvalid),
       .m_axi_arready(arready),
       .m_axi_araddr (araddr),
@@ -106,13 +106,13 @@ module tb_gw_pad;
   );
 
   gw_pad dut (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .cfg     (cfg),
-      .job     (job),
-      .pad_data(pad_data),
-      .blk     (blk),
-      .empty   (pad_empty)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cfg  (cfg),
+      .job  (job),
+      .msg  (msg),
+      .blk  (blk),
+      .empty(pad_empty)
   );
 
   tb_axi_rd_slave slave (

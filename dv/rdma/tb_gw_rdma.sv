@@ -23,7 +23,7 @@ module tb_gw_rdma;
   gw_rdreq_if desc_req ();
   gw_rddata_if desc_data ();
   gw_rdreq_if msg_req ();
-  gw_rddata_if pad_data ();
+  gw_msg_if msg ();
 
   logic        arvalid;
   logic        arready;
@@ -52,7 +52,7 @@ module tb_gw_rdma;
       .desc_data    (desc_data),
       .desc_resp    (desc_resp),
       .msg_req      (msg_req),
-      .pad_data     (pad_data),
+      .msg          (msg),
       .m_axi_arvalid(arvalid),
       .m_axi_arready(arready),
       .m_axi_araddr (araddr),
@@ -141,10 +141,11 @@ module tb_gw_rdma;
   bit          stop_probe;
   longint      rd_err_seen;
   longint      rd_err_expected;
-  longint      pad_beats;
-  longint      first_pad_cycle;
-  longint      last_pad_cycle;
+  longint      msg_words;
+  longint      first_msg_cycle;
+  longint      last_msg_cycle;
   longint      first_r_cycle;
+  longint      first_free_cycle;
 
   // Descriptor requests
   always @(posedge clk) begin
@@ -163,7 +164,8 @@ module tb_gw_rdma;
       desc_req.valid <= stop_probe && chance(50);
       desc_req.addr  <= {16'($urandom), $urandom} & ~addr_t'('h1f);
       desc_req.len   <= 33'(32 * $urandom_range(8, 1));
-      if (desc_req.valid && !desc_req.ready) begin
+      // A request still shown on AR is dropped once AR has taken it
+      if (desc_req.valid && !desc_req.ready && !dut.desc_ar_wait) begin
         fail("descriptor request not taken during stop");
       end
     end else begin
@@ -262,39 +264,38 @@ module tb_gw_rdma;
     end
   end
 
-  // Message beats: realigned to lane 0, full except the last
+  // Message words: bytes in stream order from bits 7:0, full except the last
   always @(posedge clk) begin
     if (!rst_n) begin
-      pad_data.ready <= 1'b0;
+      msg.ready <= 1'b0;
     end else begin
-      if (pad_data.valid && pad_data.ready && !cfg.stop) begin
+      if (msg.valid && msg.ready && !cfg.stop) begin
         if (msg_exp.size() == 0) begin
-          fail("message beat with no request");
+          fail("message word with no request");
         end else begin
           automatic req_t               head = msg_exp[0];
-          automatic addr_t              start = head.addr + addr_t'(32 * head.next);
-          automatic logic        [32:0] left = head.len - 33'(32 * head.next);
-          automatic int unsigned        bytes = (left > 33'd32) ? 32 : int'(left);
-          automatic bit                 last = (left <= 33'd32);
+          automatic addr_t              start = head.addr + addr_t'(4 * head.next);
+          automatic logic        [32:0] left = head.len - 33'(4 * head.next);
+          automatic int unsigned        bytes = (left > 33'd4) ? 4 : int'(left);
+          automatic bit                 last = (left <= 33'd4);
           automatic bit                 bad = 1'b0;
           for (int i = 0; i < bytes; i++) begin
-            if (pad_data.data[8*i+:8] !== mem_byte(start + addr_t'(i))) begin
+            if (msg.data[8*i+:8] !== mem_byte(start + addr_t'(i))) begin
               bad = 1'b1;
             end
           end
-          if (bad || int'(pad_data.bytes) != bytes || pad_data.last !== last
-              || pad_data.err !== range_err(
+          if (bad || int'(msg.bytes) != bytes || msg.last !== last || msg.err !== range_err(
                   start, bytes
               )) begin
             fail($sformatf(
-                 "message beat %0d of %h+%0d: data %s bytes %0d last %b err %b",
+                 "message word %0d of %h+%0d: data %s bytes %0d last %b err %b",
                  head.next,
                  head.addr,
                  head.len,
                  bad ? "wrong" : "ok",
-                 pad_data.bytes,
-                 pad_data.last,
-                 pad_data.err
+                 msg.bytes,
+                 msg.last,
+                 msg.err
                  ));
           end
           msg_exp[0].next++;
@@ -302,13 +303,13 @@ module tb_gw_rdma;
             void'(msg_exp.pop_front());
           end
         end
-        pad_beats++;
-        if (first_pad_cycle < 0) begin
-          first_pad_cycle = cycle;
+        msg_words++;
+        if (first_msg_cycle < 0) begin
+          first_msg_cycle = cycle;
         end
-        last_pad_cycle = cycle;
+        last_msg_cycle = cycle;
       end
-      pad_data.ready <= !pad_stall && chance(pad_ready_pct);
+      msg.ready <= !pad_stall && chance(pad_ready_pct);
     end
   end
 
@@ -322,6 +323,9 @@ module tb_gw_rdma;
     end
     if (rst_n && rvalid && rready && first_r_cycle < 0) begin
       first_r_cycle = cycle;
+    end
+    if (rst_n && !(rvalid && rready) && first_r_cycle >= 0 && first_free_cycle < 0) begin
+      first_free_cycle = cycle;
     end
   end
 
@@ -605,30 +609,86 @@ module tb_gw_rdma;
     wait_drained(500_000);
   endtask
 
+  // Every R beat goes into the buffer first, and reads only get the cycles
+  // without one, so the first word is timed from the first such cycle.
   task automatic run_rate(int unsigned offset, logic [32:0] len);
     longint latency;
     longint span;
-    ar_ready_pct    = 100;
-    r_valid_pct     = 100;
-    latency_min     = 1;
-    latency_max     = 1;
-    pad_ready_pct   = 100;
-    req_pct         = 100;
-    pad_beats       = 0;
-    first_pad_cycle = -1;
-    first_r_cycle   = -1;
+    ar_ready_pct     = 100;
+    r_valid_pct      = 100;
+    latency_min      = 1;
+    latency_max      = 1;
+    pad_ready_pct    = 100;
+    req_pct          = 100;
+    msg_words        = 0;
+    first_msg_cycle  = -1;
+    first_r_cycle    = -1;
+    first_free_cycle = -1;
     add_msg(random_base() + addr_t'(offset), len);
     wait_drained(200_000);
-    latency = first_pad_cycle - first_r_cycle;
-    span    = last_pad_cycle - first_pad_cycle;
+    latency = first_msg_cycle - first_free_cycle;
+    span    = last_msg_cycle - first_msg_cycle;
     $display(
-        "offset %0d, %0d bytes: first beat %0d cycles after the first R beat, %0d beats in %0d cycles",
-        offset, len, latency, pad_beats, span + 1);
+        "offset %0d, %0d bytes: first word %0d cycles after the first free cycle, %0d words in %0d cycles",
+        offset, len, latency, msg_words, span + 1);
     if (latency > 6) begin
-      fail($sformatf("first beat %0d cycles after the first R beat, bound 6", latency));
+      fail($sformatf("first word %0d cycles after the first free cycle, bound 6", latency));
     end
-    if (2 * (pad_beats - 1) < span) begin
-      fail($sformatf("%0d beats in %0d cycles, below one every two cycles", pad_beats, span + 1));
+    if (2 * (msg_words - 1) < span) begin
+      fail($sformatf("%0d words in %0d cycles, below one every two cycles", msg_words, span + 1));
+    end
+  endtask
+
+  // The message consumer stops for long random stretches while descriptor
+  // reads and R beats keep the buffer port busy, so a word waiting on the
+  // output sees its beat go away and come back many times
+  bit     stall_mode;
+  longint stall_timer;
+  longint desc_in_stall;
+  longint r_in_stall;
+
+  always @(posedge clk) begin
+    if (rst_n && stall_mode) begin
+      if (stall_timer == 0) begin
+        pad_stall = !pad_stall;
+        stall_timer = pad_stall ? longint'($urandom_range(3000, 50)) :
+            longint'($urandom_range(200, 1));
+      end else begin
+        stall_timer--;
+      end
+      if (msg.valid && !msg.ready) begin
+        desc_in_stall += longint'(desc_data.valid && desc_data.ready);
+        r_in_stall += longint'(rvalid && rready);
+      end
+    end
+  end
+
+  task automatic run_stall();
+    ar_ready_pct   = 80;
+    r_valid_pct    = 70;
+    latency_min    = 5;
+    latency_max    = 80;
+    desc_ready_pct = 60;
+    stall_timer    = 0;
+    stall_mode     = 1'b1;
+    for (int round = 0; round < 12; round++) begin
+      // A long message at an odd offset followed by a short one
+      add_msg(random_base() + addr_t'(32 * $urandom_range(200)) + 48'd4093, 33'd4096);
+      add_msg(random_base() + addr_t'($urandom_range(31)), 33'd55);
+      repeat (6) begin
+        add_msg(random_base() + addr_t'($urandom_range(4000)), 33'($urandom_range(700, 1)));
+      end
+      repeat (40) begin
+        add_desc(random_base() + addr_t'($urandom_range(100000)), $urandom_range(8, 1));
+      end
+    end
+    wait_drained(3_000_000);
+    stall_mode = 1'b0;
+    pad_stall  = 1'b0;
+    $display("%0d descriptor beats and %0d R beats while a message word waited", desc_in_stall,
+             r_in_stall);
+    if (desc_in_stall < 100 || r_in_stall < 100) begin
+      fail("too few descriptor beats or R beats while a message word waited");
     end
   endtask
 
@@ -659,7 +719,9 @@ module tb_gw_rdma;
       @(posedge clk);
       if (!msg_req.valid && !desc_req.valid) begin
         fail("no request in the first cycle after reset");
-      end else if (!(msg_req.valid ? msg_req.ready : desc_req.ready)) begin
+      end else if (!(msg_req.valid ? msg_req.ready : dut.desc_take)) begin
+        // A descriptor request stays with its source until AR takes its
+        // last burst, so for it the grant of its first burst counts
         fail("request not taken in the first cycle after reset");
       end
       wait_drained(100_000);
@@ -679,16 +741,19 @@ module tb_gw_rdma;
 
     errors          = 0;
     cycle           = 0;
-    max_cycles      = 3_000_000;
+    max_cycles      = 6_000_000;
     rst_req         = 1'b0;
     rst_n           = 1'b0;
     cfg.stop        = 1'b0;
     stop_probe      = 1'b0;
     desc_stall      = 1'b0;
     pad_stall       = 1'b0;
+    stall_mode      = 1'b0;
+    desc_in_stall   = 0;
+    r_in_stall      = 0;
     rd_err_seen     = 0;
     rd_err_expected = 0;
-    first_pad_cycle = -1;
+    first_msg_cycle = -1;
     first_r_cycle   = -1;
     wait_cycles(5);
     rst_req <= 1'b1;
@@ -705,6 +770,7 @@ module tb_gw_rdma;
         run_rate(13, 33'd65543);
       end
       "reset":       run_reset();
+      "stall":       run_stall();
       default:       fail($sformatf("unknown test %s", test));
     endcase
 

@@ -3,17 +3,17 @@
 VERILATOR ?= verilator
 BUILD     ?= build
 
-RDMA_TESTS := sweep errors outstanding shared stop rate reset
+RDMA_TESTS := sweep errors outstanding shared stop rate reset stall
 RDMA_DIR   := $(BUILD)/rdma
 RDMA_SIM   := $(RDMA_DIR)/sim/tb_gw_rdma
 RDMA_SEEDS ?= 1 2 3
 
-RDMA_SRC := rtl/gw_pkg.sv rtl/if/gw_cfg_if.sv rtl/if/gw_rdreq_if.sv rtl/if/gw_rddata_if.sv \
+RDMA_SRC := rtl/gw_pkg.sv rtl/if/gw_cfg_if.sv rtl/if/gw_rdreq_if.sv rtl/if/gw_rddata_if.sv rtl/if/gw_msg_if.sv \
             rtl/ram/gw_ram_sp.sv \
             dv/macros/fakeram7_64x256.sv rtl/gw_rdma_req.sv rtl/gw_rdma_align.sv rtl/gw_rdma.sv \
             rtl/chk/gw_rdma_chk.sv dv/rdma/tb_rdma_pkg.sv dv/rdma/tb_axi_rd_slave.sv \
             dv/rdma/tb_gw_rdma.sv
-RDMA_VLT := $(wildcard rtl/lint/verilator.vlt rtl/lint/rdma.vlt)
+RDMA_VLT := $(wildcard rtl/lint/verilator.vlt)
 
 TESTS += $(addprefix rdma_,$(RDMA_TESTS))
 

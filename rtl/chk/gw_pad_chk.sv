@@ -8,8 +8,12 @@ module gw_pad_chk
 
     input logic             job_valid,
     input logic             job_ready,
-    input logic             pad_valid,
-    input logic             pad_ready,
+    input logic             msg_valid,
+    input logic             msg_ready,
+    input logic      [31:0] msg_data,
+    input logic      [ 2:0] msg_bytes,
+    input logic             msg_last,
+    input logic             msg_err,
     input logic             blk_valid,
     input logic             blk_ready,
     input blk_kind_e        blk_kind,
@@ -102,9 +106,25 @@ module gw_pad_chk
   assert property (@(posedge clk) disable iff (!rst_n || stop) job_valid && job_ready |-> idle);
   a_job_drained :
   assert property (@(posedge clk) disable iff (!rst_n || stop) job_valid && job_ready |-> !blk_valid);
-  a_beat_needed :
+  a_word_needed :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
-    pad_ready |-> pad_valid && consuming);
+    msg_ready |-> msg_valid && consuming);
+
+  // Message words in
+  a_msg_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    msg_valid && !msg_ready |=> msg_valid && $stable(
+      msg_data
+  ) && $stable(
+      msg_bytes
+  ) && $stable(
+      msg_last
+  ) && $stable(
+      msg_err
+  ));
+  a_msg_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    msg_valid |-> msg_bytes != 3'd0 && msg_bytes <= 3'd4 && (msg_last || msg_bytes == 3'd4));
   a_empty :
   assert property (@(posedge clk) disable iff (!rst_n) empty |-> !blk_valid && idle);
 
@@ -122,8 +142,12 @@ bind gw_pad gw_pad_chk u_gw_pad_chk (
     .stop          (cfg.stop),
     .job_valid     (job.valid),
     .job_ready     (job.ready),
-    .pad_valid     (pad_data.valid),
-    .pad_ready     (pad_data.ready),
+    .msg_valid     (msg.valid),
+    .msg_ready     (msg.ready),
+    .msg_data      (msg.data),
+    .msg_bytes     (msg.bytes),
+    .msg_last      (msg.last),
+    .msg_err       (msg.err),
     .blk_valid     (blk.valid),
     .blk_ready     (blk.ready),
     .blk_kind      (blk.kind),
@@ -134,7 +158,7 @@ bind gw_pad gw_pad_chk u_gw_pad_chk (
     .blk_batch_last(blk.batch_last),
     .blk_slot      (blk.slot),
     .idle          (state == StIdle),
-    .consuming     (emit && need_beat),
+    .consuming     (emit && need_word),
     .message       (kind == JobMessage),
     .data_word     (emit && state == StData),
     .pad80_word    (emit && state == StPad80),

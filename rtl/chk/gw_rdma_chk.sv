@@ -25,19 +25,17 @@ module gw_rdma_chk
     input addr_t        msg_req_addr,
     input logic  [32:0] msg_req_len,
 
-    input logic        desc_valid,
-    input logic        desc_ready,
-    input data_t       desc_data,
-    input logic        desc_last,
-    input logic        desc_err,
-    input logic        desc_info_valid,
-    input logic        desc_fill,
-    input logic        pad_valid,
-    input logic        pad_ready,
-    input data_t       pad_data,
-    input logic  [5:0] pad_bytes,
-    input logic        pad_last,
-    input logic        pad_err,
+    input logic         desc_valid,
+    input logic         desc_ready,
+    input data_t        desc_data,
+    input logic         desc_last,
+    input logic         desc_err,
+    input logic         msg_valid,
+    input logic         msg_ready,
+    input logic  [31:0] msg_data,
+    input logic  [ 2:0] msg_bytes,
+    input logic         msg_last,
+    input logic         msg_err,
 
     input logic [3:0] outstanding,
     input logic [3:0] desc_reserved,
@@ -46,10 +44,13 @@ module gw_rdma_chk
     input logic [5:0] msg_stored,
     input logic       buf_read,
     input logic       buf_write,
-    input logic       msg_fill,
-    input logic       align_take,
-    input logic       align_high,
-    input logic       high_entry_part,
+    input logic       desc_read,
+    input logic       msg_read,
+    input logic [5:0] buf_addr,
+    input logic [2:0] desc_rd_ptr,
+    input logic [5:0] msg_rd_ptr,
+    input logic       align_beat,
+    input logic       align_idle,
     input logic       empty
 );
 
@@ -134,14 +135,24 @@ module gw_rdma_chk
   a_r_ready :
   assert property (@(posedge clk) disable iff (!rst_n) rready);
 
-  // Realigner: every beat offered is taken, and a high step finishes a beat
-  // that the previous low step started
-  a_align_take :
-  assert property (@(posedge clk) disable iff (!rst_n || stop) msg_fill |-> align_take);
-  a_align_high :
-  assert property (@(posedge clk) disable iff (!rst_n || stop) align_high |-> high_entry_part);
-  a_desc_shape_known :
-  assert property (@(posedge clk) disable iff (!rst_n || stop) desc_fill |-> desc_info_valid);
+  // Read port: data is used only in the cycle after its own read, and only
+  // for the beat at the head of its queue
+  a_desc_beat :
+  assert property (@(posedge clk) disable iff (!rst_n || stop) desc_valid |-> $past(
+      desc_read
+  ) && $past(
+      buf_addr
+  ) == {3'b000, desc_rd_ptr});
+  a_msg_beat :
+  assert property (@(posedge clk) disable iff (!rst_n || stop) align_beat |-> $past(
+      msg_read
+  ) && $past(
+      buf_addr
+  ) == msg_rd_ptr);
+  a_desc_stored :
+  assert property (@(posedge clk) disable iff (!rst_n || stop) desc_valid |-> desc_stored != 4'd0);
+  a_msg_stored :
+  assert property (@(posedge clk) disable iff (!rst_n || stop) align_beat |-> msg_stored != 6'd0);
 
   // Requests in
   a_desc_req_shape :
@@ -158,47 +169,59 @@ module gw_rdma_chk
   ) && $stable(
       desc_req_len
   ));
+  // The requester may still read a message request out of the descriptor
+  // beat it holds, so its fields only have to hold while that beat shows
+  // or nothing is stored. A request is only taken in such a cycle.
   a_msg_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
-    msg_req_valid && !msg_req_ready |=> msg_req_valid && $stable(
+    msg_req_valid && !msg_req_ready |=> msg_req_valid);
+  a_msg_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    msg_req_valid && !msg_req_ready && (desc_valid || desc_stored == 4'd0)
+    |=> !(desc_valid || desc_stored == 4'd0) || ($stable(
       msg_req_addr
   ) && $stable(
       msg_req_len
-  ));
-
-  // Outputs
-  a_desc_hold :
+  )));
+  a_msg_req_taken :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
-    desc_valid && !desc_ready |=> desc_valid && $stable(
+    msg_req_valid && msg_req_ready |-> desc_valid || desc_stored == 4'd0);
+
+  // Outputs. A descriptor beat can vanish without a handshake, but never
+  // changes while it shows.
+  a_desc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || stop) desc_valid && $past(
+      desc_valid && !desc_ready
+  ) |-> $stable(
       desc_data
   ) && $stable(
       desc_last
   ) && $stable(
       desc_err
   ));
-  a_pad_hold :
+  a_msg_hold :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
-    pad_valid && !pad_ready |=> pad_valid && $stable(
-      pad_data
+    msg_valid && !msg_ready |=> msg_valid && $stable(
+      msg_data
   ) && $stable(
-      pad_bytes
+      msg_bytes
   ) && $stable(
-      pad_last
+      msg_last
   ) && $stable(
-      pad_err
+      msg_err
   ));
-  a_pad_bytes :
+  a_msg_bytes :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
-    pad_valid |-> pad_bytes != 6'd0 && pad_bytes <= 6'd32 && (pad_last || pad_bytes == 6'd32));
+    msg_valid |-> msg_bytes != 3'd0 && msg_bytes <= 3'd4 && (msg_last || msg_bytes == 3'd4));
   a_quiet_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) stop && $past(
       stop
-  ) |-> !desc_valid && !pad_valid);
+  ) |-> !desc_valid && !msg_valid);
 
   // Empty
   a_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-    empty |-> pending == 4'd0 && !arvalid && !desc_valid && !pad_valid);
+    empty |-> pending == 4'd0 && !arvalid && !desc_valid && !msg_valid && align_idle);
 
   c_outstanding_full :
   cover property (@(posedge clk) disable iff (!rst_n) outstanding == 4'(MaxReadOutstanding));
@@ -206,55 +229,63 @@ module gw_rdma_chk
   cover property (@(posedge clk) disable iff (!rst_n) msg_reserved == 6'(MsgSlots));
   c_both_waiting :
   cover property (@(posedge clk) disable iff (!rst_n) desc_stored != 4'd0 && msg_stored != 6'd0);
-  c_pad_err :
-  cover property (@(posedge clk) disable iff (!rst_n) pad_valid && pad_ready && pad_err);
+  c_msg_err :
+  cover property (@(posedge clk) disable iff (!rst_n) msg_valid && msg_ready && msg_err);
+  c_desc_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) $past(
+      desc_valid && !desc_ready
+  ) && !desc_valid);
+  c_msg_stalled_desc :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    msg_valid && !msg_ready && desc_valid && desc_ready);
 
 endmodule
 
 bind gw_rdma gw_rdma_chk u_gw_rdma_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .stop           (cfg.stop),
-    .arvalid        (m_axi_arvalid),
-    .arready        (m_axi_arready),
-    .araddr         (m_axi_araddr),
-    .arlen          (m_axi_arlen),
-    .arsize         (m_axi_arsize),
-    .arburst        (m_axi_arburst),
-    .rvalid         (m_axi_rvalid),
-    .rready         (m_axi_rready),
-    .rlast          (m_axi_rlast),
-    .desc_req_valid (desc_req.valid),
-    .desc_req_ready (desc_req.ready),
-    .desc_req_addr  (desc_req.addr),
-    .desc_req_len   (desc_req.len),
-    .msg_req_valid  (msg_req.valid),
-    .msg_req_ready  (msg_req.ready),
-    .msg_req_addr   (msg_req.addr),
-    .msg_req_len    (msg_req.len),
-    .desc_valid     (desc_data.valid),
-    .desc_ready     (desc_data.ready),
-    .desc_data      (desc_data.data),
-    .desc_last      (desc_data.last),
-    .desc_err       (desc_data.err),
-    .desc_info_valid(desc_info_valid),
-    .desc_fill      (desc_fill),
-    .pad_valid      (pad_data.valid),
-    .pad_ready      (pad_data.ready),
-    .pad_data       (pad_data.data),
-    .pad_bytes      (pad_data.bytes),
-    .pad_last       (pad_data.last),
-    .pad_err        (pad_data.err),
-    .outstanding    (outstanding),
-    .desc_reserved  (desc_reserved),
-    .msg_reserved   (msg_reserved),
-    .desc_stored    (desc_stored),
-    .msg_stored     (msg_stored),
-    .buf_read       (buf_read),
-    .buf_write      (buf_write),
-    .msg_fill       (msg_fill),
-    .align_take     (align_take),
-    .align_high     (u_align.do_high),
-    .high_entry_part(u_align.hold_state == u_align.HoldPart),
-    .empty          (empty)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .stop          (cfg.stop),
+    .arvalid       (m_axi_arvalid),
+    .arready       (m_axi_arready),
+    .araddr        (m_axi_araddr),
+    .arlen         (m_axi_arlen),
+    .arsize        (m_axi_arsize),
+    .arburst       (m_axi_arburst),
+    .rvalid        (m_axi_rvalid),
+    .rready        (m_axi_rready),
+    .rlast         (m_axi_rlast),
+    .desc_req_valid(desc_req.valid),
+    .desc_req_ready(desc_req.ready),
+    .desc_req_addr (desc_req.addr),
+    .desc_req_len  (desc_req.len),
+    .msg_req_valid (msg_req.valid),
+    .msg_req_ready (msg_req.ready),
+    .msg_req_addr  (msg_req.addr),
+    .msg_req_len   (msg_req.len),
+    .desc_valid    (desc_data.valid),
+    .desc_ready    (desc_data.ready),
+    .desc_data     (desc_data.data),
+    .desc_last     (desc_data.last),
+    .desc_err      (desc_data.err),
+    .msg_valid     (msg.valid),
+    .msg_ready     (msg.ready),
+    .msg_data      (msg.data),
+    .msg_bytes     (msg.bytes),
+    .msg_last      (msg.last),
+    .msg_err       (msg.err),
+    .outstanding   (outstanding),
+    .desc_reserved (desc_reserved),
+    .msg_reserved  (msg_reserved),
+    .desc_stored   (desc_stored),
+    .msg_stored    (msg_stored),
+    .buf_read      (buf_read),
+    .buf_write     (buf_write),
+    .desc_read     (desc_read),
+    .msg_read      (msg_read),
+    .buf_addr      (buf_addr),
+    .desc_rd_ptr   (desc_rd_ptr),
+    .msg_rd_ptr    (msg_rd_ptr),
+    .align_beat    (u_align.beat_valid),
+    .align_idle    (align_idle),
+    .empty         (empty)
 );

@@ -1,9 +1,13 @@
-// Read data out of gw_rdma, realigned so the first byte of a request is lane 0
+// Descriptor beats out of gw_rdma's read buffer
 interface gw_rddata_if;
   import gw_pkg::*;
 
-  // bytes counts the valid lanes from lane 0 (1 to 32); err is set when any
-  // AXI beat that contributed to this beat carried SLVERR or DECERR.
+  // data comes straight from the buffer macro's read port, which gw_rdma
+  // shares with R writes and message reads. valid can therefore fall without
+  // a handshake when another access takes the port, and rises again on the
+  // same beat once it has been read back. While valid is high the data is
+  // stable, and the consumer must use it only in the cycle of the handshake.
+  // bytes is always 32; err is set when the beat carried SLVERR or DECERR.
   logic valid;
   logic ready;
   data_t data;
