@@ -4,10 +4,10 @@ Design review
 The architecture plan was reviewed before design work by working concrete
 cases through it, recomputing its budgets, and keeping only faults that could
 be shown with a failing case. Each fault below changed the plan, and no
-requirement was eased. DR-12 to DR-15 came from later cases and were reviewed
-the same way. The last column names the tests of ``make test`` and the make
-targets that cover each fault. Where a run does not exist yet, the entry says
-so.
+requirement was eased. DR-12 to DR-15 and DR-17 came from later cases and
+were reviewed the same way. The last column names the tests of ``make test``
+and the make targets that cover each fault. Where a run does not exist yet,
+the entry says so.
 
 .. list-table::
    :header-rows: 1
@@ -161,6 +161,23 @@ so.
      - ``CRING_HEAD`` is written by the host, a batch starts only when a slot
        is free, and the wrap bits tell a full ring from an empty one.
      - ``top_cring_full``, ``desc_errors``
+   * - DR-17
+     - high
+     - A 4 KiB message at an odd offset is followed by a 55-byte message.
+       gw_rdma offers the first word of the next block straight from the
+       read buffer's output, and gw_pad takes it much later. Meanwhile a
+       descriptor read or an R write uses the one-port buffer, the output
+       changes, and gw_pad takes descriptor bytes as message data. A message
+       read in the middle of a descriptor parse corrupts the descriptor the
+       same way.
+     - gw_rdma registers the message word it offers and tracks which beat
+       the buffer output holds. Any other access takes it away, so the
+       realigner and the descriptor output read their beat again before
+       using it, and gw_desc uses a descriptor beat only in the cycle of its
+       handshake.
+     - ``rdma_stall``. The top-level test with long and short messages
+       between descriptor fetches under random R and consumer stalls does
+       not exist yet.
 
 Two notes from the review are not faults. Heights below 65 hold only an
 empty batch, and the column-major write ceiling with two-beat bursts is about

@@ -96,6 +96,10 @@ test                       what it checks
                            long ones, 4 KiB crossings at odd addresses, both
                            destinations with a stalled consumer, stop in
                            mid-traffic, error beats.
+``rdma_stall``             The message consumer stops for long random stretches
+                           while descriptor reads and R beats use the buffer port.
+                           Every message byte and every descriptor beat is checked
+                           against memory.
 ``pad_blocks``             Padding of lengths 0 to 300 and continuation jobs.
 ``core_rows``              Row records and digests of gw_sched and gw_round for
                            random and edge blocks and the SHA-256 test vectors.

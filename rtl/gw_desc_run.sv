@@ -2,9 +2,9 @@
 //
 // Each entry beat is held at gw_rdma's output until it has been turned into
 // its read requests (the message bytes, or a continuation's chaining state and
-// then its blocks) and its job for gw_pad. The requests are read straight from
-// the held beat, and the job sits in an output register, so the reads of the
-// next entry go out while gw_pad still works on the current job.
+// then its blocks) and its job for gw_pad. The requests and the job sit in
+// output registers, so the reads of the next entry go out while gw_pad still
+// works on the current job.
 module gw_desc_run
   import gw_pkg::*;
 (
@@ -39,7 +39,6 @@ module gw_desc_run
 
   step_e             step;
   logic              req_valid;
-  logic              req_chain;
   logic              job_valid;
   job_kind_e         job_kind;
   logic       [32:0] job_size;
@@ -66,7 +65,6 @@ module gw_desc_run
     if (!rst_n) begin
       step <= StepFirst;
       req_valid <= 1'b0;
-      req_chain <= 1'b0;
       job_valid <= 1'b0;
     end else begin
       if (req_valid && msg_req.ready) begin
@@ -85,21 +83,18 @@ module gw_desc_run
               if (!req_valid) begin
                 step <= StepSecond;
                 req_valid <= 1'b1;
-                req_chain <= 1'b1;
               end
             end else if (entry_len == '0) begin
               step <= StepJob;
             end else if (!req_valid) begin
               step <= StepJob;
               req_valid <= 1'b1;
-              req_chain <= 1'b0;
             end
           end
           StepSecond: begin
             if (!req_valid) begin
               step <= StepJob;
               req_valid <= 1'b1;
-              req_chain <= 1'b0;
             end
           end
           StepJob: begin
@@ -131,17 +126,21 @@ module gw_desc_run
     end
   end
 
-  // Requests from the held beat
-  always_comb begin
-    if (req_chain) begin
-      msg_req.addr = {entry_cont.chain_addr_hi, entry_cont.chain_addr_lo};
-      msg_req.len  = ChainBytes;
-    end else if (entry_cont_kind) begin
-      msg_req.addr = {entry_cont.addr_hi, entry_cont.addr_lo};
-      msg_req.len  = {entry_cont.blocks[26:0], 6'd0};
-    end else begin
-      msg_req.addr = {entry_msg.addr_hi, entry_msg.addr_lo};
-      msg_req.len  = entry_len;
+  // Requests, loaded from the held beat while the request register is free.
+  // The beat can leave gw_rdma's read port while a request waits, so its
+  // fields are only good in the cycle the request is set.
+  always_ff @(posedge clk) begin
+    if (!req_valid) begin
+      if (step == StepFirst && entry_cont_kind) begin
+        msg_req.addr <= {entry_cont.chain_addr_hi, entry_cont.chain_addr_lo};
+        msg_req.len  <= ChainBytes;
+      end else if (entry_cont_kind) begin
+        msg_req.addr <= {entry_cont.addr_hi, entry_cont.addr_lo};
+        msg_req.len  <= {entry_cont.blocks[26:0], 6'd0};
+      end else begin
+        msg_req.addr <= {entry_msg.addr_hi, entry_msg.addr_lo};
+        msg_req.len  <= entry_len;
+      end
     end
   end
 

@@ -47,6 +47,7 @@ module gw_rdma
   localparam int unsigned MsgSlots = BufDepth - DescSlots;
   localparam int unsigned DescPtrW = $clog2(DescSlots);
   localparam int unsigned MsgBeatsW = 28;
+  localparam int unsigned MsgBurstBeats = MsgSlots / MaxReadOutstanding;
   localparam int unsigned BeatAddrW = AddrW - 5;
   localparam int unsigned PageBeatW = 7;
   localparam int unsigned LenW = 3;
@@ -142,9 +143,7 @@ module gw_rdma
   assign desc_info_full = desc_info_count == 2'(DescInfoDepth);
 
   // Message requests. The next request waits here for the realigner while
-  // the burst cutter reads it. A request is only taken while the descriptor
-  // output is valid or has nothing to show, since the requester may still
-  // be reading the request out of the descriptor beat it holds.
+  // the burst cutter reads it.
   logic                 next_valid;
   logic [BeatAddrW-1:0] next_start;
   logic [          4:0] next_offset;
@@ -159,8 +158,7 @@ module gw_rdma
 
   assign offset_m1 = {1'b0, msg_req.addr[4:0]} - 6'd1;
   assign msg_end = msg_req.len + {{27{offset_m1[5]}}, offset_m1};
-  assign msg_req.ready = clear || (!drop && msg_idle && !next_valid
-                                   && (desc_stored == '0 || desc_data.valid));
+  assign msg_req.ready = clear || (!drop && msg_idle && !next_valid);
   assign msg_load = msg_req.valid && msg_req.ready && !clear;
 
   always_ff @(posedge clk) begin
@@ -187,8 +185,11 @@ module gw_rdma
   logic [          3:0] msg_burst_beats;
   logic                 msg_burst_valid;
 
+  // Message beats leave the buffer only between R beats, so a stream of R
+  // beats frees no slot. Bursts of 7 let the 56 message slots hold 8 reads.
   gw_rdma_req #(
-      .BeatsW(MsgBeatsW)
+      .BeatsW  (MsgBeatsW),
+      .MaxBeats(MsgBurstBeats)
   ) u_msg_req (
       .clk            (clk),
       .rst_n          (rst_n),

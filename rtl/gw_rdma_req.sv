@@ -1,11 +1,13 @@
 // Burst cutter of gw_rdma's message reads. It takes one range of AXI beats
-// at a time and offers it burst by burst to the AR arbiter, at most 8 beats
-// and never across 4 KiB. The beat address it holds drives ARADDR while its
-// burst waits on the bus, so it only moves when the burst has been accepted.
+// at a time and offers it burst by burst to the AR arbiter, at most
+// MaxBeats beats and never across 4 KiB. The beat address it holds drives
+// ARADDR while its burst waits on the bus, so it only moves when the burst
+// has been accepted.
 module gw_rdma_req
   import gw_pkg::*;
 #(
-    parameter int unsigned BeatsW = 28
+    parameter int unsigned BeatsW   = 28,
+    parameter int unsigned MaxBeats = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,6 +30,7 @@ module gw_rdma_req
   localparam int unsigned BeatAddrW = AddrW - 5;
   localparam int unsigned PageBeatW = 7;
   localparam int unsigned LenW = 3;
+  localparam logic [PageBeatW-1:0] MaxLen = PageBeatW'(MaxBeats - 1);
 
   typedef enum logic {
     StIdle,
@@ -46,7 +49,7 @@ module gw_rdma_req
   logic   [  PageBeatW:0] page_sum;
 
   assign to_page         = ~cur_beat[PageBeatW-1:0];
-  assign cap             = (to_page[PageBeatW-1:LenW] != '0) ? '1 : to_page[LenW-1:0];
+  assign cap             = (to_page >= MaxLen) ? LenW'(MaxLen) : to_page[LenW-1:0];
   assign fits            = (remaining[BeatsW-1:LenW] == '0) && (remaining[LenW-1:0] <= cap);
   assign burst_len       = fits ? remaining[LenW-1:0] : cap;
   assign burst_beats     = {1'b0, burst_len} + 4'd1;

@@ -480,9 +480,9 @@ module tb_gw_rdma;
     wait_drained(100_000);
     check_outstanding("whole bursts");
 
-    // A message whose first burst is one beat before a page end holds seven
-    // bursts in its 56 reserved beats, and one-beat descriptor reads add two
-    // more, so only the read limit stops the ninth
+    // A message whose first burst is one beat before a page end has more
+    // bursts than reads allowed in its 56 reserved beats, and one-beat
+    // descriptor reads add more, so only the read limit stops the ninth
     slave.max_outstanding = 0;
     for (int i = 0; i < 4; i++) begin
       add_msg(random_base() + 48'hfe0 + addr_t'(i), 33'd3000);

@@ -169,23 +169,13 @@ module gw_rdma_chk
   ) && $stable(
       desc_req_len
   ));
-  // The requester may still read a message request out of the descriptor
-  // beat it holds, so its fields only have to hold while that beat shows
-  // or nothing is stored. A request is only taken in such a cycle.
   a_msg_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
-    msg_req_valid && !msg_req_ready |=> msg_req_valid);
-  a_msg_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || stop)
-    msg_req_valid && !msg_req_ready && (desc_valid || desc_stored == 4'd0)
-    |=> !(desc_valid || desc_stored == 4'd0) || ($stable(
+    msg_req_valid && !msg_req_ready |=> msg_req_valid && $stable(
       msg_req_addr
   ) && $stable(
       msg_req_len
-  )));
-  a_msg_req_taken :
-  assert property (@(posedge clk) disable iff (!rst_n || stop)
-    msg_req_valid && msg_req_ready |-> desc_valid || desc_stored == 4'd0);
+  ));
 
   // Outputs. A descriptor beat can vanish without a handshake, but never
   // changes while it shows.
