@@ -53,8 +53,8 @@ module gw_rdma
   localparam int unsigned LenW = 3;
   localparam int unsigned OutstW = $clog2(MaxReadOutstanding) + 1;
   localparam int unsigned BurstPtrW = $clog2(MaxReadOutstanding);
-  localparam logic [BufAddrW-1:0] MsgFirst = BufAddrW'(DescSlots);
-  localparam logic [BufAddrW-1:0] MsgLast = BufAddrW'(BufDepth - 1);
+  localparam logic [BufAddrW-1:0] MsgLast = BufAddrW'(MsgSlots - 1);
+  localparam logic [BufAddrW-DescPtrW-1:0] DescBase = '1;
 
   // Batch stop. Reads already issued still return and are dropped, even if
   // stop falls before the last of them.
@@ -142,43 +142,19 @@ module gw_rdma
 
   assign desc_info_full = desc_info_count == 2'(DescInfoDepth);
 
-  // Message requests. The next request waits here for the realigner while
-  // the burst cutter reads it.
-  logic                 next_valid;
-  logic [BeatAddrW-1:0] next_start;
-  logic [          4:0] next_offset;
-  logic [          4:0] next_end;
-  logic [MsgBeatsW-1:0] next_beats_m1;
-  logic                 next_pop;
-  logic                 msg_idle;
-  logic                 msg_load;
-  logic [          5:0] offset_m1;
-  logic [         32:0] msg_end;
-  logic [          3:0] desc_stored;
+  // Message requests, one at a time. The realigner holds the request's
+  // shape and the burst cutter its range, and the beat address of the R
+  // side gives read errors their address.
+  logic        align_open;
+  logic        msg_idle;
+  logic        msg_load;
+  logic [ 5:0] offset_m1;
+  logic [32:0] msg_end;
 
   assign offset_m1 = {1'b0, msg_req.addr[4:0]} - 6'd1;
   assign msg_end = msg_req.len + {{27{offset_m1[5]}}, offset_m1};
-  assign msg_req.ready = clear || (!drop && msg_idle && !next_valid);
+  assign msg_req.ready = clear || (!drop && !align_open);
   assign msg_load = msg_req.valid && msg_req.ready && !clear;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      next_valid <= 1'b0;
-    end else if (msg_load) begin
-      next_valid <= 1'b1;
-    end else if (next_pop) begin
-      next_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (msg_load) begin
-      next_start    <= msg_req.addr[AddrW-1:5];
-      next_offset   <= msg_req.addr[4:0];
-      next_end      <= msg_end[4:0];
-      next_beats_m1 <= msg_end[32:5];
-    end
-  end
 
   logic [BeatAddrW-1:0] msg_burst_addr;
   logic [     LenW-1:0] msg_burst_len;
@@ -307,8 +283,10 @@ module gw_rdma
   logic     [DescPtrW-1:0] desc_rd_ptr;
   logic     [BufAddrW-1:0] msg_wr_ptr;
   logic     [BufAddrW-1:0] msg_rd_ptr;
+  logic     [         3:0] desc_stored;
   logic     [         5:0] msg_stored;
-  logic     [         1:0] resp_flags  [BufDepth];
+  logic     [         1:0] desc_flags  [DescSlots];
+  logic                    msg_flags   [ MsgSlots];
 
   // Buffer port. R writes win, and the readers share the other cycles. The
   // read data belongs to the reader that read in the last cycle, and any
@@ -316,6 +294,7 @@ module gw_rdma
   logic                    port_valid;
   rd_dest_e                port_dest;
   logic     [         1:0] read_resp;
+  logic                    read_err;
   logic                    buf_write;
   logic                    desc_write;
   logic                    msg_write;
@@ -339,7 +318,7 @@ module gw_rdma
 
   // A reader that takes its beat this cycle reads the next one at once
   assign desc_head = desc_rd_ptr + DescPtrW'(desc_fire);
-  assign msg_head = !msg_pop ? msg_rd_ptr : (msg_rd_ptr == MsgLast) ? MsgFirst : msg_rd_ptr + 1'b1;
+  assign msg_head = !msg_pop ? msg_rd_ptr : (msg_rd_ptr == MsgLast) ? '0 : msg_rd_ptr + 1'b1;
   assign desc_want  = !clear && (desc_stored > 4'(desc_fire))
                       && (desc_info_count > 2'(desc_info_pop));
   assign msg_want = !clear && (msg_stored > 6'(msg_pop)) && align_want;
@@ -349,9 +328,9 @@ module gw_rdma
 
   always_comb begin
     if (buf_write) begin
-      buf_addr = (head_dest == RdDestDesc) ? BufAddrW'(desc_wr_ptr) : msg_wr_ptr;
+      buf_addr = (head_dest == RdDestDesc) ? {DescBase, desc_wr_ptr} : msg_wr_ptr;
     end else if (desc_read) begin
-      buf_addr = BufAddrW'(desc_head);
+      buf_addr = {DescBase, desc_head};
     end else begin
       buf_addr = msg_head;
     end
@@ -369,12 +348,22 @@ module gw_rdma
       .rdata(buf_rdata)
   );
 
+  // Responses of the stored beats. A message beat only needs its error
+  // flag, since its read error is reported as it arrives.
   always_ff @(posedge clk) begin
-    if (buf_write) begin
-      resp_flags[buf_addr] <= m_axi_rresp;
+    if (desc_write) begin
+      desc_flags[desc_wr_ptr] <= m_axi_rresp;
+    end
+    if (msg_write) begin
+      msg_flags[msg_wr_ptr] <= m_axi_rresp[1];
+    end
+    if (desc_read) begin
+      read_resp <= desc_flags[desc_head];
+    end
+    if (msg_read) begin
+      read_err <= msg_flags[msg_head];
     end
     if (buf_read) begin
-      read_resp <= resp_flags[buf_addr];
       port_dest <= desc_read ? RdDestDesc : RdDestPad;
     end
   end
@@ -395,8 +384,8 @@ module gw_rdma
       desc_wr_ptr   <= '0;
       desc_rd_ptr   <= '0;
       desc_stored   <= '0;
-      msg_wr_ptr    <= MsgFirst;
-      msg_rd_ptr    <= MsgFirst;
+      msg_wr_ptr    <= '0;
+      msg_rd_ptr    <= '0;
       msg_stored    <= '0;
       desc_reserved <= '0;
       msg_reserved  <= '0;
@@ -407,7 +396,7 @@ module gw_rdma
       end
       desc_rd_ptr <= desc_head;
       if (msg_write) begin
-        msg_wr_ptr <= (msg_wr_ptr == MsgLast) ? MsgFirst : msg_wr_ptr + 1'b1;
+        msg_wr_ptr <= (msg_wr_ptr == MsgLast) ? '0 : msg_wr_ptr + 1'b1;
       end
       msg_rd_ptr <= msg_head;
       desc_stored <= desc_stored + 4'(desc_write) - 4'(desc_fire);
@@ -464,31 +453,59 @@ module gw_rdma
   // Message output
   logic align_idle;
 
-  gw_rdma_align #(
-      .BeatsW(MsgBeatsW)
-  ) u_align (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .flush        (clear),
-      .beat_valid   (port_valid && port_dest == RdDestPad),
-      .beat_data    (buf_rdata),
-      .beat_resp    (read_resp),
-      .beat_done    (msg_pop),
-      .want_beat    (align_want),
-      .info_valid   (next_valid),
-      .info_offset  (next_offset),
-      .info_end     (next_end),
-      .info_beats_m1(next_beats_m1),
-      .info_start   (next_start),
-      .info_pop     (next_pop),
-      .out          (msg),
-      .rd_err       (rd_err),
-      .rd_err_resp  (rd_err_resp),
-      .rd_err_addr  (rd_err_addr),
-      .idle         (align_idle)
+  gw_rdma_align u_align (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (clear),
+      .load       (msg_load),
+      .load_offset(msg_req.addr[4:0]),
+      .load_end   (msg_end[4:0]),
+      .open       (align_open),
+      .beat_valid (port_valid && port_dest == RdDestPad),
+      .beat_data  (buf_rdata),
+      .beat_err   (read_err),
+      .beat_last  (msg_idle && msg_reserved == 6'd1),
+      .beat_done  (msg_pop),
+      .want_beat  (align_want),
+      .out        (msg),
+      .idle       (align_idle)
   );
 
-  assign empty = msg_idle && !next_valid && !desc_second && desc_info_count == '0 && !ar_pending
+  // Read errors of message beats, reported as they arrive. The beat address
+  // follows the written beats, and the response and address are only valid
+  // while rd_err is high.
+  logic [BeatAddrW-1:0] r_beat_addr;
+  logic                 r_fresh;
+
+  always_ff @(posedge clk) begin
+    if (msg_load) begin
+      r_beat_addr <= msg_req.addr[AddrW-1:5];
+    end else if (msg_write && !r_fresh) begin
+      r_beat_addr <= r_beat_addr + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_fresh <= 1'b0;
+      rd_err  <= 1'b0;
+    end else begin
+      if (msg_load) begin
+        r_fresh <= 1'b1;
+      end else if (msg_write) begin
+        r_fresh <= 1'b0;
+      end
+      rd_err <= msg_write && m_axi_rresp[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rd_err_resp <= m_axi_rresp;
+  end
+
+  assign rd_err_addr = {r_beat_addr, 5'b0};
+
+  assign empty = msg_idle && !desc_second && desc_info_count == '0 && !ar_pending
                  && outstanding == '0 && desc_stored == '0 && msg_stored == '0 && align_idle;
 
 endmodule

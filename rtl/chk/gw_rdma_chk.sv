@@ -142,7 +142,7 @@ module gw_rdma_chk
       desc_read
   ) && $past(
       buf_addr
-  ) == {3'b000, desc_rd_ptr});
+  ) == {3'b111, desc_rd_ptr});
   a_msg_beat :
   assert property (@(posedge clk) disable iff (!rst_n || stop) align_beat |-> $past(
       msg_read
