@@ -142,10 +142,13 @@ module gw_rdma
 
   assign desc_info_full = desc_info_count == 2'(DescInfoDepth);
 
-  // Message requests, one at a time. The realigner holds the request's
-  // shape and the burst cutter its range, and the beat address of the R
-  // side gives read errors their address.
+  // Message requests. The realigner holds the shape of a request and the
+  // burst cutter its range. The next request is taken once every beat of
+  // the open one is stored, so the R side follows the beat address of one
+  // request at a time for its read errors.
   logic        align_open;
+  logic        align_waiting;
+  logic        msg_arrived;
   logic        msg_idle;
   logic        msg_load;
   logic [ 5:0] offset_m1;
@@ -153,7 +156,7 @@ module gw_rdma
 
   assign offset_m1 = {1'b0, msg_req.addr[4:0]} - 6'd1;
   assign msg_end = msg_req.len + {{27{offset_m1[5]}}, offset_m1};
-  assign msg_req.ready = clear || (!drop && !align_open);
+  assign msg_req.ready = clear || (!drop && (!align_open || (!align_waiting && msg_arrived)));
   assign msg_load = msg_req.valid && msg_req.ready && !clear;
 
   logic [BeatAddrW-1:0] msg_burst_addr;
@@ -453,6 +456,8 @@ module gw_rdma
   // Message output
   logic align_idle;
 
+  assign msg_arrived = msg_idle && msg_reserved == msg_stored;
+
   gw_rdma_align u_align (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -460,11 +465,13 @@ module gw_rdma
       .load       (msg_load),
       .load_offset(msg_req.addr[4:0]),
       .load_end   (msg_end[4:0]),
+      .load_left  (msg_stored - 6'(msg_pop)),
       .open       (align_open),
+      .waiting    (align_waiting),
       .beat_valid (port_valid && port_dest == RdDestPad),
       .beat_data  (buf_rdata),
       .beat_err   (read_err),
-      .beat_last  (msg_idle && msg_reserved == 6'd1),
+      .last_alone (msg_idle && msg_reserved == 6'd1),
       .beat_done  (msg_pop),
       .want_beat  (align_want),
       .out        (msg),

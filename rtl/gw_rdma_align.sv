@@ -3,7 +3,8 @@
 // port, so only one lane is selected at a time. With the stream starting at
 // byte s of a lane, the upper bytes of every lane wait in a 24-bit holding
 // register and are completed by the low s bytes of the next lane, which can
-// be the first lane of the next beat.
+// be the first lane of the next beat. One more request can wait behind the
+// open one once every beat of the open one is stored.
 module gw_rdma_align
   import gw_pkg::*;
 (
@@ -11,17 +12,21 @@ module gw_rdma_align
     input logic rst_n,
     input logic flush,
 
-    // Request, taken only while no other is open
+    // Requests. A request taken while another is open waits, and load_left
+    // then counts the beats of the open one still stored.
     input  logic       load,
     input  logic [4:0] load_offset,
     input  logic [4:0] load_end,
+    input  logic [5:0] load_left,
     output logic       open,
+    output logic       waiting,
 
-    // Oldest stored beat of the request, valid while it sits on the read port
+    // Oldest stored beat, valid while it sits on the read port. last_alone
+    // marks the last beat of a request that has none waiting behind it.
     input  logic  beat_valid,
     input  data_t beat_data,
     input  logic  beat_err,
-    input  logic  beat_last,
+    input  logic  last_alone,
     output logic  beat_done,
     output logic  want_beat,
 
@@ -40,11 +45,16 @@ module gw_rdma_align
   logic [LaneW-1:0] lane;
   logic [      1:0] shift;
   logic [      4:0] end_pos;
+  logic [      4:0] wait_offset;
+  logic [      4:0] wait_end;
+  logic [      5:0] left;
+  logic             beat_last;
   logic             last_lane;
   logic             tail_word;
   logic             prime;
   logic [      2:0] last_bytes;
 
+  assign beat_last  = waiting ? (left == 6'd1) : last_alone;
   assign last_lane  = beat_last && (lane == end_pos[4:2]);
   assign last_bytes = {1'b0, end_pos[1:0] - shift} + 3'd1;
 
@@ -89,28 +99,39 @@ module gw_rdma_align
   assign window_pos = shift - 2'd1;
   assign merged     = window[8*window_pos+:32];
 
-  // Request state
+  // Request state. A request taken as the open one finishes goes straight
+  // in, otherwise it waits.
+  logic take_now;
+  logic take_later;
+  logic switch_over;
+
+  assign take_now    = load && (!open || (word_last && !waiting));
+  assign take_later  = load && !take_now;
+  assign switch_over = word_last && waiting;
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       open         <= 1'b0;
+      waiting      <= 1'b0;
       tail_pending <= 1'b0;
-    end else if (load) begin
-      open <= 1'b1;
-    end else if (tail_step) begin
-      open         <= 1'b0;
-      tail_pending <= 1'b0;
-    end else if (lane_step && last_lane) begin
-      open         <= tail_word;
-      tail_pending <= tail_word;
+    end else begin
+      open         <= (open && !word_last) || load || waiting;
+      waiting      <= take_later || (waiting && !word_last);
+      tail_pending <= closing || (tail_pending && !tail_step);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (load) begin
+    if (take_now) begin
       fresh   <= 1'b1;
       lane    <= load_offset[4:2];
       shift   <= load_offset[1:0];
       end_pos <= load_end;
+    end else if (switch_over) begin
+      fresh   <= 1'b1;
+      lane    <= wait_offset[4:2];
+      shift   <= wait_offset[1:0];
+      end_pos <= wait_end;
     end else if (lane_step) begin
       fresh <= 1'b0;
       lane  <= lane + 1'b1;
@@ -118,6 +139,13 @@ module gw_rdma_align
     if (lane_step) begin
       held     <= lane_data[31:8];
       held_err <= beat_err;
+    end
+    if (take_later) begin
+      wait_offset <= load_offset;
+      wait_end    <= load_end;
+      left        <= load_left;
+    end else if (beat_done) begin
+      left <= left - 1'b1;
     end
   end
 

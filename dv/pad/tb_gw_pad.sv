@@ -13,6 +13,7 @@ module tb_gw_pad;
     addr_t       chain_addr;
     slot_t       slot;
     logic        batch_last;
+    longint      reads_before;
   } job_t;
 
   typedef struct {
@@ -248,7 +249,11 @@ module tb_gw_pad;
     return w;
   endfunction
 
-  // Reads as the descriptor unit would issue them for a job
+  // Reads as the descriptor unit would issue them for a job. Like the
+  // descriptor unit, the job only goes out once all its reads are taken.
+  longint reads_pushed;
+  longint reads_taken;
+
   function automatic void add_job(job_t j);
     req_t r;
     if (j.kind == JobMessage) begin
@@ -265,6 +270,8 @@ module tb_gw_pad;
       r.len  = 33'(64 * j.blocks);
       req_todo.push_back(r);
     end
+    reads_pushed += (j.kind == JobContinue) ? 2 : longint'(j.len != 0);
+    j.reads_before = reads_pushed;
     job_todo.push_back(j);
   endfunction
 
@@ -307,6 +314,8 @@ module tb_gw_pad;
       msg_req.valid <= 1'b0;
     end else if (cfg.stop) begin
       req_todo.delete();
+      reads_pushed = 0;
+      reads_taken  = 0;
       msg_req.valid <= stop_probe && chance(50);
       msg_req.addr  <= {16'($urandom), $urandom};
       msg_req.len   <= 33'($urandom_range(3000, 1));
@@ -314,6 +323,9 @@ module tb_gw_pad;
         fail("read request not taken during stop");
       end
     end else if (!msg_req.valid || msg_req.ready) begin
+      if (msg_req.valid) begin
+        reads_taken++;
+      end
       if (req_todo.size() != 0 && chance(req_pct)) begin
         req_cur = req_todo.pop_front();
         msg_req.valid <= 1'b1;
@@ -345,7 +357,9 @@ module tb_gw_pad;
         pending.push_back('{job_cur, 0});
       end
       if (!job.valid || job.ready) begin
-        if (job_todo.size() != 0 && chance(job_pct)) begin
+        if (job_todo.size() != 0 && reads_taken >= job_todo[0].reads_before && chance(
+                job_pct
+            )) begin
           job_cur = job_todo.pop_front();
           job.valid      <= 1'b1;
           job.kind       <= job_cur.kind;
@@ -530,6 +544,8 @@ module tb_gw_pad;
     stop_probe    = 1'b0;
     next_slot     = '0;
     words_checked = 0;
+    reads_pushed  = 0;
+    reads_taken   = 0;
     wait_cycles(5);
     rst_n <= 1'b1;
     wait_cycles(2);
