@@ -136,9 +136,10 @@ In normal operation a batch goes through these steps.
    still being read and hashed. In row-major layout most padding rows go
    first and up to 18 are held back for the end. In column-major layout the
    tiles that hold only padding rows go first.
-6. gw_rdma reads each message and realigns its bytes, gw_pad pads it and
-   gw_sched and gw_round hash it one block at a time. Each round produces a
-   row record, and each block ends with a finalization record.
+6. gw_rdma reads each message and hands it to gw_pad as 32-bit words, one
+   a cycle at most. gw_pad pads it and gw_sched and gw_round hash it one
+   block at a time. Each round produces a row record, and each block ends
+   with a finalization record.
 7. gw_decomp turns each row record into 49 groups of 8 cells, one a cycle
    (one every two cycles in Goldilocks), and sends the lookups of each group
    to gw_mult, which counts them.

@@ -304,12 +304,13 @@ module gw_mult_chk
   a_grant :
   assert property (@(posedge clk) disable iff (!rst_n) grants_ok(grant, queued));
 
-  // Clearing after reset
+  // Clearing after reset. A batch stop during the pass still takes and drops
+  // events.
   a_clearing_blocks :
-  assert property (@(posedge clk) disable iff (!rst_n) !(clearing && lkp_ready));
+  assert property (@(posedge clk) disable iff (!rst_n) !(clearing && lkp_ready && !stop_prev));
 
   a_clearing_no_event :
-  assert property (@(posedge clk) disable iff (!rst_n) !(clearing && lkp_fire));
+  assert property (@(posedge clk) disable iff (!rst_n) !(clearing && lkp_fire && !stop_prev));
 
   // Multiply-reduce traffic only in the encoding pass
   a_req_in_pass :
