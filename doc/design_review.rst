@@ -4,10 +4,10 @@ Design review
 The architecture plan was reviewed before design work by working concrete
 cases through it, recomputing its budgets, and keeping only faults that could
 be shown with a failing case. Each fault below changed the plan, and no
-requirement was eased. DR-12 to DR-15 came from later cases, and DR-16 and DR-17
-from the rework of the units for area. They were reviewed the same way. The last column names the tests of ``make test`` and the make
-targets that cover each fault. Where a run does not exist yet, the entry says
-so.
+requirement was eased. DR-12 to DR-15 came from later cases, and DR-16 and
+DR-17 from the rework of the units for area. They were reviewed the same way.
+The last column names the tests of ``make test`` and the make targets that
+cover each fault. Where a run does not exist yet, the entry says so.
 
 .. list-table::
    :header-rows: 1
@@ -180,22 +180,24 @@ so.
        OpenSSL)
    * - DR-17
      - high
-     - A 4 KiB message at an odd offset, then a 55-byte message. gw_rdma
-       offers word 0 of the next block straight from the read-buffer macro
-       output, and gw_pad takes it about 2,400 cycles later. Meanwhile
-       gw_desc reads a descriptor (or an R beat is written) through the same
-       one-port macro, the output changes, and gw_pad takes descriptor bytes
-       as message word 0. A realigner read in the middle of gw_desc's parse
-       corrupts the descriptor the same way.
-     - gw_rdma registers the 32-bit word it offers, tracks which beat the
-       macro output holds and invalidates it on any other access. The
-       realigner and gw_desc re-read their beat before using it again.
-     - ``top_dr17_desc_interleave`` (messages of about 4 KiB and short ones
-       at odd offsets in batches of 18 to 25 entries behind one doorbell,
-       random R delays, W ready half the time and slow B, with descriptor
-       lines read between message reads). The gw_rdma unit test that holds
-       the consumer across descriptor reads and R writes does not exist
-       yet.
+     - A 4 KiB message at an odd offset is followed by a 55-byte message.
+       gw_rdma offers the first word of the next block straight from the
+       read buffer's output, and gw_pad takes it much later. Meanwhile a
+       descriptor read or an R write uses the one-port buffer, the output
+       changes, and gw_pad takes descriptor bytes as message data. A message
+       read in the middle of a descriptor parse corrupts the descriptor the
+       same way.
+     - gw_rdma registers the message word it offers and tracks which beat
+       the buffer output holds. Any other access takes it away, so the
+       realigner and the descriptor output read their beat again before
+       using it, and gw_desc uses a descriptor beat only in the cycle of its
+       handshake.
+     - ``rdma_stall`` (the message consumer held off across about 2,000
+       descriptor beats and 3,200 R writes), ``top_dr17_desc_interleave``
+       (messages of about 4 KiB and short ones at odd offsets in batches of
+       18 to 25 entries behind one doorbell, random R delays, W ready half
+       the time and slow B, with descriptor lines read between message
+       reads)
 
 Two notes from the review are not faults. Heights below 65 hold only an
 empty batch, and the column-major write ceiling with two-beat bursts is about
