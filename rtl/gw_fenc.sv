@@ -1,8 +1,9 @@
 // Field encoder. Eight lanes turn a group of 16-bit trace cells into one
-// 256-bit beat of 32-bit BabyBear or KoalaBear elements, or into two beats of
-// 64-bit Goldilocks elements, through a three-stage pipeline that holds every
-// stage while the beat register waits. The multiplicity counts go through a
-// separate multiply-reduce pipeline that never stalls.
+// 256-bit beat of 32-bit BabyBear or KoalaBear elements in the same cycle, and
+// the beat register is the only stage. A Goldilocks group leaves as two beats
+// of 64-bit elements, so it stays on offer until its second half is loaded.
+// The multiplicity counts go through a separate multiply-reduce pipeline that
+// never stalls.
 module gw_fenc
   import gw_pkg::*;
 (
@@ -15,96 +16,71 @@ module gw_fenc
     output logic               empty
 );
 
+  localparam int unsigned ElementW = 32;
   localparam int unsigned NarrowBytes = 4;
-  localparam int unsigned WideBytes = 8;
   localparam int unsigned WideCells = GroupCells / 2;
 
-  logic                   koala;
-  logic                   goldilocks;
-  logic                   montgomery;
+  // Every element is below 2^31, so bit 31 of each is never stored
+  typedef logic [ElementW-2:0] element_t;
 
-  logic                   out_free;
-  logic                   last_part;
-  logic                   advance;
-  logic                   s1_valid;
-  logic  [GroupCells-1:0] s1_mask;
-  logic                   s2_valid;
-  logic                   s2_half;
-  logic  [GroupCells-1:0] s2_mask;
-  logic                   s3_valid;
-  logic  [          31:0] encoded    [GroupCells];
-  cell_t                  held       [GroupCells];
-  data_t                  next_data;
-  strb_t                  next_strb;
-  data_t                  beat_data;
-  strb_t                  beat_strb;
-  logic                   redc_idle;
+  logic                      koala;
+  logic                      goldilocks;
+  logic                      montgomery;
+
+  logic                      out_free;
+  logic                      last_part;
+  logic                      beat_valid;
+  logic                      second_half;
+  element_t                  encoded     [GroupCells];
+  element_t                  next_data   [GroupCells];
+  logic     [GroupCells-1:0] next_strb;
+  element_t                  beat_data   [GroupCells];
+  logic     [GroupCells-1:0] beat_strb;
+  logic                      redc_idle;
 
   assign koala       = cfg.field == FieldKoalaBear;
   assign goldilocks  = cfg.field == FieldGoldilocks;
   assign montgomery  = cfg.encoding == EncMontgomery && !goldilocks;
 
-  // Stage control
-  assign out_free    = !s3_valid || beat.ready;
-  assign last_part   = !goldilocks || s2_half;
-  assign advance     = out_free && (!s2_valid || last_part);
+  // Beat control
+  assign out_free    = !beat_valid || beat.ready;
+  assign last_part   = !goldilocks || second_half;
 
   // Batch stop drops whatever arrives
-  assign cells.ready = advance || cfg.stop;
+  assign cells.ready = (out_free && last_part) || cfg.stop;
 
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.stop) begin
-      s1_valid <= 1'b0;
-      s2_valid <= 1'b0;
-      s2_half  <= 1'b0;
-      s3_valid <= 1'b0;
-    end else begin
-      if (advance) begin
-        s1_valid <= cells.valid;
-        s2_valid <= s1_valid;
+      beat_valid  <= 1'b0;
+      second_half <= 1'b0;
+    end else if (out_free) begin
+      beat_valid <= cells.valid;
+      if (cells.valid && goldilocks) begin
+        second_half <= !second_half;
       end
-      if (out_free) begin
-        s3_valid <= s2_valid;
-        if (s2_valid) begin
-          s2_half <= goldilocks && !s2_half;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      s1_mask <= cells.mask;
-      s2_mask <= s1_mask;
     end
   end
 
   // Lanes
   for (genvar i = 0; i < GroupCells; i++) begin : g_lane
     gw_fenc_lane u_lane (
-        .clk       (clk),
-        .advance   (advance),
         .koala     (koala),
         .montgomery(montgomery),
         .value     (cells.cells[i]),
-        .encoded   (encoded[i]),
-        .held      (held[i])
+        .encoded   (encoded[i])
     );
   end
 
-  // Beat register
+  // Beat register, with a Goldilocks cell in the even lanes and zeros in the
+  // odd lanes above it
   always_comb begin
-    next_data = '0;
-    next_strb = '0;
-    if (goldilocks) begin
-      for (int j = 0; j < WideCells; j++) begin
-        next_data[64*j+:64]               = 64'(held[WideCells*s2_half+j]);
-        next_strb[WideBytes*j+:WideBytes] = {WideBytes{s2_mask[WideCells*s2_half+j]}};
-      end
-    end else begin
-      for (int i = 0; i < GroupCells; i++) begin
-        next_data[32*i+:32]                   = encoded[i];
-        next_strb[NarrowBytes*i+:NarrowBytes] = {NarrowBytes{s2_mask[i]}};
+    for (int i = 0; i < GroupCells; i++) begin
+      if (goldilocks) begin
+        next_data[i] = (i % 2 == 0) ? element_t'(cells.cells[WideCells*second_half+i/2]) : '0;
+        next_strb[i] = cells.mask[WideCells*second_half+i/2];
+      end else begin
+        next_data[i] = encoded[i];
+        next_strb[i] = cells.mask[i];
       end
     end
   end
@@ -116,9 +92,14 @@ module gw_fenc
     end
   end
 
-  assign beat.valid = s3_valid;
-  assign beat.data = beat_data;
-  assign beat.strb = beat_strb;
+  assign beat.valid = beat_valid;
+
+  always_comb begin
+    for (int i = 0; i < GroupCells; i++) begin
+      beat.data[ElementW*i+:ElementW]       = {1'b0, beat_data[i]};
+      beat.strb[NarrowBytes*i+:NarrowBytes] = {NarrowBytes{beat_strb[i]}};
+    end
+  end
 
   // Count encoding
   assign redc.req_ready = 1'b1;
@@ -136,6 +117,6 @@ module gw_fenc
       .idle     (redc_idle)
   );
 
-  assign empty = !s1_valid && !s2_valid && !s3_valid && redc_idle;
+  assign empty = !beat_valid && redc_idle;
 
 endmodule

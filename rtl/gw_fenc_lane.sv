@@ -1,127 +1,144 @@
-// One trace-cell lane of the field encoder. The Montgomery form x * 2^32 mod p
-// of a 16-bit cell uses the closed form of the Field encodings section: with
-// 2x = dq + s (d = 15 for BabyBear, 127 for KoalaBear) it is
-// s * 2^k - (q * 2^w + s), or p - q * 2^w when s is 0. The first stage finds q
-// by a reciprocal multiply, the second takes s from the low bits and the third
-// does the one subtraction, so canonical and Montgomery cells see the same
-// latency.
+// One trace-cell lane of the field encoder, all combinational. The Montgomery
+// form x * 2^32 mod p of a 16-bit cell is the closed form of the Field
+// encodings section, rearranged so that the quotient never appears: we find
+// s = 2x mod d straight from an end-around-carry sum of the cell's chunks, and
+// one 18-bit carry-propagate add gives the low bits of the result.
 module gw_fenc_lane
   import gw_pkg::*;
 (
-    input  logic         clk,
-    input  logic         advance,
     input  logic         koala,
     input  logic         montgomery,
     input  cell_t        value,
-    output logic  [31:0] encoded,
-    output cell_t        held
+    output logic  [30:0] encoded
 );
 
-  // y + 1 = 2x + 1 times the reciprocal, taken at bit 22: 0x44444 / 2^22 for
-  // 1/15 and 0x8102 / 2^22 for 1/127. The error term stays below one for
-  // every 17-bit y, so the quotient is exact.
-  localparam int unsigned ProductW = 36;
-  localparam int unsigned QuotientLsb = 22;
-  localparam int unsigned QuotientW = 14;
-  localparam int unsigned BabyBearRemW = 4;
-  localparam int unsigned KoalaBearRemW = 7;
-  localparam int unsigned BabyBearShift = 27;
-  localparam int unsigned KoalaBearShift = 24;
+  // With d = 2^w - 1 (15 or 127) and p = d * 2^k + 1, let t be 2x mod d taken
+  // in [1, d], so t = d when d divides 2x. Then x * 2^32 mod p equals
+  // (t - 1) * 2^k + 2^k - e with e = (2^(w+1) * x - t) / d, and 1 <= e < 2^18.
+  // The division is exact, so it is a product with d^-1 = -E mod 2^18 (E is
+  // 0x11111 or 0x4081), and -e mod 2^18 = x * 2^(w+1) * E - t * E. Bits 18 to
+  // k - 1 of 2^k - e are all ones. A zero cell has no t in [1, d]. Its low
+  // bits come out zero anyway, so only the high bits are cleared.
+  localparam int unsigned LowW = 18;
+  localparam int unsigned TopW = 7;
+  localparam int unsigned OnesW = 6;
+  localparam int unsigned HighW = TopW + OnesW;
+  localparam int unsigned BabyBearW = 4;
+  localparam int unsigned KoalaBearW = 7;
 
-  typedef logic [ProductW-1:0] product_t;
-  typedef logic [QuotientW-1:0] quotient_t;
+  typedef logic [LowW-1:0] low_t;
+  typedef logic [BabyBearW-1:0] nibble_t;
+  typedef logic [KoalaBearW-1:0] chunk_t;
 
-  function automatic void csa(input product_t a, input product_t b, input product_t c,
-                              output product_t sum, output product_t carry);
+  // Sums modulo 2^w - 1: the carry out of the top bit weighs 2^w = 1, so it
+  // wraps around to bit 0
+  function automatic void csa_nibble(input nibble_t a, input nibble_t b, input nibble_t c,
+                                     output nibble_t sum, output nibble_t carry);
+    nibble_t major;
+    sum   = a ^ b ^ c;
+    major = (a & b) | (a & c) | (b & c);
+    carry = {major[BabyBearW-2:0], major[BabyBearW-1]};
+  endfunction
+
+  function automatic void csa_chunk(input chunk_t a, input chunk_t b, input chunk_t c,
+                                    output chunk_t sum, output chunk_t carry);
+    chunk_t major;
+    sum   = a ^ b ^ c;
+    major = (a & b) | (a & c) | (b & c);
+    carry = {major[KoalaBearW-2:0], major[KoalaBearW-1]};
+  endfunction
+
+  // Both sums are formed at once and the carry out picks one, so the wrap
+  // costs a multiplexer rather than a second add
+  function automatic nibble_t wrap_nibble(input nibble_t a, input nibble_t b);
+    logic [BabyBearW:0] plain;
+    nibble_t plus_one;
+    plain    = {1'b0, a} + {1'b0, b};
+    plus_one = a + b + nibble_t'(1);
+    return plain[BabyBearW] ? plus_one : plain[BabyBearW-1:0];
+  endfunction
+
+  function automatic chunk_t wrap_chunk(input chunk_t a, input chunk_t b);
+    logic [KoalaBearW:0] plain;
+    chunk_t plus_one;
+    plain    = {1'b0, a} + {1'b0, b};
+    plus_one = a + b + chunk_t'(1);
+    return plain[KoalaBearW] ? plus_one : plain[KoalaBearW-1:0];
+  endfunction
+
+  function automatic void csa(input low_t a, input low_t b, input low_t c, output low_t sum,
+                              output low_t carry);
     sum   = a ^ b ^ c;
     carry = ((a & b) | (a & c) | (b & c)) << 1;
   endfunction
 
-  product_t                      odd;
-  product_t                      term       [5];
-  product_t                      sum1;
-  product_t                      carry1;
-  product_t                      sum2;
-  product_t                      carry2;
-  product_t                      sum3;
-  product_t                      carry3;
-  product_t                      product;
+  nibble_t             nibble_sum1;
+  nibble_t             nibble_carry1;
+  nibble_t             nibble_sum2;
+  nibble_t             nibble_carry2;
+  nibble_t             residue15;
+  nibble_t             twice15;
+  chunk_t              chunk_sum;
+  chunk_t              chunk_carry;
+  chunk_t              residue127;
+  chunk_t              twice127;
 
-  quotient_t                     quotient1;
-  cell_t                         cell1;
-  quotient_t                     quotient2;
-  logic      [KoalaBearRemW-1:0] remainder2;
-  cell_t                         cell2;
+  low_t                term          [4];
+  low_t                pattern;
+  low_t                sum1;
+  low_t                carry1;
+  low_t                sum2;
+  low_t                carry2;
+  low_t                sum3;
+  low_t                carry3;
+  low_t                low;
+  logic    [ TopW-1:0] top;
+  logic    [ TopW-1:0] top_minus_one;
+  logic    [HighW-1:0] high;
 
-  logic      [             30:0] minuend;
-  logic      [             17:0] subtrahend;
-  logic      [KoalaBearRemW-1:0] remainder;
-
-  // Stage 1: quotient
+  // 2x mod 15 and mod 127, where doubling is a rotate by one place
   always_comb begin
-    odd = ProductW'({value, 1'b1});
+    csa_nibble(value[3:0], value[7:4], value[11:8], nibble_sum1, nibble_carry1);
+    csa_nibble(nibble_sum1, nibble_carry1, value[15:12], nibble_sum2, nibble_carry2);
+    residue15 = wrap_nibble(nibble_sum2, nibble_carry2);
+    twice15   = {residue15[BabyBearW-2:0], residue15[BabyBearW-1]};
+
+    csa_chunk(value[6:0], value[13:7], chunk_t'(value[15:14]), chunk_sum, chunk_carry);
+    residue127 = wrap_chunk(chunk_sum, chunk_carry);
+    twice127   = {residue127[KoalaBearW-2:0], residue127[KoalaBearW-1]};
+  end
+
+  // Low bits: x * 2^(w+1) * E - t * E, where t * E is t repeated every w bits
+  always_comb begin
     if (koala) begin
-      term[0] = odd << 1;
-      term[1] = odd << 8;
-      term[2] = odd << 15;
+      term[0] = low_t'(value) << 8;
+      term[1] = low_t'(value) << 15;
+      term[2] = '0;
       term[3] = '0;
-      term[4] = '0;
+      pattern = {twice127[3:0], twice127, twice127};
+      top     = twice127;
     end else begin
-      term[0] = odd << 2;
-      term[1] = odd << 6;
-      term[2] = odd << 10;
-      term[3] = odd << 14;
-      term[4] = odd << 18;
+      term[0] = low_t'(value) << 5;
+      term[1] = low_t'(value) << 9;
+      term[2] = low_t'(value) << 13;
+      term[3] = low_t'(value) << 17;
+      pattern = {twice15[1:0], {4{twice15}}};
+      top     = {twice15, 3'b000};
     end
+
+    // The late pattern goes in last, and its +1 takes the free carry bit
     csa(term[0], term[1], term[2], sum1, carry1);
     csa(sum1, carry1, term[3], sum2, carry2);
-    csa(sum2, carry2, term[4], sum3, carry3);
-    product = sum3 + carry3;
+    csa(sum2, carry2, ~pattern, sum3, carry3);
+    low = sum3 + (carry3 | low_t'(1));
   end
 
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      quotient1 <= product[QuotientLsb+:QuotientW];
-      cell1     <= value;
-    end
-  end
-
-  // Stage 2: remainder from the low bits, since s = (y + q) mod 2^w
+  // High bits: t - 1 in bits 30 to k, then ones down to bit 18. The BabyBear
+  // t sits three places up, so the same decrement fills bits 26 to 24.
   always_comb begin
-    remainder = {cell1[KoalaBearRemW-2:0], 1'b0} + quotient1[KoalaBearRemW-1:0];
-    if (!koala) begin
-      remainder[KoalaBearRemW-1:BabyBearRemW] = '0;
-    end
+    top_minus_one = top - 1'b1;
+    high          = (value != '0) ? {top_minus_one, {OnesW{1'b1}}} : '0;
+    encoded       = montgomery ? {high, low} : 31'(value);
   end
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      quotient2  <= quotient1;
-      remainder2 <= remainder;
-      cell2      <= cell1;
-    end
-  end
-
-  // Stage 3: one subtraction
-  always_comb begin
-    if (koala) begin
-      subtrahend = {quotient2[10:0], remainder2};
-      if (remainder2 != '0) begin
-        minuend = {remainder2, KoalaBearShift'(0)};
-      end else begin
-        minuend = (cell2 != '0) ? KoalaBearP[30:0] : '0;
-      end
-    end else begin
-      subtrahend = {quotient2, remainder2[BabyBearRemW-1:0]};
-      if (remainder2 != '0) begin
-        minuend = {remainder2[BabyBearRemW-1:0], BabyBearShift'(0)};
-      end else begin
-        minuend = (cell2 != '0) ? BabyBearP[30:0] : '0;
-      end
-    end
-    encoded = montgomery ? 32'(minuend - 31'(subtrahend)) : 32'(cell2);
-  end
-
-  assign held = cell2;
 
 endmodule
