@@ -1,7 +1,8 @@
 // Montgomery multiply-reduce for the multiplicity counts. A count c leaves
 // Latency cycles after it enters as REDC(c * (R^2 mod p)) = c * 2^32 mod p,
-// canonical, with its tag. Every product is a constant multiply written as a
-// carry-save sum of shifted copies, and each stage resolves at most 32 bits
+// canonical, with its tag. Both moduli are 1 mod 2^24, so the reduction runs
+// as two steps of 24 and 8 bits whose m needs no multiply, and every product
+// is a carry-save sum of shifted copies. Each stage resolves at most 32 bits
 // with one carry-propagate add, so the pipeline takes one operand a cycle and
 // never stalls.
 module gw_fenc_redc
@@ -25,7 +26,13 @@ module gw_fenc_redc
   localparam int unsigned BabyBearK = 27;
   localparam int unsigned KoalaBearK = 24;
 
+  localparam int unsigned FirstShift = 24;
+  localparam int unsigned SecondShift = 8;
+  localparam int unsigned FirstW = 40;
+  localparam int unsigned TopW = FirstW - 32;
+
   typedef logic [WideW-1:0] wide_t;
+  typedef logic [FirstW-1:0] first_t;
 
   // R^2 mod p in signed-digit form, one slot per shifted copy of c. BabyBear
   // 0x45dddde3 takes ten digits and KoalaBear 0x17f7efe4 six; the slots that
@@ -71,55 +78,71 @@ module gw_fenc_redc
     carry = ((a & b) | (a & c) | (b & c)) << 1;
   endfunction
 
-  logic     [Latency-1:0] valid;
-  lkp_idx_t               tag           [ Latency];
+  function automatic void csa_first(input first_t a, input first_t b, input first_t c,
+                                    output first_t sum, output first_t carry);
+    sum   = a ^ b ^ c;
+    carry = ((a & b) | (a & c) | (b & c)) << 1;
+  endfunction
+
+  function automatic void csa_word(input logic [31:0] a, input logic [31:0] b, input logic [31:0] c,
+                                   output logic [31:0] sum, output logic [31:0] carry);
+    sum   = a ^ b ^ c;
+    carry = ((a & b) | (a & c) | (b & c)) << 1;
+  endfunction
+
+  logic     [    Latency-1:0] valid;
+  lkp_idx_t                   tag            [ Latency];
 
   // Stage 0 registers
-  logic     [       31:0] count;
+  logic     [           31:0] count;
 
   // Stage 1: T = c * R^2, low half resolved
-  wide_t                  term          [Digits+1];
-  wide_t                  level1        [       6];
-  wide_t                  level2        [       4];
-  wide_t                  level3        [       4];
-  wide_t                  level4        [       2];
-  wide_t                  tree_sum;
-  wide_t                  tree_carry;
-  logic     [       32:0] product_low;
-  logic     [       31:0] t_low;
-  logic     [       31:0] t_sum_high;
-  logic     [       31:0] t_carry_high;
-  logic                   t_carry_in;
+  wide_t                      term           [Digits+1];
+  wide_t                      level1         [       6];
+  wide_t                      level2         [       4];
+  wide_t                      level3         [       4];
+  wide_t                      level4         [       2];
+  wide_t                      tree_sum;
+  wide_t                      tree_carry;
+  logic     [           32:0] product_low;
+  logic     [           31:0] t_low;
+  logic     [           31:0] t_sum_high;
+  logic     [           31:0] t_carry_high;
+  logic                       t_carry_in;
 
-  // Stage 2: m = T * p' mod 2^32 and the high half of T
-  logic     [       31:0] m_op_a;
-  logic     [       31:0] m_op_b;
-  logic     [       31:0] m_op_c;
-  logic     [       31:0] m_sum;
-  logic     [       31:0] m_carry;
-  logic     [       31:0] m;
-  logic     [       31:0] t_high;
-  logic                   t_low_nonzero;
+  // Stage 2: first step, T1 = (T + m1 * p) / 2^24 below 2^40
+  first_t                     first_term     [       5];
+  first_t                     first_sum1;
+  first_t                     first_carry1;
+  first_t                     first_sum2;
+  first_t                     first_carry2;
+  first_t                     first_sum3;
+  first_t                     first_carry3;
+  logic     [           32:0] first_low;
+  logic                       first_nonzero;
+  logic     [           31:0] t1_low;
+  logic     [       TopW-1:0] t1_sum_top;
+  logic     [       TopW-1:0] t1_carry_top;
+  logic                       t1_carry_in;
 
-  // Stage 3: (T + m * p) / 2^32 in carry-save form
-  wide_t                  mp_term       [       4];
-  wide_t                  mp_sum1;
-  wide_t                  mp_carry1;
-  wide_t                  mp_sum2;
-  wide_t                  mp_carry2;
-  logic     [       32:0] mp_low;
-  logic     [       31:0] r_sum;
-  logic     [       31:0] r_carry;
-  logic                   r_carry_in;
+  // Stage 3: second step, t = (T1 + m2 * p) / 2^8 below 2p
+  logic     [           31:0] second_term    [       6];
+  logic     [           31:0] second_sum1;
+  logic     [           31:0] second_carry1;
+  logic     [           31:0] second_sum2;
+  logic     [           31:0] second_carry2;
+  logic     [           31:0] second_sum3;
+  logic     [           31:0] second_carry3;
+  logic     [           31:0] second_sum4;
+  logic     [           31:0] second_carry4;
+  logic     [SecondShift-1:0] t1_step;
+  logic                       second_nonzero;
+  logic     [           31:0] r;
 
   // Stage 4: final subtraction of p
-  logic     [       31:0] r_plain;
-  logic     [       31:0] r_minus_sum;
-  logic     [       30:0] r_minus_major;
-  logic     [       31:0] r_minus_carry;
-  logic     [       31:0] r_minus_p;
-  logic     [       31:0] prime;
-  logic     [       31:0] result;
+  logic     [           31:0] r_minus_p;
+  logic     [           31:0] prime;
+  logic     [           31:0] result;
 
   assign prime = koala ? KoalaBearP : BabyBearP;
 
@@ -175,49 +198,64 @@ module gw_fenc_redc
     t_carry_high <= tree_carry[WideW-1:32];
   end
 
-  // Stage 2: p' = 2^31 - 2^k - 1, so m = (T << 31) - (T << k) - T mod 2^32,
-  // with the two +1 of the negations folded into the first operand
+  // Stage 2: with L = T mod 2^24, T1 = T / 2^24 + [L != 0] * p - L * d * 2^(k-24),
+  // and d * 2^(k-24) is 2^7 - 2^3 for BabyBear and 2^7 - 1 for KoalaBear. The
+  // carry into bit 32 of T rides in a clear bit of p, and the +1 of the
+  // negation in the free carry bit.
   always_comb begin
-    m_op_a  = {t_low[0], 29'd0, 2'b10};
-    m_op_b  = ~(t_low << (koala ? KoalaBearK : BabyBearK));
-    m_op_c  = ~t_low;
-    m_sum   = m_op_a ^ m_op_b ^ m_op_c;
-    m_carry = ((m_op_a & m_op_b) | (m_op_a & m_op_c) | (m_op_b & m_op_c)) << 1;
+    first_nonzero = t_low[FirstShift-1:0] != '0;
+    first_term[0] = {t_sum_high, t_low[31:FirstShift]};
+    first_term[1] = {t_carry_high, (32 - FirstShift)'(0)};
+    if (koala) begin
+      first_term[2] = first_t'(t_low[FirstShift-1:0]) << (KoalaBearK - FirstShift);
+    end else begin
+      first_term[2] = first_t'(t_low[FirstShift-1:0]) << (BabyBearK - FirstShift);
+    end
+    first_term[3] = ~(first_t'(t_low[FirstShift-1:0]) << 7);
+    first_term[4] = first_nonzero ? first_t'(prime) : '0;
+    first_term[4][32-FirstShift] = t_carry_in;
+    csa_first(first_term[0], first_term[1], first_term[2], first_sum1, first_carry1);
+    csa_first(first_sum1, first_carry1 | first_t'(1), first_term[3], first_sum2, first_carry2);
+    csa_first(first_sum2, first_carry2, first_term[4], first_sum3, first_carry3);
+    first_low = {1'b0, first_sum3[31:0]} + {1'b0, first_carry3[31:0]};
   end
 
   always_ff @(posedge clk) begin
-    m             <= m_sum + m_carry;
-    t_high        <= t_sum_high + t_carry_high + 32'(t_carry_in);
-    t_low_nonzero <= t_low != '0;
+    t1_low       <= first_low[31:0];
+    t1_carry_in  <= first_low[32];
+    t1_sum_top   <= first_sum3[FirstW-1:32];
+    t1_carry_top <= first_carry3[FirstW-1:32];
   end
 
-  // Stage 3: T + m * p = 2^32 * (T_high + [T_low != 0]) + m * p - T_low, and
-  // m * p = (m << 31) - (m << k) + m. The low 32 bits only pass a carry on.
+  // Stage 3: with L = T1 mod 2^8, t = T1 / 2^8 + [L != 0] * p - L * d * 2^(k-8),
+  // and d * 2^(k-8) is 2^23 - 2^19 for BabyBear and 2^23 - 2^16 for KoalaBear
   always_comb begin
-    mp_term[0] = wide_t'(m) << 31;
-    mp_term[1] = {31'd0, t_low_nonzero, m};
-    mp_term[2] = ~(wide_t'(m) << (koala ? KoalaBearK : BabyBearK));
-    mp_term[3] = {t_high, 31'd0, 1'b1};
-    csa(mp_term[0], mp_term[1], mp_term[2], mp_sum1, mp_carry1);
-    csa(mp_sum1, mp_carry1, mp_term[3], mp_sum2, mp_carry2);
-    mp_low = {1'b0, mp_sum2[31:0]} + {1'b0, mp_carry2[31:0]};
+    t1_step        = t1_low[SecondShift-1:0];
+    second_nonzero = t1_step != '0;
+    second_term[0] = {t1_sum_top, t1_low[31:SecondShift]};
+    second_term[1] = {t1_carry_top, (32 - TopW)'(0)};
+    second_term[2] = 32'(t1_carry_in) << (32 - TopW);
+    if (koala) begin
+      second_term[3] = 32'(t1_step) << (KoalaBearK - SecondShift);
+    end else begin
+      second_term[3] = 32'(t1_step) << (BabyBearK - SecondShift);
+    end
+    second_term[4] = ~(32'(t1_step) << 23);
+    second_term[5] = second_nonzero ? prime : '0;
+    csa_word(second_term[0], second_term[1], second_term[2], second_sum1, second_carry1);
+    csa_word(second_sum1, second_carry1, second_term[3], second_sum2, second_carry2);
+    csa_word(second_sum2, second_carry2 | 32'd1, second_term[4], second_sum3, second_carry3);
+    csa_word(second_sum3, second_carry3, second_term[5], second_sum4, second_carry4);
   end
 
   always_ff @(posedge clk) begin
-    r_sum      <= mp_sum2[WideW-1:32];
-    r_carry    <= mp_carry2[WideW-1:32];
-    r_carry_in <= mp_low[32];
+    r <= second_sum4 + second_carry4;
   end
 
   // Stage 4: r < 2p, and r - p taken mod 2^32 has bit 31 set exactly when r < p
   always_comb begin
-    r_plain = r_sum + r_carry + 32'(r_carry_in);
-    r_minus_sum = r_sum ^ r_carry ^ ~prime;
-    r_minus_major = (r_sum[30:0] & r_carry[30:0]) | (r_sum[30:0] & ~prime[30:0])
-                  | (r_carry[30:0] & ~prime[30:0]);
-    r_minus_carry = {r_minus_major, r_carry_in};
-    r_minus_p = r_minus_sum + r_minus_carry + 32'd1;
-    result = r_minus_p[31] ? r_plain : r_minus_p;
+    r_minus_p = r - prime;
+    result    = r_minus_p[31] ? r : r_minus_p;
   end
 
   always_ff @(posedge clk) begin
