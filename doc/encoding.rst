@@ -59,8 +59,12 @@ For KoalaBear, write ``2x = 127q + s`` with ``0 <= s < 127``. Then::
   x * R mod p = s * 2^24 - s - 128q     when s > 0
   x * R mod p = (p - 128q) mod p        when s = 0
 
-The quotient ``q`` comes from a multiply by a reciprocal constant and a
-shift, never from a divider.
+No divider is needed, and gw_fenc never forms ``q`` at all. Because 16 is 1
+mod 15 and 128 is 1 mod 127, ``s`` comes from an end-around-carry sum of the
+4-bit or 7-bit chunks of ``x``. The part ``16q + s`` equals
+``(32x - s) / 15`` (``128q + s = (256x - s) / 127`` for KoalaBear), an exact
+division, so its low bits are a product with the inverse of 15 (or 127)
+modulo 2^18, which is a sum of a few shifted copies of ``x`` and ``s``.
 
 Why this works, for BabyBear: ``p = 15 * 2^27 + 1``, so ``15 * 2^27`` is
 ``-1`` mod ``p`` and ``2^31 = 16 * 2^27`` is ``2^27 - 1`` mod ``p``. Then::
@@ -122,9 +126,11 @@ Montgomery multiply-reduce that takes one count a cycle. With
   REDC(T) = t - p if t >= p, else t,
             where m = (T mod 2^32) * p' mod 2^32 and t = (T + m * p) / 2^32
 
-For both 31-bit fields ``p'`` equals ``p - 2``, which is ``2^31 - 2^k - 1``,
-so ``m`` and ``m * p`` are sums of shifted copies with one carry-propagate
-add per stage.
+For both 31-bit fields ``p'`` equals ``p - 2``, which is ``2^31 - 2^k - 1``.
+Both moduli are also 1 mod 2^24, so gw_fenc runs the reduction as two steps
+of 24 and 8 bits. The ``m`` of a step of ``j`` bits is ``-T mod 2^j``, with no
+multiply, the two steps together use the same ``m`` as above, and ``t`` is
+the same. Every stage has one carry-propagate add.
 
 =========  ===============  ===============  ===============
 field      R mod p          R^2 mod p        p'
