@@ -30,8 +30,8 @@ module gw_fenc_lane
   typedef logic [BabyBearW-1:0] nibble_t;
   typedef logic [KoalaBearW-1:0] chunk_t;
 
-  // Sums modulo 2^w - 1: the carry out of the top bit weighs 2^w = 1, so it
-  // wraps around to bit 0
+  // Sums modulo 2^w - 1, where the carry out of the top bit weighs 2^w = 1
+  // and wraps around to bit 0
   function automatic void csa_nibble(input nibble_t a, input nibble_t b, input nibble_t c,
                                      output nibble_t sum, output nibble_t carry);
     nibble_t major;
