@@ -123,15 +123,22 @@ module gw_mult_formal
   assign redc.rsp_value = redc_value[RedcLatency-1];
 
   // Batch state seen by the producer
-  logic      stop_prev;
-  logic      running;
-  logic      events_open;
-  field_e    field_prev;
-  encoding_e encoding_prev;
+  logic                    stop_prev;
+  logic                    running;
+  logic                    events_open;
+  logic                    lkp_held;
+  field_e                  field_prev;
+  encoding_e               encoding_prev;
+  logic     [LkpLanes-1:0] lane_valid_prev;
+  lkp_idx_t [LkpLanes-1:0] lkp_idx_prev;
+  logic                    lkp_last_prev;
 
   always_ff @(posedge clk) begin
-    field_prev    <= field;
-    encoding_prev <= encoding;
+    field_prev      <= field;
+    encoding_prev   <= encoding;
+    lane_valid_prev <= lane_valid;
+    lkp_idx_prev    <= lkp_idx;
+    lkp_last_prev   <= lkp_last;
   end
 
   always_ff @(posedge clk) begin
@@ -139,8 +146,10 @@ module gw_mult_formal
       stop_prev   <= 1'b0;
       running     <= 1'b0;
       events_open <= 1'b0;
+      lkp_held    <= 1'b0;
     end else begin
       stop_prev <= stop;
+      lkp_held  <= lkp_valid && !lkp.ready && !stop;
       if (stop) begin
         running <= 1'b0;
       end else if (start) begin
@@ -197,8 +206,12 @@ module gw_mult_formal
       assume (!(stop_prev && !stop) || empty);
       assume (!stop || req_ready);
 
-      // Events only between start and the last group, with indices in range
+      // Events only between start and the last group, with indices in range.
+      // A group that was not taken is offered again unchanged, unless batch
+      // stop drops it.
       assume (!lkp_valid || events_open);
+      assume (!lkp_held || (lkp_valid && lane_valid == lane_valid_prev
+          && lkp_idx == lkp_idx_prev && lkp_last == lkp_last_prev));
       for (int lane = 0; lane < LkpLanes; lane++) begin
         assume (!(lkp_valid && lane_valid[lane]) || lkp_idx[lane] < lkp_idx_t'(LkpEntries));
       end
@@ -278,16 +291,24 @@ module gw_mult_formal
   localparam logic [2:0] StFlush = 3'd4;
 
   localparam int unsigned IncW = LaneW;
+  localparam lkp_idx_t ScanEnd = lkp_idx_t'(LkpEntries);
 
   logic [2:0] state;
+  logic       scan_pass;
 
-  assign state = u_dut.state;
+  assign state     = u_dut.state;
+  assign scan_pass = state == StEncode || state == StFlush;
 
   // The tracked bank
   count_t                          track_word;
   count_t                          bank_rdata;
-  count_t                          bank_base;
   logic                            bank_idle;
+  logic                            read_valid;
+  line_t                           read_line;
+  logic   [IncW-1:0]               read_count;
+  logic                            add_valid;
+  line_t                           add_line;
+  logic   [IncW-1:0]               add_count;
   logic   [LkpLanes-1:0]           bank_queued;
   line_t  [LkpLanes-1:0]           bank_queue_line;
   logic   [LkpLanes-1:0][IncW-1:0] bank_queue_count;
@@ -297,12 +318,13 @@ module gw_mult_formal
   assign bank_queued      = u_dut.g_bank[TrackBank].u_bank.queued;
   assign bank_queue_line  = u_dut.g_bank[TrackBank].u_bank.queue_line;
   assign bank_queue_count = u_dut.g_bank[TrackBank].u_bank.queue_count;
-  assign bank_idle        = bank_queued == '0 && !u_dut.g_bank[TrackBank].u_bank.read_valid
-      && !u_dut.g_bank[TrackBank].u_bank.add_valid;
-
-  // The add stage starts from the word now in the bank
-  assign bank_base = u_dut.g_bank[TrackBank].u_bank.add_forward
-      ? u_dut.g_bank[TrackBank].u_bank.last_sum : bank_rdata;
+  assign read_valid       = u_dut.g_bank[TrackBank].u_bank.read_valid;
+  assign read_line        = u_dut.g_bank[TrackBank].u_bank.read_line;
+  assign read_count       = u_dut.g_bank[TrackBank].u_bank.read_count;
+  assign add_valid        = u_dut.g_bank[TrackBank].u_bank.add_valid;
+  assign add_line         = u_dut.g_bank[TrackBank].u_bank.add_line;
+  assign add_count        = u_dut.g_bank[TrackBank].u_bank.add_count;
+  assign bank_idle        = bank_queued == '0 && !read_valid && !add_valid;
 
   // Increments of the tracked entry in its bank: in the lane queues, and in
   // the read and add stages
@@ -318,13 +340,11 @@ module gw_mult_formal
       end
     end
     pipe_pending = '0;
-    if (u_dut.g_bank[TrackBank].u_bank.read_valid
-        && u_dut.g_bank[TrackBank].u_bank.read_line == track_line) begin
-      pipe_pending = pipe_pending + PendW'(u_dut.g_bank[TrackBank].u_bank.read_count) + 1'b1;
+    if (read_valid && read_line == track_line) begin
+      pipe_pending = pipe_pending + PendW'(read_count) + 1'b1;
     end
-    if (u_dut.g_bank[TrackBank].u_bank.add_valid
-        && u_dut.g_bank[TrackBank].u_bank.add_line == track_line) begin
-      pipe_pending = pipe_pending + PendW'(u_dut.g_bank[TrackBank].u_bank.add_count) + 1'b1;
+    if (add_valid && add_line == track_line) begin
+      pipe_pending = pipe_pending + PendW'(add_count) + 1'b1;
     end
     granted = '0;
     if (bank_queued != '0 && u_dut.g_bank[TrackBank].u_bank.grant_line == track_line) begin
@@ -332,55 +352,36 @@ module gw_mult_formal
     end
   end
 
-  // Increments of the tracked entry in the dispatch and spare registers.
-  // The merge leaves at most one dispatch lane with the entry, so its amount
-  // and the amount pushed from it are picked rather than added up.
+  // Increments of the tracked entry in the offered group. The merge leaves
+  // at most one lane with the entry, so its amount, and the amounts already
+  // queued and queued now, are picked rather than added up.
   localparam int unsigned HitW = LaneW + 1;
 
   typedef logic [HitW:0] hit_t;
 
-  logic [LkpLanes-1:0] dispatch_hit;
   logic [LkpLanes-1:0] kept_hit;
-  hit_t                dispatch_amount;
-  hit_t                pushed_amount;
   hit_t                kept_amount;
+  hit_t                sent_amount;
+  hit_t                pushed_amount;
   hit_t                merge_hits;
-  hit_t                spare_hits;
 
   always_comb begin
-    dispatch_amount = '0;
-    pushed_amount   = '0;
-    kept_amount     = '0;
-    merge_hits      = '0;
-    spare_hits      = '0;
+    kept_amount   = '0;
+    sent_amount   = '0;
+    pushed_amount = '0;
+    merge_hits    = '0;
     for (int lane = 0; lane < LkpLanes; lane++) begin
-      dispatch_hit[lane] = u_dut.dispatch_pending[lane] && u_dut.dispatch_bank[lane] == track_bank
-          && u_dut.dispatch_line[lane] == track_line;
-      kept_hit[lane] = u_dut.merge_keep[lane] && u_dut.merge_group.idx[lane] == track;
-      if (dispatch_hit[lane]) begin
-        dispatch_amount = dispatch_amount | (hit_t'(u_dut.dispatch_count[lane]) + 1'b1);
-      end
-      if (dispatch_hit[lane] && u_dut.dispatch_go[lane]) begin
-        pushed_amount = pushed_amount | (hit_t'(u_dut.dispatch_count[lane]) + 1'b1);
-      end
+      kept_hit[lane] = u_dut.merge_keep[lane] && lkp_idx[lane] == track;
       if (kept_hit[lane]) begin
         kept_amount = kept_amount | (hit_t'(u_dut.merge_count[lane]) + 1'b1);
       end
-      merge_hits = merge_hits + hit_t'(u_dut.merge_group.lane_valid[lane]
-          && u_dut.merge_group.idx[lane] == track);
-      spare_hits = spare_hits + hit_t'(u_dut.spare_group.lane_valid[lane]
-          && u_dut.spare_group.idx[lane] == track);
-    end
-  end
-
-  // Increments that have entered the dispatch register in this batch
-  count_t front_in;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || start || stop) begin
-      front_in <= '0;
-    end else if (u_dut.dispatch_load) begin
-      front_in <= front_in + CountW'(kept_amount);
+      if (kept_hit[lane] && u_dut.lane_sent[lane]) begin
+        sent_amount = sent_amount | (hit_t'(u_dut.merge_count[lane]) + 1'b1);
+      end
+      if (kept_hit[lane] && u_dut.lane_go[lane]) begin
+        pushed_amount = pushed_amount | (hit_t'(u_dut.merge_count[lane]) + 1'b1);
+      end
+      merge_hits = merge_hits + hit_t'(lane_valid[lane] && lkp_idx[lane] == track);
     end
   end
 
@@ -399,33 +400,33 @@ module gw_mult_formal
     end
   end
 
-  // The tracked entry in the encoding pass
+  // The tracked entry in the encoding pass. Entries are read in index order,
+  // so one has been sent once the read position has passed it, and the
+  // responses come back in the same order.
   logic   [3:0] encode_copies;
   logic         encode_values_ok;
-  logic   [3:0] redc_in_flight;
+  logic         redc_tags_ok;
+  logic         track_sent;
+
+  assign track_sent = u_dut.scan_pos > track;
 
   always_comb begin
     encode_copies    = '0;
     encode_values_ok = 1'b1;
-    redc_in_flight   = '0;
-    if (u_dut.entry_valid && u_dut.entry_pos == track) begin
-      encode_copies = encode_copies + 1'b1;
-      encode_values_ok = encode_values_ok && bank_rdata == total;
-    end
-    if (redc.req_valid && redc.req_tag == track) begin
-      encode_copies = encode_copies + 1'b1;
-      encode_values_ok = encode_values_ok && redc.req_value == total;
-    end
+    redc_tags_ok     = 1'b1;
     for (int stage = 0; stage < RedcLatency; stage++) begin
-      redc_in_flight = redc_in_flight + 4'(redc_valid[stage]);
       if (redc_valid[stage] && redc_tag[stage] == track) begin
         encode_copies = encode_copies + 1'b1;
         encode_values_ok = encode_values_ok && redc_value[stage] == total + 1'b1;
       end
-    end
-    if (u_dut.rsp_valid && u_dut.rsp_tag == track) begin
-      encode_copies = encode_copies + 1'b1;
-      encode_values_ok = encode_values_ok && u_dut.rsp_value == total + 1'b1;
+      if (redc_valid[stage] && redc_tag[stage] >= u_dut.scan_pos) begin
+        redc_tags_ok = 1'b0;
+      end
+      for (int older = stage + 1; older < RedcLatency; older++) begin
+        if (redc_valid[stage] && redc_valid[older] && redc_tag[older] >= redc_tag[stage]) begin
+          redc_tags_ok = 1'b0;
+        end
+      end
     end
   end
 
@@ -444,19 +445,8 @@ module gw_mult_formal
   // Flush position in beats
   logic [BeatW-1:0] flush_beats;
 
-  always_comb begin
-    if (u_dut.line_valid) begin
-      flush_beats = wide ? {u_dut.line_pos, u_dut.beat_half} : BeatW'(u_dut.line_pos);
-    end else begin
-      flush_beats = wide ? {u_dut.line_next, 1'b0} : BeatW'(u_dut.line_next);
-    end
-  end
-
-  logic   track_issued;
-  logic   track_in_beat;
-
-  assign track_issued  = u_dut.entry_next > 10'(track);
-  assign track_in_beat = u_dut.line_valid && u_dut.line_pos == track_line;
+  assign flush_beats = wide ? {u_dut.scan_pos[LkpIdxW-1:LaneW], u_dut.beat_half}
+                            : BeatW'(u_dut.scan_pos[LkpIdxW-1:LaneW]);
 
   always_comb begin
     if (rst_n) begin
@@ -468,75 +458,67 @@ module gw_mult_formal
           || ((state == StCount || state == StClear) && !events_open));
       i_events_open : assert (!events_open
           || ((state == StCount || state == StClear) && !u_dut.table_done && !released));
-      i_first_clear : assert (!u_dut.first_clear || (state == StClear && !u_dut.line_valid
-          && !u_dut.beat_half && !u_dut.table_done && !u_dut.out_valid));
-      i_pass_stop : assert (!stop_prev || state == StClear || state == StCount);
+      i_first_clear : assert (!u_dut.first_clear || (state == StClear && !u_dut.scan_valid
+          && !u_dut.beat_half && !u_dut.table_done));
+      i_pass_stop : assert (!stop_prev || state == StClear || state == StCount
+          || (scan_pass && u_dut.scan_valid));
       i_clear_stop : assert (state != StClear || u_dut.first_clear || stop_prev);
       i_running : assert (running || !(events_open || u_dut.end_pending || state == StDrain
-          || state == StEncode || state == StFlush));
-      i_between : assert (running || state == StClear
+          || scan_pass && !stop_prev));
+      i_between : assert (running || state == StClear || stop_prev && scan_pass
           || (track_word == '0 && (released || total == '0)));
       i_done : assert (!u_dut.table_done || state == StClear
           || (state == StCount && !u_dut.end_pending && !events_open && (released || !running)));
       i_stop_ends : assert (!stop_prev || (!u_dut.end_pending && !events_open && !running
           && total == '0 && !released && beat_count == '0));
 
-      // Event path empty outside counting
+      // Event path empty outside counting, and a group partly queued only
+      // while it is offered again
       i_idle : assert (state == StCount && running && !released || state == StDrain
-          || (!u_dut.spare_valid && u_dut.dispatch_pending == '0 && bank_idle));
-      i_base : assert (!(u_dut.g_bank[TrackBank].u_bank.add_valid
-          && u_dut.g_bank[TrackBank].u_bank.add_line == track_line) || bank_base == track_word);
+          || (u_dut.lane_sent == '0 && bank_idle));
+      i_sent : assert (u_dut.lane_sent == '0 || (lkp_held && !stop_prev && state == StCount
+          && !u_dut.end_pending && (u_dut.lane_sent & ~u_dut.merge_keep) == '0));
+      i_base : assert (!(add_valid && add_line == track_line) || bank_rdata == track_word);
 
-      // Multiply-reduce traffic only in the encoding pass
-      i_redc_idle : assert (state == StEncode || (!u_dut.entry_valid && !redc.req_valid
-          && !u_dut.rsp_valid
-          && (state == StClear ? redc_draining : redc_valid == '0)));
-      i_redc_count : assert (state != StEncode || u_dut.redc_pending == 11'(redc_in_flight));
+      // Encoding and flush reads only in their passes, and multiply-reduce
+      // traffic only in the encoding pass
+      i_scan : assert (scan_pass || (!u_dut.scan_valid && !u_dut.beat_half));
+      i_scan_pos : assert (!scan_pass || (u_dut.scan_pos <= ScanEnd
+          && (!u_dut.scan_valid || u_dut.scan_pos < ScanEnd)
+          && (state == StEncode || u_dut.scan_pos[LaneW-1:0] == '0)));
+      i_redc_idle : assert (state == StEncode
+          || (state == StClear ? redc_draining : redc_valid == '0));
+      i_redc_tags : assert (state != StEncode || redc_tags_ok);
       i_encode_mode : assert (state != StEncode || montgomery);
 
       // Flush position
-      i_line_idle : assert ((state == StFlush || !u_dut.line_valid)
-          && (state == StFlush || state == StClear || state == StCount && stop_prev
-          || !u_dut.out_valid));
-      i_line : assert (state != StFlush || (u_dut.line_valid
-          ? (u_dut.line_next == u_dut.line_pos + 1'b1 && u_dut.line_pos < 7'(MultTableLines))
-          : (u_dut.line_next == '0 || u_dut.line_next == 7'(MultTableLines))));
-      i_half : assert (!u_dut.beat_half || (wide && u_dut.line_valid));
-      i_beats : assert (state != StFlush || ((BeatW + 1)'(beat_count) + (BeatW + 1)'(u_dut.out_valid)
-          == (BeatW + 1)'(flush_beats)
+      i_half : assert (!u_dut.beat_half || (wide && u_dut.scan_valid && state == StFlush));
+      i_beats : assert (state != StFlush || stop_prev || (beat_count == flush_beats
           && released == (beat_count > release_beat)));
-      i_delivered : assert (!u_dut.beats_delivered
-          || (!u_dut.line_valid && u_dut.line_next == 7'(MultTableLines)));
       i_no_beats : assert (!(state == StDrain || state == StEncode
-          || state == StCount && !u_dut.table_done) || (beat_count == '0 && !released
-          && (stop_prev || !u_dut.out_valid)));
+          || state == StCount && !u_dut.table_done) || (beat_count == '0 && !released));
 
       // The tracked count
       i_clear_count : assert (state != StClear || (total == '0 && !released && beat_count == '0
           && (u_dut.clear_line <= track_line || track_word == '0)));
       i_merge : assert ((kept_hit & (kept_hit - 1'b1)) == '0 && kept_amount == merge_hits);
-      i_dispatch : assert ((dispatch_hit & (dispatch_hit - 1'b1)) == '0);
-      i_front : assert (total == front_in + (u_dut.spare_valid ? CountW'(spare_hits) : '0));
-      i_dispatch_count : assert (front_in == bank_in + CountW'(dispatch_amount));
+      i_front : assert (bank_in == total + CountW'(sent_amount));
       i_queue : assert (bank_in == read_in + CountW'(queue_pending));
       i_count : assert (!(state == StCount || state == StDrain)
           || (released ? '0 : read_in) == track_word + CountW'(pipe_pending));
-      i_encode_before : assert (state != StEncode || track_issued
+      i_encode_before : assert (state != StEncode || stop_prev || track_sent
           || (encode_copies == '0 && track_word == total));
-      i_encode_after : assert (state != StEncode || !track_issued || (encode_copies <= 4'd1
-          && track_word == (encode_copies == '0 ? total + 1'b1 : total)));
-      i_encode_values : assert (state != StEncode || encode_values_ok);
-      i_entry : assert (state != StEncode || (u_dut.entry_next <= 10'(LkpEntries)
-          && (!u_dut.entry_valid || (u_dut.entry_next == u_dut.entry_pos + 1'b1
-          && u_dut.entry_bank == bank_of(u_dut.entry_pos)))));
-      i_flush_before : assert (state != StFlush || flush_beats <= release_beat
-          || track_word == '0);
-      i_flush_pending : assert (state != StFlush || flush_beats > release_beat
-          || track_word == expected);
-      i_flush_beat : assert (state != StFlush || !track_in_beat
+      i_encode_after : assert (state != StEncode || stop_prev || !track_sent
+          || (encode_copies <= 4'd1 && track_word == (encode_copies == '0 ? total + 1'b1 : total)));
+      i_encode_values : assert (state != StEncode || stop_prev || encode_values_ok);
+      i_encode_read : assert (!(state == StEncode && u_dut.scan_valid && u_dut.scan_pos == track)
           || bank_rdata == track_word);
-      i_flush_out : assert (state != StFlush || !(u_dut.out_valid && beat_count == track_beat)
-          || track_cell == 64'(expected));
+      i_flush_before : assert (state != StFlush || stop_prev || flush_beats <= release_beat
+          || track_word == '0);
+      i_flush_pending : assert (state != StFlush || stop_prev || flush_beats > release_beat
+          || track_word == expected);
+      i_flush_read : assert (!(state == StFlush && u_dut.scan_valid
+          && u_dut.scan_pos[LkpIdxW-1:LaneW] == track_line) || bank_rdata == track_word);
     end
   end
 

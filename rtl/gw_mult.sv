@@ -1,9 +1,10 @@
 // Lookup multiplicity counters in eight banks. Equal indices of an event
 // group are merged into one increment, and each lane drops its increment into
-// its own queue at the bank that holds the entry. At batch end we drain, run
-// every count through the multiply-reduce in Montgomery mode, and flush the
-// table line by line, zeroing each line behind the read. A clearing pass
-// zeroes the banks after reset and after a batch stop.
+// its own queue at the bank that holds the entry, straight from the offered
+// group. At batch end we drain, run every count through the multiply-reduce
+// in Montgomery mode, and stream the table from the bank outputs line by
+// line, zeroing each line behind its last beat. A clearing pass zeroes the
+// banks after reset and after a batch stop.
 module gw_mult
   import gw_pkg::*;
 (
@@ -20,26 +21,17 @@ module gw_mult
 
   localparam int unsigned LaneW = $clog2(LkpLanes);
   localparam int unsigned IncW = LaneW;
-  localparam int unsigned ScanW = LkpIdxW;
   localparam int unsigned CellBits = 32;
-  localparam int unsigned WideBits = 64;
-  localparam int unsigned WideCells = DataW / WideBits;
-  localparam int unsigned PendingW = LkpIdxW + 1;
 
   localparam logic [MultBankAddrW-1:0] LastLine = MultBankAddrW'(MultTableLines - 1);
-  localparam logic [MultBankAddrW-1:0] LineScanEnd = MultBankAddrW'(MultTableLines);
-  localparam logic [ScanW-1:0] EntryScanEnd = ScanW'(LkpEntries);
+  localparam lkp_idx_t LastEntry = lkp_idx_t'(LkpEntries - 1);
+  localparam lkp_idx_t ScanEnd = lkp_idx_t'(LkpEntries);
   localparam logic [31:0] NarrowBeats = MultTableLines;
   localparam logic [31:0] WideBeats = 2 * MultTableLines;
 
   typedef logic [MultBankAddrW-1:0] line_t;
   typedef logic [LaneW-1:0] bank_t;
   typedef logic [CountW-1:0] count_t;
-
-  typedef struct packed {
-    logic [LkpLanes-1:0] lane_valid;
-    lkp_idx_t [LkpLanes-1:0] idx;
-  } event_group_t;
 
   typedef enum logic [2:0] {
     MultClear,
@@ -63,119 +55,88 @@ module gw_mult
     return index[LaneW-1:0] ^ line_fold(index[LkpIdxW-1:LaneW]);
   endfunction
 
-  state_e                                     state;
-  logic                                       stop_q;
-  logic                                       stop_rise;
-  logic                                       first_clear;
-  logic                                       end_pending;
-  logic                                       dirty;
-  logic                                       wide;
-  logic                                       montgomery;
-  line_t                                      clear_line;
+  state_e                                  state;
+  logic                                    stop_q;
+  logic                                    stop_rise;
+  logic                                    clear_start;
+  logic                                    first_clear;
+  logic                                    end_pending;
+  logic                                    dirty;
+  logic                                    wide;
+  logic                                    montgomery;
+  line_t                                   clear_line;
 
   // Event input
-  logic                                       take_events;
-  logic                                       event_fire;
-  logic                                       spare_valid;
-  event_group_t                               spare_group;
-  logic                                       merge_valid;
-  event_group_t                               merge_group;
-  logic                                       dispatch_free;
-  logic                                       dispatch_load;
+  logic                                    take_events;
+  logic                                    group_valid;
+  logic                                    group_done;
+  logic                                    event_fire;
+  logic     [ LkpLanes-1:0]                lane_sent;
 
   // Merge
-  logic         [ LkpLanes-1:0][LkpLanes-1:0] merge_same;
-  logic         [ LkpLanes-1:0]               merge_keep;
-  logic         [ LkpLanes-1:0][    IncW-1:0] merge_count;
+  logic     [ LkpLanes-1:0][ LkpLanes-1:0] merge_same;
+  logic     [ LkpLanes-1:0]                merge_keep;
+  logic     [ LkpLanes-1:0][     IncW-1:0] merge_count;
 
   // Dispatch
-  logic         [ LkpLanes-1:0]               dispatch_pending;
-  bank_t        [ LkpLanes-1:0]               dispatch_bank;
-  line_t        [ LkpLanes-1:0]               dispatch_line;
-  logic         [ LkpLanes-1:0][    IncW-1:0] dispatch_count;
-  logic         [ LkpLanes-1:0]               dispatch_go;
-  logic         [MultBanks-1:0][LkpLanes-1:0] push;
-  logic         [MultBanks-1:0][LkpLanes-1:0] queued;
-  logic         [MultBanks-1:0][LkpLanes-1:0] grant;
-  logic         [MultBanks-1:0]               bank_busy;
-  logic                                       pipe_idle;
+  bank_t    [ LkpLanes-1:0]                lane_bank;
+  line_t    [ LkpLanes-1:0]                lane_line;
+  logic     [ LkpLanes-1:0]                lane_go;
+  logic     [MultBanks-1:0][ LkpLanes-1:0] push;
+  logic     [MultBanks-1:0][ LkpLanes-1:0] queued;
+  logic     [MultBanks-1:0][ LkpLanes-1:0] grant;
+  logic     [MultBanks-1:0]                bank_busy;
+  logic                                    pipe_idle;
 
   // Maintenance port
-  logic         [MultBanks-1:0]               maint_re;
-  line_t                                      maint_raddr;
-  logic         [MultBanks-1:0]               maint_we;
-  line_t                                      maint_waddr;
-  count_t                                     maint_wdata;
-  count_t       [MultBanks-1:0]               bank_rdata;
+  logic     [MultBanks-1:0]                maint_re;
+  line_t                                   maint_raddr;
+  logic     [MultBanks-1:0]                maint_we;
+  line_t                                   maint_waddr;
+  count_t                                  maint_wdata;
+  count_t   [MultBanks-1:0]                bank_rdata;
 
-  // Encoding pass
-  logic                                       entry_valid;
-  lkp_idx_t                                   entry_pos;
-  bank_t                                      entry_bank;
-  logic         [    ScanW-1:0]               entry_next;
-  logic                                       entry_room;
-  logic                                       entry_capture;
-  logic                                       entry_retry;
-  logic                                       entry_issue;
-  logic         [    ScanW-1:0]               entry_read;
+  // Encoding and flush reads
+  logic                                    scan_pass;
+  logic                                    scan_valid;
+  lkp_idx_t                                scan_pos;
+  lkp_idx_t                                scan_step;
+  lkp_idx_t                                scan_read;
+  logic                                    scan_done;
+  logic                                    scan_hold;
+  logic                                    scan_issue;
+  logic                                    req_fire;
+  logic                                    encode_done;
 
-  // Multiply-reduce requests and responses
-  logic                                       req_fire;
-  logic                                       rsp_valid;
-  lkp_idx_t                                   rsp_tag;
-  count_t                                     rsp_value;
-  logic         [ PendingW-1:0]               redc_pending;
-  logic                                       encode_done;
-
-  // Flush
-  logic                                       line_valid;
-  line_t                                      line_pos;
-  line_t                                      line_next;
-  line_t                                      line_read;
-  logic                                       line_issue;
-  logic                                       line_hold;
-  logic                                       line_release;
-  logic                                       last_release;
-  logic                                       beat_fire;
-  logic                                       beat_ready;
-  logic                                       out_valid;
-  data_t                                      out_data;
-  data_t                                      line_beat;
-  logic                                       beat_half;
-  bank_t                                      line_swap;
-  count_t       [ LkpLanes-1:0]               line_cells;
-  count_t       [ LkpLanes-1:0]               swapped_cells;
-  logic                                       cmd_accepted;
-  logic                                       beats_delivered;
-  logic                                       flush_done;
+  // Table beats
+  logic                                    beat_fire;
+  logic                                    beat_half;
+  data_t                                   line_beat;
+  bank_t                                   line_swap;
+  logic     [ LkpLanes-1:0][MultBanks-1:0] slot_pick;
+  logic                                    cmd_accepted;
+  logic                                    flush_done;
 
   assign wide        = cfg.field == FieldGoldilocks;
   assign montgomery  = cfg.encoding == EncMontgomery && !wide;
   assign stop_rise   = cfg.stop && !stop_q;
 
   // Event input: events wait for the clearing pass after reset, and while
-  // batch stop is high they are taken and dropped. Ready comes from flops
-  // only, so a group taken while the dispatch register is still busy waits
-  // in the spare register, and ready drops behind it.
+  // batch stop is high they are taken and dropped. Each lane of the offered
+  // group goes to its queue as soon as that queue has room, and the group is
+  // taken once its last lane has gone.
   assign take_events = state == MultCount && !end_pending;
-  assign lkp.ready   = stop_q || (take_events && !spare_valid);
-  assign event_fire  = lkp.valid && take_events && !spare_valid && !stop_q && !cfg.stop;
-
-  assign merge_valid = spare_valid || event_fire;
-  assign merge_group = spare_valid ? spare_group : '{lane_valid: lkp.lane_valid, idx: lkp.idx};
+  assign group_valid = lkp.valid && take_events && !stop_q && !cfg.stop;
+  assign group_done  = (merge_keep & ~lane_sent & ~lane_go) == '0;
+  assign lkp.ready   = stop_q || (take_events && group_done);
+  assign event_fire  = group_valid && group_done;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || cfg.stop) begin
-      spare_valid <= 1'b0;
+    if (!rst_n || cfg.stop || event_fire) begin
+      lane_sent <= '0;
     end else begin
-      spare_valid <= merge_valid && !dispatch_free;
+      lane_sent <= lane_sent | lane_go;
     end
-  end
-
-  // The spare follows the merge input, which is the spare itself while it is
-  // full, so it needs no load enable
-  always_ff @(posedge clk) begin
-    spare_group <= merge_group;
   end
 
   // Merge equal indices into the lowest lane that holds them. The count is
@@ -185,15 +146,15 @@ module gw_mult
     merge_same = '0;
     for (int lane = 0; lane < LkpLanes; lane++) begin
       for (int other = lane + 1; other < LkpLanes; other++) begin
-        merge_same[lane][other] = merge_group.lane_valid[lane] && merge_group.lane_valid[other]
-            && merge_group.idx[lane] == merge_group.idx[other];
+        merge_same[lane][other] = lkp.lane_valid[lane] && lkp.lane_valid[other]
+            && lkp.idx[lane] == lkp.idx[other];
       end
     end
   end
 
   always_comb begin
     for (int lane = 0; lane < LkpLanes; lane++) begin
-      merge_keep[lane]  = merge_group.lane_valid[lane];
+      merge_keep[lane]  = lkp.lane_valid[lane];
       merge_count[lane] = '0;
       for (int other = 0; other < lane; other++) begin
         if (merge_same[other][lane]) begin
@@ -207,36 +168,15 @@ module gw_mult
   end
 
   // Dispatch: a lane goes when its queue in the target bank is empty or is
-  // being picked this cycle, and the next group loads once every lane is gone
+  // being picked this cycle
   always_comb begin
     push = '0;
     for (int lane = 0; lane < LkpLanes; lane++) begin
-      dispatch_go[lane] = dispatch_pending[lane] && (!queued[dispatch_bank[lane]][lane]
-          || grant[dispatch_bank[lane]][lane]);
-      push[dispatch_bank[lane]][lane] = dispatch_go[lane];
-    end
-  end
-
-  assign dispatch_free = (dispatch_pending & ~dispatch_go) == '0;
-  assign dispatch_load = merge_valid && dispatch_free;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || cfg.stop) begin
-      dispatch_pending <= '0;
-    end else if (dispatch_load) begin
-      dispatch_pending <= merge_keep;
-    end else begin
-      dispatch_pending <= dispatch_pending & ~dispatch_go;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (dispatch_load) begin
-      for (int lane = 0; lane < LkpLanes; lane++) begin
-        dispatch_bank[lane]  <= entry_bank_of(merge_group.idx[lane]);
-        dispatch_line[lane]  <= merge_group.idx[lane][LkpIdxW-1:LaneW];
-        dispatch_count[lane] <= merge_count[lane];
-      end
+      lane_bank[lane] = entry_bank_of(lkp.idx[lane]);
+      lane_line[lane] = lkp.idx[lane][LkpIdxW-1:LaneW];
+      lane_go[lane]   = group_valid && merge_keep[lane] && !lane_sent[lane]
+          && (!queued[lane_bank[lane]][lane] || grant[lane_bank[lane]][lane]);
+      push[lane_bank[lane]][lane] = lane_go[lane];
     end
   end
 
@@ -249,8 +189,8 @@ module gw_mult
         .rst_n      (rst_n),
         .kill       (cfg.stop),
         .push       (push[bank]),
-        .push_line  (dispatch_line),
-        .push_count (dispatch_count),
+        .push_line  (lane_line),
+        .push_count (merge_count),
         .queued     (queued[bank]),
         .grant      (grant[bank]),
         .busy       (bank_busy[bank]),
@@ -263,112 +203,29 @@ module gw_mult
     );
   end
 
-  assign pipe_idle = !spare_valid && dispatch_pending == '0 && bank_busy == '0;
+  assign pipe_idle = lane_sent == '0 && bank_busy == '0;
 
-  // Encoding pass: one entry read in flight, read again while the request
-  // register is full
-  assign entry_room = !redc.req_valid || redc.req_ready;
-  assign entry_capture = entry_valid && entry_room && !cfg.stop;
-  assign entry_retry = entry_valid && !entry_room;
-  assign entry_issue   = state == MultEncode && !cfg.stop
-      && (entry_retry || entry_next != EntryScanEnd);
-  assign entry_read = entry_retry ? entry_pos : entry_next;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || cfg.stop) begin
-      entry_valid <= 1'b0;
-    end else begin
-      entry_valid <= entry_issue;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || state == MultDrain) begin
-      entry_next <= '0;
-    end else if (entry_issue) begin
-      entry_next <= entry_read + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (entry_issue) begin
-      entry_pos  <= entry_read;
-      entry_bank <= entry_bank_of(entry_read);
-    end
-  end
-
-  // Multiply-reduce requests
+  // Encoding and flush reads. The bank outputs are the request and the table
+  // beat, so a read is repeated until its data has been taken. Encoding
+  // reads one entry at a time and the flush one line, which the position
+  // counts in entries.
   assign req_fire = redc.req_valid && redc.req_ready;
+  assign beat_fire = table_src.valid && table_src.ready;
+
+  assign scan_pass = state == MultEncode || state == MultFlush;
+  assign scan_step = state == MultEncode ? lkp_idx_t'(1) : lkp_idx_t'(LkpLanes);
+  assign scan_done = state == MultEncode ? req_fire : beat_fire && (!wide || beat_half || cfg.stop);
+  assign scan_hold = scan_valid && !scan_done;
+  assign scan_read = scan_valid && scan_done ? scan_pos + scan_step : scan_pos;
+  assign scan_issue = scan_hold || scan_pass && !cfg.stop && scan_read != ScanEnd;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      redc.req_valid <= 1'b0;
-    end else if (entry_capture) begin
-      redc.req_valid <= 1'b1;
-    end else if (redc.req_ready) begin
-      redc.req_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (entry_capture) begin
-      redc.req_value <= line_cells[0];
-      redc.req_tag   <= entry_pos;
-    end
-  end
-
-  // Responses cannot be held off, so each one is written back the cycle
-  // after it arrives. During batch stop they are dropped.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rsp_valid <= 1'b0;
-    end else begin
-      rsp_valid <= redc.rsp_valid && state == MultEncode && !cfg.stop;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    rsp_tag   <= redc.rsp_tag;
-    rsp_value <= redc.rsp_value;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || cfg.stop || state != MultEncode) begin
-      redc_pending <= '0;
-    end else begin
-      case ({
-        req_fire, redc.rsp_valid
-      })
-        2'b10:   redc_pending <= redc_pending + 1'b1;
-        2'b01:   redc_pending <= redc_pending - 1'b1;
-        default: redc_pending <= redc_pending;
-      endcase
-    end
-  end
-
-  assign encode_done = entry_next == EntryScanEnd && !entry_valid && !redc.req_valid
-      && redc_pending == '0 && !rsp_valid;
-
-  // Flush: a line read from the banks goes into the output register. A beat
-  // the register cannot take is read again from the same line, and the line
-  // is zeroed only once its last beat has moved on. After batch stop the
-  // beat in the output register stays until it is taken, and lines still
-  // being read are dropped.
-  assign beat_ready = !out_valid || table_src.ready;
-  assign beat_fire = line_valid && beat_ready && !cfg.stop;
-  assign line_release = beat_fire && (!wide || beat_half) || line_valid && cfg.stop;
-  assign line_hold = line_valid && !line_release;
-  assign line_issue = line_hold || state == MultFlush && !cfg.stop && line_next != LineScanEnd;
-  assign line_read = line_hold ? line_pos : line_next;
-  assign last_release = line_release && line_pos == LastLine && state == MultFlush && !cfg.stop;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      line_valid <= 1'b0;
+      scan_valid <= 1'b0;
       beat_half  <= 1'b0;
     end else begin
-      line_valid <= line_issue;
-      if (line_release) begin
+      scan_valid <= scan_issue;
+      if (scan_done) begin
         beat_half <= 1'b0;
       end else if (beat_fire) begin
         beat_half <= 1'b1;
@@ -377,103 +234,86 @@ module gw_mult
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || state == MultDrain || state == MultEncode) begin
-      line_next <= '0;
-    end else if (line_issue && !line_hold) begin
-      line_next <= line_next + 1'b1;
+    if (!rst_n || state == MultDrain || encode_done) begin
+      scan_pos <= '0;
+    end else if (scan_pass) begin
+      scan_pos <= scan_read;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (line_issue) begin
-      line_pos <= line_read;
-    end
-  end
+  assign redc.req_valid = scan_valid && state == MultEncode;
+  assign redc.req_value = line_beat[CellBits-1:0];
+  assign redc.req_tag = scan_pos;
 
-  // Three conditional swaps, one per index bit, bring bank k ^ swap to
-  // position k. They un-permute a flushed line, pick the upper half of a
-  // Goldilocks line, and bring the entry being encoded to position 0.
-  assign line_swap = entry_valid ? entry_bank : line_fold(line_pos) ^ {wide && beat_half, 2'b00};
+  // Responses come in order, so the last entry's response ends the pass
+  assign encode_done = state == MultEncode && !cfg.stop && redc.rsp_valid
+      && redc.rsp_tag == LastEntry;
+
+  // Slot k of a beat takes its entry from bank k ^ swap, the swap being the
+  // bank of the line's first entry, or of the entry being encoded. A
+  // Goldilocks beat puts the four entries of its half in the even slots and
+  // zero in the odd ones. The picks are one-hot, so each slot is an AND-OR
+  // over the banks.
+  assign line_swap = entry_bank_of(scan_pos);
 
   always_comb begin
-    line_cells = bank_rdata;
-    for (int level = 0; level < LaneW; level++) begin
-      for (int lane = 0; lane < LkpLanes; lane++) begin
-        swapped_cells[lane] = line_cells[lane^(1<<level)];
-      end
-      if (line_swap[level]) begin
-        line_cells = swapped_cells;
+    for (int slot = 0; slot < LkpLanes; slot++) begin
+      bank_t entry;
+      logic  used;
+      entry = wide ? bank_t'(slot >> 1) | {beat_half, 2'b00} : bank_t'(slot);
+      used  = !wide || slot % 2 == 0;
+      for (int bank = 0; bank < MultBanks; bank++) begin
+        slot_pick[slot][bank] = used && bank_t'(bank) == (entry ^ line_swap);
       end
     end
   end
 
-  // Table beats: one line per beat, or two beats of four 64-bit cells
   always_comb begin
     line_beat = '0;
-    if (wide) begin
-      for (int word = 0; word < WideCells; word++) begin
-        line_beat[word*WideBits+:WideBits] = WideBits'(line_cells[word]);
-      end
-    end else begin
-      for (int word = 0; word < LkpLanes; word++) begin
-        line_beat[word*CellBits+:CellBits] = line_cells[word];
+    for (int slot = 0; slot < LkpLanes; slot++) begin
+      for (int bank = 0; bank < MultBanks; bank++) begin
+        line_beat[slot*CellBits+:CellBits] = line_beat[slot*CellBits+:CellBits]
+            | (slot_pick[slot][bank] ? bank_rdata[bank] : '0);
       end
     end
   end
 
-  // Output register, so the write port never sees the banks' read data
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid <= 1'b0;
-    end else if (beat_fire) begin
-      out_valid <= 1'b1;
-    end else if (table_src.ready) begin
-      out_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (beat_fire) begin
-      out_data <= line_beat;
-    end
-  end
-
-  assign table_src.valid = out_valid;
-  assign table_src.data  = out_data;
+  assign table_src.valid = scan_valid && state == MultFlush;
+  assign table_src.data  = line_beat;
   assign table_src.strb  = '1;
 
   // Maintenance reads: one bank per entry while encoding, every bank per line
   // in the flush
   always_comb begin
     maint_re    = '0;
-    maint_raddr = line_read;
-    if (entry_issue) begin
-      maint_re[entry_bank_of(entry_read)] = 1'b1;
-      maint_raddr = entry_read[LkpIdxW-1:LaneW];
-    end else if (line_issue) begin
-      maint_re = '1;
+    maint_raddr = scan_read[LkpIdxW-1:LaneW];
+    if (scan_issue) begin
+      if (state == MultEncode) begin
+        maint_re[entry_bank_of(scan_read)] = 1'b1;
+      end else begin
+        maint_re = '1;
+      end
     end
   end
 
   // Maintenance writes: zero while clearing, encoded counts in place, zero
-  // behind each flushed line. Clearing waits for a held beat to be taken,
-  // because that beat is still being read from its line.
+  // behind each flushed line
   always_comb begin
     maint_we    = '0;
     maint_waddr = clear_line;
     maint_wdata = '0;
     case (state)
       MultClear: begin
-        maint_we = line_valid ? '0 : '1;
+        maint_we = '1;
       end
       MultEncode: begin
-        maint_we[entry_bank_of(rsp_tag)] = rsp_valid;
-        maint_waddr = rsp_tag[LkpIdxW-1:LaneW];
-        maint_wdata = rsp_value;
+        maint_we[entry_bank_of(redc.rsp_tag)] = redc.rsp_valid && !cfg.stop;
+        maint_waddr = redc.rsp_tag[LkpIdxW-1:LaneW];
+        maint_wdata = redc.rsp_value;
       end
       MultFlush: begin
-        maint_we    = line_release && !cfg.stop ? '1 : '0;
-        maint_waddr = line_pos;
+        maint_we    = scan_valid && scan_done && !cfg.stop ? '1 : '0;
+        maint_waddr = scan_pos[LkpIdxW-1:LaneW];
       end
       default: begin
       end
@@ -484,8 +324,7 @@ module gw_mult
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       table_src.cmd_valid <= 1'b0;
-    end else if (!cfg.stop && (state == MultDrain && pipe_idle && !montgomery
-        || state == MultEncode && encode_done)) begin
+    end else if (!cfg.stop && (state == MultDrain && pipe_idle && !montgomery || encode_done)) begin
       table_src.cmd_valid <= 1'b1;
     end else if (table_src.cmd_ready) begin
       table_src.cmd_valid <= 1'b0;
@@ -500,20 +339,18 @@ module gw_mult
   // The command and the beats may complete in either order
   always_ff @(posedge clk) begin
     if (!rst_n || state != MultFlush) begin
-      cmd_accepted    <= 1'b0;
-      beats_delivered <= 1'b0;
-    end else begin
-      if (table_src.cmd_valid && table_src.cmd_ready) begin
-        cmd_accepted <= 1'b1;
-      end
-      if (last_release) begin
-        beats_delivered <= 1'b1;
-      end
+      cmd_accepted <= 1'b0;
+    end else if (table_src.cmd_valid && table_src.cmd_ready) begin
+      cmd_accepted <= 1'b1;
     end
   end
 
-  assign flush_done = beats_delivered && !out_valid
+  assign flush_done = state == MultFlush && !cfg.stop && scan_pos == ScanEnd
       && (cmd_accepted || table_src.cmd_valid && table_src.cmd_ready);
+
+  // Batch stop starts the clearing pass, once a request or beat on offer has
+  // been taken
+  assign clear_start = cfg.stop && !scan_hold && (stop_rise || state == MultDrain || scan_pass);
 
   // Batch sequence
   always_ff @(posedge clk) begin
@@ -534,21 +371,22 @@ module gw_mult
       if (cfg.start && cfg.real_rows == '0 || event_fire && lkp.last) begin
         end_pending <= 1'b1;
       end
-      if (event_fire) begin
+      if (lane_go != '0) begin
         dirty <= 1'b1;
       end
 
       if (stop_rise) begin
-        state       <= MultClear;
-        clear_line  <= '0;
         end_pending <= 1'b0;
+      end
+
+      if (clear_start) begin
+        state      <= MultClear;
+        clear_line <= '0;
       end else begin
         case (state)
           MultClear: begin
-            if (!line_valid) begin
-              clear_line <= clear_line + 1'b1;
-            end
-            if (clear_line == LastLine && !line_valid) begin
+            clear_line <= clear_line + 1'b1;
+            if (clear_line == LastLine) begin
               state       <= MultCount;
               first_clear <= 1'b0;
               dirty       <= 1'b0;
@@ -587,7 +425,6 @@ module gw_mult
 
   assign clearing = state == MultClear && first_clear;
 
-  assign empty = state == MultCount && !end_pending && !dirty && pipe_idle && !line_valid
-      && !out_valid && !table_src.cmd_valid && !redc.req_valid;
+  assign empty = state == MultCount && !end_pending && !dirty && pipe_idle && !table_src.cmd_valid;
 
 endmodule

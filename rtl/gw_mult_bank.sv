@@ -1,9 +1,9 @@
 // One counter bank of gw_mult: a one-entry queue per event lane, a
 // round-robin pick of one increment a cycle, and a read-modify-write pipeline
-// over a 128-word register file whose add stage writes its sum back at once.
-// A read that met that write on its own line is replaced by the registered
-// sum, so the loop holds one add. The maintenance port serves the clearing,
-// encoding and flush passes, which run only while the bank is idle.
+// over a 128-word register file. An increment whose read meets the write of
+// the add stage on its own line joins that add instead of reading, so the
+// loop holds one add. The maintenance port serves the clearing, encoding and
+// flush passes, which run only while the bank is idle.
 module gw_mult_bank
   import gw_pkg::*;
 #(
@@ -29,10 +29,12 @@ module gw_mult_bank
 );
 
   localparam int unsigned LaneW = $clog2(LkpLanes);
+  localparam int unsigned StepW = IncW + 2;
   localparam int unsigned RamWidth = 64;
 
   typedef logic [MultBankAddrW-1:0] line_t;
   typedef logic [CountW-1:0] count_t;
+  typedef logic [StepW-1:0] step_t;
 
   // Lane queues
   line_t  [LkpLanes-1:0]           queue_line;
@@ -48,13 +50,12 @@ module gw_mult_bank
   logic                            read_valid;
   line_t                           read_line;
   logic   [    IncW-1:0]           read_count;
+  logic                            read_merge;
   logic                            add_valid;
   line_t                           add_line;
   logic   [    IncW-1:0]           add_count;
-  logic                            add_forward;
-  count_t                          add_base;
+  step_t                           add_step;
   count_t                          add_sum;
-  count_t                          last_sum;
   count_t                          write_sum;
 
   // RAM ports
@@ -92,7 +93,7 @@ module gw_mult_bank
     end else begin
       queued     <= push | (queued & ~grant);
       read_valid <= |queued;
-      add_valid  <= read_valid;
+      add_valid  <= read_valid && !read_merge;
       if (|queued) begin
         last_lane <= grant_lane;
       end
@@ -102,31 +103,52 @@ module gw_mult_bank
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LkpLanes; lane++) begin
       if (push[lane]) begin
-        queue_line[lane]  <= push_line[lane];
-        queue_count[lane] <= push_count[lane];
+        queue_line[lane] <= push_line[lane];
       end
     end
   end
 
-  // The read meets the write of the entry now in the add stage when both
-  // are on one line, so the adder takes that entry's sum next cycle.
-  always_ff @(posedge clk) begin
-    read_line   <= grant_line;
-    read_count  <= grant_count;
-    add_line    <= read_line;
-    add_count   <= read_count;
-    add_forward <= add_valid && add_line == read_line;
-    last_sum    <= add_sum;
+  // Lane k of a group merges at most 8 - k events, so the upper lanes keep
+  // fewer count bits and the last lane none
+  for (genvar lane = 0; lane < LkpLanes; lane++) begin : g_count
+    localparam int unsigned CountBits = $clog2(LkpLanes - lane);
+
+    if (CountBits == 0) begin : g_single
+      assign queue_count[lane] = '0;
+    end else begin : g_merged
+      logic [CountBits-1:0] stored;
+
+      always_ff @(posedge clk) begin
+        if (push[lane]) begin
+          stored <= push_count[lane][CountBits-1:0];
+        end
+      end
+
+      always_comb begin
+        queue_count[lane] = '0;
+        queue_count[lane][CountBits-1:0] = stored;
+      end
+    end
   end
 
-  // Add and write back
-  assign add_base = add_forward ? last_sum : ram_rdata[CountW-1:0];
-  assign add_sum  = add_base + CountW'({1'b0, add_count} + 1'b1);
+  always_ff @(posedge clk) begin
+    read_line  <= grant_line;
+    read_count <= grant_count;
+    add_line   <= read_line;
+    add_count  <= read_count;
+  end
+
+  // Add and write back. The read of an increment on the line being written
+  // now would return undefined data, so that increment is added here and
+  // leaves the pipeline.
+  assign read_merge = read_valid && add_valid && read_line == add_line;
+  assign add_step   = step_t'(add_count) + (read_merge ? step_t'(read_count) + step_t'(2) : step_t'(1));
+  assign add_sum = ram_rdata[CountW-1:0] + count_t'(add_step);
 
   // RAM
-  assign ram_re    = read_valid || maint_re;
+  assign ram_re = read_valid || maint_re;
   assign ram_raddr = read_valid ? read_line : maint_raddr;
-  assign ram_we    = add_valid || maint_we;
+  assign ram_we = add_valid || maint_we;
   assign ram_waddr = add_valid ? add_line : maint_waddr;
   // Maintenance writes come only while the pipeline is empty, and the shared
   // write data is zero outside the encoding pass, so an OR is enough.

@@ -243,9 +243,10 @@ module tb_gw_mult;
     end
   endtask
 
-  // Offer one group and hold it until it is taken. Ready depends only on
-  // flops, so it is sampled a little after the falling edge. Valid stays up
-  // after the handshake so that the next group can follow at once.
+  // Offer one group and hold it until it is taken. Ready depends on the
+  // offered group, so it is sampled a little after the falling edge, once the
+  // new group is on the inputs. Valid stays up after the handshake so that
+  // the next group can follow at once.
   task automatic send_group(logic [LkpLanes-1:0] lanes, lkp_idx_t [LkpLanes-1:0] indices,
                             logic last, logic count_it);
     int unsigned waited = 0;

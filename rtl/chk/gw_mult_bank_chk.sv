@@ -2,22 +2,23 @@
 module gw_mult_bank_chk
   import gw_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     kill,
-    input logic [     LkpLanes-1:0] push,
-    input logic [     LkpLanes-1:0] queued,
-    input logic [     LkpLanes-1:0] grant,
-    input logic                     read_valid,
-    input logic                     add_valid,
-    input logic                     add_forward,
-    input logic                     maint_re,
-    input logic                     maint_we,
-    input logic [       CountW-1:0] maint_wdata,
-    input logic                     ram_re,
-    input logic [MultBankAddrW-1:0] ram_raddr,
-    input logic                     ram_we,
-    input logic [MultBankAddrW-1:0] ram_waddr
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           kill,
+    input logic [     LkpLanes-1:0]                       push,
+    input logic [     LkpLanes-1:0][$clog2(LkpLanes)-1:0] push_count,
+    input logic [     LkpLanes-1:0]                       queued,
+    input logic [     LkpLanes-1:0]                       grant,
+    input logic                                           read_valid,
+    input logic                                           add_valid,
+    input logic                                           read_merge,
+    input logic                                           maint_re,
+    input logic                                           maint_we,
+    input logic [       CountW-1:0]                       maint_wdata,
+    input logic                                           ram_re,
+    input logic [MultBankAddrW-1:0]                       ram_raddr,
+    input logic                                           ram_we,
+    input logic [MultBankAddrW-1:0]                       ram_waddr
 );
 
   localparam int unsigned WaitW = $clog2(LkpLanes) + 1;
@@ -46,6 +47,16 @@ module gw_mult_bank_chk
     return 1'b1;
   endfunction
 
+  function automatic logic counts_in_range(logic [LkpLanes-1:0] lanes,
+                                           logic [LkpLanes-1:0][$clog2(LkpLanes)-1:0] counts);
+    for (int lane = 0; lane < LkpLanes; lane++) begin
+      if (lanes[lane] && 32'(counts[lane]) >= LkpLanes - lane) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   // A read that met a write to its own line returns undefined data
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -57,9 +68,16 @@ module gw_mult_bank_chk
     end
   end
 
-  a_collision_bypassed :
+  a_collision_merged :
   assert property (@(posedge clk) disable iff (!rst_n || kill)
-    !(collision_prev && (add_valid && !add_forward || maint_read_prev)));
+    !(collision_prev && (add_valid || maint_read_prev)));
+
+  a_merge_in_add :
+  assert property (@(posedge clk) disable iff (!rst_n) !(read_merge && !(read_valid && add_valid)));
+
+  // The upper lanes keep only the count bits a merge can fill
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) counts_in_range(push, push_count));
 
   a_ports_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -86,11 +104,12 @@ bind gw_mult_bank gw_mult_bank_chk u_gw_mult_bank_chk (
     .rst_n      (rst_n),
     .kill       (kill),
     .push       (push),
+    .push_count (push_count),
     .queued     (queued),
     .grant      (grant),
     .read_valid (read_valid),
     .add_valid  (add_valid),
-    .add_forward(add_forward),
+    .read_merge (read_merge),
     .maint_re   (maint_re),
     .maint_we   (maint_we),
     .maint_wdata(maint_wdata),

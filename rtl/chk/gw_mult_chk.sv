@@ -32,7 +32,7 @@ module gw_mult_chk
     input logic                                    empty,
     // Internals
     input logic                                    encoding_pass,
-    input logic      [ LkpLanes-1:0]               dispatch_pending,
+    input logic      [ LkpLanes-1:0]               lane_pending,
     input logic      [MultBanks-1:0][LkpLanes-1:0] push,
     input logic      [MultBanks-1:0][LkpLanes-1:0] queued,
     input logic      [MultBanks-1:0][LkpLanes-1:0] grant
@@ -124,7 +124,8 @@ module gw_mult_chk
     return (bits & (bits - 1'b1)) == '0;
   endfunction
 
-  // Every lane pushes into at most one bank, and only a pending lane pushes
+  // Every lane pushes into at most one bank, and only a lane of the offered
+  // group that has not gone yet pushes
   function automatic logic pushes_ok(logic [MultBanks-1:0][LkpLanes-1:0] pushed,
                                      logic [LkpLanes-1:0] pending);
     for (int lane = 0; lane < LkpLanes; lane++) begin
@@ -299,7 +300,7 @@ module gw_mult_chk
   assert property (@(posedge clk) disable iff (!rst_n) (push & queued & ~grant) == '0);
 
   a_push_lane :
-  assert property (@(posedge clk) disable iff (!rst_n) pushes_ok(push, dispatch_pending));
+  assert property (@(posedge clk) disable iff (!rst_n) pushes_ok(push, lane_pending));
 
   a_grant :
   assert property (@(posedge clk) disable iff (!rst_n) grants_ok(grant, queued));
@@ -351,37 +352,37 @@ module gw_mult_chk
 endmodule
 
 bind gw_mult gw_mult_chk u_gw_mult_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .start           (cfg.start),
-    .stop            (cfg.stop),
-    .field           (cfg.field),
-    .encoding        (cfg.encoding),
-    .mult_base       (cfg.mult_base),
-    .lkp_valid       (lkp.valid),
-    .lkp_ready       (lkp.ready),
-    .lkp_lane_valid  (lkp.lane_valid),
-    .lkp_idx         (lkp.idx),
-    .lkp_last        (lkp.last),
-    .req_valid       (redc.req_valid),
-    .req_ready       (redc.req_ready),
-    .req_value       (redc.req_value),
-    .req_tag         (redc.req_tag),
-    .rsp_valid       (redc.rsp_valid),
-    .cmd_valid       (table_src.cmd_valid),
-    .cmd_ready       (table_src.cmd_ready),
-    .cmd_addr        (table_src.cmd_addr),
-    .cmd_beats       (table_src.cmd_beats),
-    .beat_valid      (table_src.valid),
-    .beat_ready      (table_src.ready),
-    .beat_data       (table_src.data),
-    .beat_strb       (table_src.strb),
-    .table_done      (table_done),
-    .clearing        (clearing),
-    .empty           (empty),
-    .encoding_pass   (state == MultEncode),
-    .dispatch_pending(dispatch_pending),
-    .push            (push),
-    .queued          (queued),
-    .grant           (grant)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .start         (cfg.start),
+    .stop          (cfg.stop),
+    .field         (cfg.field),
+    .encoding      (cfg.encoding),
+    .mult_base     (cfg.mult_base),
+    .lkp_valid     (lkp.valid),
+    .lkp_ready     (lkp.ready),
+    .lkp_lane_valid(lkp.lane_valid),
+    .lkp_idx       (lkp.idx),
+    .lkp_last      (lkp.last),
+    .req_valid     (redc.req_valid),
+    .req_ready     (redc.req_ready),
+    .req_value     (redc.req_value),
+    .req_tag       (redc.req_tag),
+    .rsp_valid     (redc.rsp_valid),
+    .cmd_valid     (table_src.cmd_valid),
+    .cmd_ready     (table_src.cmd_ready),
+    .cmd_addr      (table_src.cmd_addr),
+    .cmd_beats     (table_src.cmd_beats),
+    .beat_valid    (table_src.valid),
+    .beat_ready    (table_src.ready),
+    .beat_data     (table_src.data),
+    .beat_strb     (table_src.strb),
+    .table_done    (table_done),
+    .clearing      (clearing),
+    .empty         (empty),
+    .encoding_pass (state == MultEncode),
+    .lane_pending  (lkp.valid ? merge_keep & ~lane_sent : '0),
+    .push          (push),
+    .queued        (queued),
+    .grant         (grant)
 );
