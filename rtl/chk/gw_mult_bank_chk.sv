@@ -11,7 +11,6 @@ module gw_mult_bank_chk
     input logic [     LkpLanes-1:0]                       grant,
     input logic                                           read_valid,
     input logic                                           add_valid,
-    input logic                                           read_merge,
     input logic                                           maint_re,
     input logic                                           maint_we,
     input logic [       CountW-1:0]                       maint_wdata,
@@ -72,9 +71,6 @@ module gw_mult_bank_chk
   assert property (@(posedge clk) disable iff (!rst_n || kill)
     !(collision_prev && (add_valid || maint_read_prev)));
 
-  a_merge_in_add :
-  assert property (@(posedge clk) disable iff (!rst_n) !(read_merge && !(read_valid && add_valid)));
-
   // The upper lanes keep only the count bits a merge can fill
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) counts_in_range(push, push_count));
@@ -109,7 +105,6 @@ bind gw_mult_bank gw_mult_bank_chk u_gw_mult_bank_chk (
     .grant      (grant),
     .read_valid (read_valid),
     .add_valid  (add_valid),
-    .read_merge (read_merge),
     .maint_re   (maint_re),
     .maint_we   (maint_we),
     .maint_wdata(maint_wdata),
