@@ -350,7 +350,7 @@ module gw_mult
 
   // Batch stop starts the clearing pass, once a request or beat on offer has
   // been taken
-  assign clear_start = cfg.stop && !scan_hold && (stop_rise || scan_pass);
+  assign clear_start = cfg.stop && !scan_hold && (stop_rise || state == MultDrain || scan_pass);
 
   // Batch sequence
   always_ff @(posedge clk) begin

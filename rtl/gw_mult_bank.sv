@@ -142,8 +142,8 @@ module gw_mult_bank
   // now would return undefined data, so that increment is added here and
   // leaves the pipeline.
   assign read_merge = read_valid && add_valid && read_line == add_line;
-  assign add_step = read_merge ? step_t'(add_count) + step_t'(read_count) + step_t'(2)
-                                : step_t'(add_count) + step_t'(1);
+  assign add_step = step_t'(add_count)
+      + (read_merge ? step_t'(read_count) + step_t'(2) : step_t'(1));
   assign add_sum = ram_rdata[CountW-1:0] + count_t'(add_step);
 
   // RAM
