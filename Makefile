@@ -25,7 +25,7 @@ SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+1
 TESTS :=
 include $(wildcard dv/*/tests.mk)
 
-.PHONY: lint elab test coverage synth sta clean
+.PHONY: lint elab test coverage clean
 
 lint:
 	@for entry in $(LINT_TOPS); do \
@@ -121,36 +121,108 @@ formal:
 mutants:
 	@JOBS=$(JOBS) bash dv/mutants/run.sh
 
-# Synthesis with the stock OpenROAD flow. Every product goes under
-# build/syn, and the flow reruns from scratch because it does not track
-# changes to syn/config.mk.
-FLOW_HOME ?= /opt/orfs/flow
-PYTHON    ?= python3
-STA       ?= sta
-SYN_HOME  := $(abspath $(BUILD)/syn)
-SYN_FLOW  := $(MAKE) --no-print-directory -C $(FLOW_HOME) \
-             DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_HOME)
-SYN_OUT   := $(SYN_HOME)/results/asap7/gw_top/base
-SYN_RPT   := $(SYN_HOME)/reports/asap7/gw_top/base
+# Synthesis, timing and layout with the stock OpenROAD flow, outside CI. Every
+# run has a work folder of its own under build/flow, and synthesis reruns from
+# scratch because the flow does not track changes to syn/config.mk.
+#   SYNTH_RUNS  flat (the figure that counts), units (per-unit breakdown), or both
+#   PNR_TOPS    gw_top, or units for every unit of gw_top as its own top, or
+#               a list of tops
+FLOW_HOME  ?= /opt/orfs/flow
+PYTHON     ?= python3
+STA        ?= sta
+NUM_CORES  ?= 2
+SYNTH_RUNS ?= flat units
+PNR_TOPS   ?= gw_top
+GW_UNITS   := gw_regs gw_desc gw_rdma gw_pad gw_sched gw_round gw_decomp gw_mult gw_tile gw_fenc gw_wdma
+FLOW_DIR   := $(abspath $(BUILD)/flow)
+FLOW        = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+              DESIGN_CONFIG=$(abspath syn/config.mk) NUM_CORES=$(NUM_CORES)
+FLAT_HOME  := $(FLOW_DIR)/gw_top
+FLAT_OUT   := $(FLAT_HOME)/results/asap7/gw_top/base
+FLAT_RPT   := $(FLAT_HOME)/reports/asap7/gw_top/base
+UNITS_HOME := $(FLOW_DIR)/units
+UNITS_RPT  := $(UNITS_HOME)/reports/asap7/gw_top/base
+NETLIST    := $(FLAT_OUT)/1_2_yosys.v
+
+.PHONY: synth synth-flat synth-units sta pnr gate
 
 synth:
-	@mkdir -p $(SYN_HOME)
-	@$(SYN_FLOW) clean_synth > /dev/null
+	@$(MAKE) --no-print-directory -j2 $(addprefix synth-,$(SYNTH_RUNS))
+	@$(PYTHON) syn/report.py $(if $(filter flat,$(SYNTH_RUNS)),--flat $(FLAT_RPT)/synth_stat.txt) \
+	  $(if $(filter units,$(SYNTH_RUNS)),--units $(UNITS_RPT)/synth_stat.txt)
+
+synth-flat: WORK_HOME := $(FLAT_HOME)
+synth-units: WORK_HOME := $(UNITS_HOME)
+synth-units: FLOW_ARGS := GW_KEEP_UNITS=1
+synth-flat synth-units:
+	@mkdir -p $(WORK_HOME)
+	@$(FLOW) WORK_HOME=$(WORK_HOME) $(FLOW_ARGS) clean_synth > /dev/null
+	@echo "synthesis ($(@:synth-%=%)) started, log in $(WORK_HOME)/synth.log"
 	@start=$$(date +%s); \
-	  TMPDIR=/tmp $(SYN_FLOW) synth > $(SYN_HOME)/flow.log 2>&1 \
-	    || { tail -n 30 $(SYN_HOME)/flow.log; exit 1; }; \
-	  echo "synthesis took $$(( $$(date +%s) - start )) s, log in $(SYN_HOME)/flow.log"
-	@$(PYTHON) syn/report.py $(SYN_RPT)/synth_stat.txt
+	  $(FLOW) WORK_HOME=$(WORK_HOME) $(FLOW_ARGS) synth > $(WORK_HOME)/synth.log 2>&1 \
+	    || { tail -n 30 $(WORK_HOME)/synth.log; exit 1; }; \
+	  echo "synthesis ($(@:synth-%=%)) took $$(( $$(date +%s) - start )) s"
 
 sta:
-	@test -f $(SYN_OUT)/1_2_yosys.v || { echo "sta: no netlist, run make synth first"; exit 1; }
-	@mkdir -p $(SYN_HOME)/sta
-	@libs="$$($(SYN_FLOW) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')"; \
-	  GW_LIBS="$$libs" GW_NETLIST=$(SYN_OUT)/1_2_yosys.v GW_SDC=$(abspath syn/constraint.sdc) \
-	  GW_REPORT=$(SYN_HOME)/sta/paths.rpt \
-	  $(STA) -no_init -no_splash -exit syn/sta.tcl > $(SYN_HOME)/sta/sta.log 2>&1; \
-	  status=$$?; cat $(SYN_HOME)/sta/sta.log; \
-	  echo "full paths in $(SYN_HOME)/sta/paths.rpt"; exit $$status
+	@test -f $(NETLIST) || { echo "sta: no netlist, run make synth first"; exit 1; }
+	@mkdir -p $(FLOW_DIR)/sta
+	@libs="$$($(FLOW) WORK_HOME=$(FLAT_HOME) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')"; \
+	  GW_LIBS="$$libs" GW_NETLIST=$(NETLIST) GW_SDC=$(abspath syn/constraint.sdc) \
+	  GW_REPORT=$(FLOW_DIR)/sta/paths.rpt \
+	  $(STA) -no_init -no_splash -exit syn/sta.tcl > $(FLOW_DIR)/sta/sta.log 2>&1; \
+	  status=$$?; cat $(FLOW_DIR)/sta/sta.log; \
+	  echo "full paths in $(FLOW_DIR)/sta/paths.rpt"; exit $$status
+
+# Place, clock tree, global and detailed route for each top in turn. gw_top
+# lays out the netlist of make synth when it is up to date, and every other
+# top is synthesized flat in its own folder.
+PNR_LIST := $(if $(filter units,$(PNR_TOPS)),$(GW_UNITS) $(filter-out units,$(PNR_TOPS)),$(PNR_TOPS))
+
+pnr:
+	@for top in $(PNR_LIST); do \
+	  home=$(FLOW_DIR)/$$top; mkdir -p $$home; \
+	  flow="$(FLOW) WORK_HOME=$$home DESIGN_NAME=$$top"; \
+	  echo "layout of $$top started, log in $$home/pnr.log"; \
+	  start=$$(date +%s); \
+	  clean="clean_floorplan clean_place clean_cts clean_route clean_finish"; \
+	  [ $$top = gw_top ] || clean="clean_synth $$clean"; \
+	  $$flow $$clean > /dev/null && \
+	  $$flow finish > $$home/pnr.log 2>&1 \
+	    || { tail -n 30 $$home/pnr.log; exit 1; }; \
+	  echo "layout of $$top took $$(( $$(date +%s) - start )) s"; \
+	  $(PYTHON) syn/pnr_report.py --top $$top $$home || exit 1; \
+	done
+
+# Gate level on the flat netlist of make synth, with the platform's cell
+# models and the macro models: one top-level test on the C++ harness, and a
+# reset from unknown state in Icarus with every control output checked
+ICARUS     ?= iverilog
+VVP        ?= vvp
+GATE_DIR   := $(abspath $(BUILD)/gate)
+GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_LIBS   = $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v
+GATE_ARGS  ?= +test=accept +seed=101 +batch=2:2:200 +tag=_gate
+
+gate:
+	@test -f $(NETLIST) || { echo "gate: no netlist, run make synth first"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@rm -f $(GATE_DIR)/verif/top1/Vgw_harness
+	@echo "gate: building the harness on the netlist, log in $(GATE_DIR)/harness_build.log"
+	@$(MAKE) --no-print-directory VERIF_BUILD=$(GATE_DIR)/verif VERIF_JOBS=$(JOBS) VLT= \
+	  VERILATOR="$(VERILATOR) -Wno-SPECIFYIGN -Wno-PINNOTFOUND" \
+	  TOP_SOURCES="rtl/gw_pkg.sv $(NETLIST) $(GATE_LIBS) -f $(MACRO_F)" \
+	  $(GATE_DIR)/verif/top1/Vgw_harness > $(GATE_DIR)/harness_build.log 2>&1 \
+	  || { tail -n 30 $(GATE_DIR)/harness_build.log; exit 1; }
+	@$(GATE_DIR)/verif/top1/Vgw_harness $(GATE_ARGS) > $(GATE_DIR)/harness.log 2>&1; \
+	  status=$$?; tail -n 5 $(GATE_DIR)/harness.log; \
+	  [ $$status = 0 ] && grep -q '^PASS' $(GATE_DIR)/harness.log \
+	  || { echo "gate: harness test failed, see $(GATE_DIR)/harness.log"; exit 1; }
+	@$(ICARUS) -g2012 -o $(GATE_DIR)/reset.vvp -s tb_gate_reset dv/gate/tb_gate_reset.sv \
+	  $(NETLIST) $(GATE_LIBS) $(shell cat $(MACRO_F)) > $(GATE_DIR)/reset_build.log 2>&1 \
+	  || { tail -n 30 $(GATE_DIR)/reset_build.log; exit 1; }
+	@$(VVP) -n $(GATE_DIR)/reset.vvp > $(GATE_DIR)/reset.log 2>&1; \
+	  status=$$?; cat $(GATE_DIR)/reset.log; \
+	  [ $$status = 0 ] && grep -q '^PASS gate_reset' $(GATE_DIR)/reset.log
 
 clean:
 	rm -rf $(BUILD)

@@ -1,24 +1,32 @@
-# OpenROAD flow configuration of one instance at 480 MHz on ASAP7
-export PLATFORM    = asap7
-export DESIGN_NAME = gw_top
-export DESIGN_NICKNAME = gw_top
+# OpenROAD flow configuration, 480 MHz on ASAP7
+export PLATFORM = asap7
+
+# gw_top by default. A unit of gw_top can be the top for unit-by-unit layout.
+export DESIGN_NAME     ?= gw_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 export GW_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 export VERILOG_FILES = $(addprefix $(GW_ROOT)/,$(shell cat $(GW_ROOT)/rtl/gw.f))
 export SDC_FILE = $(GW_ROOT)/syn/constraint.sdc
 
+# A unit taken as the top has interface ports, which slang then splits into
+# one port per interface member (cfg.start and so on)
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_SLANG_ARGS = -D SYNTHESIS
+export SYNTH_SLANG_ARGS = -D SYNTHESIS --allow-toplevel-iface-ports
 # Without -noabc the adders map to slow ripple chains
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 
-# Each unit below gw_top stays a module of its own for the per-unit cell
-# report, and everything inside a unit is flattened into it. Constants still
-# cross unit boundaries, but logic behind an unused unit output is kept, so
-# the total is a few percent above a flat run.
+# GW_KEEP_UNITS=1 keeps each unit below the top as a module of its own for
+# the per-unit breakdown. Constants still cross unit boundaries, but logic
+# behind an unused unit output stays, so the total is above the flat run.
+# Pass-through buffers are left out because a flat netlist has none.
+GW_KEEP_UNITS ?= 0
+ifeq ($(GW_KEEP_UNITS),1)
 export SYNTH_CANONICALIZE_TCL = $(GW_ROOT)/syn/keep_units.tcl
 export SYNTH_OPT_HIER = 1
+export SYNTH_INSBUF = 0
+endif
 
 # Every macro the RAM wrappers can pick, so a change of RAM shape needs no
 # change here
@@ -35,3 +43,6 @@ export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.50
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+
+# Unrouted nets and slack at each corner, for the layout report
+export POST_FINAL_REPORT_TCL = $(GW_ROOT)/syn/signoff.tcl

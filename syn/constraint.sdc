@@ -1,6 +1,4 @@
 # One clock for the core and every port, 480 MHz (ASAP7 times in ps)
-current_design gw_top
-
 set clk_period 2083
 create_clock -name core_clock -period $clk_period [get_ports clk]
 

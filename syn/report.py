@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Per-unit cell and macro figures from the synthesis statistics report."""
+"""Cell and SRAM figures from the flow's synthesis statistics reports."""
 
 import argparse
 import re
@@ -9,20 +9,20 @@ TOP = "gw_top"
 CELL_LIMIT = 50000
 MACRO_BYTE_LIMIT = 64 * 1024
 
-# Plan figures per unit, in standard cells
-BUDGETS = {
-    "regs": 2500,
-    "desc": 3000,
-    "rdma": 3500,
-    "pad": 1500,
-    "sched": 1600,
-    "round": 3000,
+# Area targets per unit, in standard cells. They guide the breakdown and
+# never fail the run.
+TARGETS = {
+    "regs": 2000,
+    "desc": 4000,
+    "rdma": 3000,
+    "pad": 1300,
+    "sched": 1800,
+    "round": 4000,
     "decomp": 4300,
-    "mult": 7500,
-    "fenc": 12000,
-    "tile": 3000,
+    "mult": 8500,
+    "fenc": 9900,
+    "tile": 4500,
     "wdma": 4000,
-    "top": 1000,
 }
 
 MACRO_RE = re.compile(r"^fake(?:ram|regfile)\w*?_(\d+)x(\d+)$")
@@ -31,6 +31,10 @@ CELLS_RE = re.compile(r"^\s+(\d+)\s+\S+\s+cells$")
 TYPE_RE = re.compile(r"^\s+(\d+)\s+\S+\s+(\S+)$")
 SUBMODULES_RE = re.compile(r"^\s+(\d+)\s+\S+\s+submodules$")
 CHILD_RE = re.compile(r"^\s+(\d+)\s+\S+\s{3,}(\S+)$")
+# Lines of a module section that carry no cell figure
+OTHER_RE = re.compile(
+    r"^\s+(\d+\s+\S*\s*(wires|wire bits|public wires|public wire bits|ports|port bits)"
+    r"|\+-+.*|\|.*|Chip area.*|of which used.*)$")
 
 
 class ReportError(Exception):
@@ -39,7 +43,7 @@ class ReportError(Exception):
 
 def parse(path):
     """Local cell counts by type and submodule for every module, and the
-    total of the design hierarchy section."""
+    total of the design hierarchy section if there is one."""
     try:
         with open(path, encoding="utf-8") as handle:
             lines = handle.read().splitlines()
@@ -50,16 +54,13 @@ def parse(path):
     hierarchy_total = None
     current = None
     in_children = False
-    for line in lines:
+    for number, line in enumerate(lines, 1):
         header = HEADER_RE.match(line)
         if header:
-            name = header.group(1)
+            current = header.group(1)
             in_children = False
-            if name == "design hierarchy":
-                current = "design hierarchy"
-            else:
-                current = name
-                modules[name] = {"cells": None, "types": {}, "children": {}}
+            if current != "design hierarchy":
+                modules[current] = {"cells": None, "types": {}, "children": {}}
             continue
         if current is None:
             continue
@@ -71,18 +72,15 @@ def parse(path):
             continue
 
         entry = modules[current]
-        if SUBMODULES_RE.match(line):
-            in_children = True
-            continue
         if not line.strip():
             in_children = False
+            continue
+        if SUBMODULES_RE.match(line):
+            in_children = True
             continue
         match = CELLS_RE.match(line)
         if match:
             entry["cells"] = int(match.group(1))
-            continue
-        if line.strip().startswith("Chip area"):
-            in_children = False
             continue
         match = CHILD_RE.match(line) if in_children else None
         if match:
@@ -91,23 +89,22 @@ def parse(path):
         match = TYPE_RE.match(line)
         if match and entry["cells"] is not None:
             entry["types"][match.group(2)] = int(match.group(1))
+            continue
+        if not OTHER_RE.match(line):
+            raise ReportError(f"{path}:{number}: unparsed line: {line.strip()}")
 
     if TOP not in modules:
         raise ReportError(f"no section for {TOP} in {path}")
-    if hierarchy_total is None:
-        raise ReportError(f"no design hierarchy total in {path}")
-    if not modules[TOP]["children"]:
-        raise ReportError(f"{TOP} lists no units in {path}")
     for name, entry in modules.items():
         if entry["cells"] is None:
             # A module of instances only prints no cell line
             if entry["types"]:
-                raise ReportError(f"{name}: cell types without a cell count")
+                raise ReportError(f"{path}: {name} lists cell types without a cell count")
             entry["cells"] = 0
         listed = sum(entry["types"].values())
         if listed != entry["cells"]:
             raise ReportError(
-                f"{name}: {entry['cells']} cells but {listed} listed by type")
+                f"{path}: {name} has {entry['cells']} cells but {listed} listed by type")
     return modules, hierarchy_total
 
 
@@ -148,51 +145,79 @@ def unit_name(module):
     return base[3:] if base.startswith("gw_") else base
 
 
+def flat_figures(path):
+    modules, _ = parse(path)
+    if modules[TOP]["children"] or len(modules) != 1:
+        raise ReportError(f"{path} is not a flat netlist of {TOP}")
+    return local_figures(modules[TOP])
+
+
+def breakdown(path):
+    modules, hierarchy_total = parse(path)
+    if hierarchy_total is None:
+        raise ReportError(f"no design hierarchy total in {path}")
+    if not modules[TOP]["children"]:
+        raise ReportError(f"{TOP} lists no units in {path}")
+    rows = []
+    for child, count in sorted(modules[TOP]["children"].items()):
+        if count != 1:
+            raise ReportError(f"{child} is placed {count} times under {TOP}")
+        rows.append((unit_name(child), rolled_up(modules, child)))
+    rows.append(("top", list(local_figures(modules[TOP]))))
+    total = rolled_up(modules, TOP)
+    if total[0] + total[2] != hierarchy_total:
+        raise ReportError(f"units add up to {total[0] + total[2]} cells, "
+                          f"the hierarchy total is {hierarchy_total}")
+    order = list(TARGETS) + ["top"]
+    rows.sort(key=lambda row: (order.index(row[0]) if row[0] in order else len(order), row[0]))
+    return rows, total
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("stat", help="synthesis statistics report")
+    parser.add_argument("--flat", help="statistics of the flat run")
+    parser.add_argument("--units", help="statistics of the run with units kept")
     args = parser.parse_args()
+    failures = []
 
-    try:
-        modules, hierarchy_total = parse(args.stat)
-        rows = []
-        for child, count in sorted(modules[TOP]["children"].items()):
-            if count != 1:
-                raise ReportError(f"{child} is placed {count} times under {TOP}")
-            rows.append((unit_name(child), rolled_up(modules, child)))
-        rows.append(("top", list(local_figures(modules[TOP]))))
-        total = rolled_up(modules, TOP)
-    except ReportError as error:
-        print(f"report: {error}", file=sys.stderr)
-        return 1
+    if args.flat:
+        try:
+            cells, flops, macros, macro_bytes = flat_figures(args.flat)
+            cells_ok = cells < CELL_LIMIT
+            bytes_ok = macro_bytes <= MACRO_BYTE_LIMIT
+            print(f"flat synthesis of {TOP}: {cells} standard cells ({flops} flops), "
+                  f"limit under {CELL_LIMIT}: {'pass' if cells_ok else 'FAIL'}")
+            print(f"SRAM macros: {macros}, {macro_bytes} bytes, limit {MACRO_BYTE_LIMIT}: "
+                  f"{'pass' if bytes_ok else 'FAIL'}")
+            if not cells_ok:
+                failures.append(f"{cells} standard cells, the limit is under {CELL_LIMIT}")
+            if not bytes_ok:
+                failures.append(f"{macro_bytes} bytes of SRAM macros, the limit is "
+                                f"{MACRO_BYTE_LIMIT}")
+        except ReportError as error:
+            failures.append(str(error))
+    else:
+        failures.append("no flat run, so the cell and SRAM limits are not judged")
 
-    cells, flops, macros, macro_bytes = total
-    if cells + macros != hierarchy_total:
-        print(f"report: units add up to {cells + macros} cells, "
-              f"the hierarchy total is {hierarchy_total}", file=sys.stderr)
-        return 1
-    unknown = [name for name, _ in rows if name not in BUDGETS]
-    if unknown:
-        print(f"report: no budget for {', '.join(unknown)}", file=sys.stderr)
-        return 1
-    order = list(BUDGETS)
-    rows.sort(key=lambda row: order.index(row[0]))
+    if args.units:
+        try:
+            rows, total = breakdown(args.units)
+            print()
+            print("Per-unit breakdown (units kept, no pass-through buffers). "
+                  "It is a guide only; the flat figure above is the one that counts.")
+            print(f"{'unit':<8} {'cells':>7} {'flops':>6} {'target':>7}")
+            for name, (unit_cells, unit_flops, _, _) in rows:
+                target = TARGETS.get(name)
+                mark = "  over" if target is not None and unit_cells > target else ""
+                target_text = f"{target:>7}" if target is not None else f"{'-':>7}"
+                print(f"{name:<8} {unit_cells:>7} {unit_flops:>6} {target_text}{mark}")
+            print(f"{'total':<8} {total[0]:>7} {total[1]:>6} {sum(TARGETS.values()):>7}")
+        except ReportError as error:
+            failures.append(str(error))
 
-    print(f"{'unit':<8} {'cells':>7} {'flops':>6} {'budget':>7}  status")
-    for name, (unit_cells, unit_flops, _, _) in rows:
-        budget = BUDGETS[name]
-        status = "over" if unit_cells > budget else "ok"
-        print(f"{name:<8} {unit_cells:>7} {unit_flops:>6} {budget:>7}  {status}")
-    print(f"{'total':<8} {cells:>7} {flops:>6} {sum(BUDGETS.values()):>7}")
-    print()
-
-    cells_ok = cells < CELL_LIMIT
-    bytes_ok = macro_bytes <= MACRO_BYTE_LIMIT
-    print(f"standard cells {cells}, limit under {CELL_LIMIT}: "
-          f"{'pass' if cells_ok else 'FAIL'}")
-    print(f"SRAM macros {macros}, {macro_bytes} bytes, limit {MACRO_BYTE_LIMIT}: "
-          f"{'pass' if bytes_ok else 'FAIL'}")
-    return 0 if cells_ok and bytes_ok else 1
+    for failure in failures:
+        print(f"report: {failure}", file=sys.stderr)
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":
