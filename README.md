@@ -77,8 +77,49 @@ make lint elab test coverage mutants formal
   lookup count in gw_mult, and in gw_wdma done never before the last B and
   exactly the announced W beats for each accepted AW. Both close by
   k-induction, not as bounded runs.
-- `make synth` and `make sta` run the OpenROAD flow's synthesis on ASAP7 and a
-  timing check of the netlist before placement. They are not part of CI.
+- `make synth`, `make sta`, `make pnr` and `make gate` run the OpenROAD flow
+  on ASAP7 and the gate-level checks. They are not part of CI (see below).
+
+## Synthesis, layout and gate level
+
+These targets use the stock OpenROAD flow in `$FLOW_HOME` (default
+`/opt/orfs/flow`) with one configuration, `syn/config.mk`, and one
+constraint file, `syn/constraint.sdc`. The SDC gives every port except the
+clock a maximum delay of 30% and a minimum delay of 5% of the 2,083 ps
+period, on inputs and outputs. Every run has its own work folder under
+`build/flow`, and synthesis always starts from scratch because the flow does
+not track changes to the configuration.
+
+| target | what it runs | fails on |
+|---|---|---|
+| `make synth` | flat synthesis of gw_top, which is the netlist that layout takes and the figure that counts, and in parallel a run with every unit kept and no pass-through buffers for the per-unit breakdown | a missing report or section, an unparsed line, 50,000 standard cells or more in the flat run, over 64 KiB of SRAM macros |
+| `make sta` | setup timing of the flat netlist before placement at the slow corner, data pins only because resets are not yet buffered | an unconstrained endpoint, negative slack |
+| `make pnr` | floorplan, placement, clock tree, global and detailed route and the flow's final report, with the WC and BC corners | a missing report or section, an unrouted net, a router DRC violation, negative setup or hold slack at WC or BC, a port without both a minimum and a maximum delay |
+| `make gate` | one top-level test of the C++ harness on the flat netlist in Verilator, then a reset from unknown state in Icarus Verilog | a failed test, a VALID, READY or `irq` output that is unknown after reset |
+
+Make variables select a part of a run:
+
+| variable | default | meaning |
+|---|---|---|
+| `SYNTH_RUNS` | `flat units` | `flat` or `units` alone for a quick look; without the flat run the limits are not judged, so the report fails |
+| `PNR_TOPS` | `gw_top` | the tops to lay out: `gw_top`, `units` for every unit of gw_top as its own top, or unit names such as `gw_pad` |
+| `NUM_CORES` | 2 | cores given to the flow |
+| `GATE_ARGS` | a row-major BabyBear batch of two messages | harness arguments of the gate-level test |
+
+`make pnr` on gw_top lays out the netlist of `make synth` and takes hours and
+about 18 GB. The requirements allow layout unit by unit past 40,000 cells, and
+`PNR_TOPS=units` synthesizes and lays out each unit on its own from the same
+configuration and SDC. slang accepts a unit with interface ports as the top
+(`--allow-toplevel-iface-ports`) and gives it one port per interface member,
+named for example `cfg.start`. The SDC then budgets 30% of the period outside
+the unit on each of those ports.
+
+The gate-level runs take the platform's cell models (`*RVT*.v` and `empty.v`
+in `platforms/asap7/verilog/stdcell`) and the macro models in `dv/macros`.
+The Icarus testbench `dv/gate/tb_gate_reset.sv` starts every flop and macro
+from X, holds reset for 16 cycles with the ports idle and the ready inputs
+high, and then requires every VALID and READY output, the AXI4-Lite response
+valids and `irq` to be 0 or 1 for 200 cycles.
 
 ## Measured results
 
