@@ -173,7 +173,8 @@ sta:
 	  status=$$?; cat $(FLOW_DIR)/sta/sta.log; \
 	  echo "full paths in $(FLOW_DIR)/sta/paths.rpt"; exit $$status
 
-# Place, clock tree, global and detailed route for each top in turn. gw_top
+# Floorplan, placement, clock tree, global and detailed route and the flow's
+# final report for each top in turn. gw_top
 # lays out the netlist of make synth when it is up to date, and every other
 # top is synthesized flat in its own folder.
 PNR_LIST := $(if $(filter units,$(PNR_TOPS)),$(GW_UNITS) $(filter-out units,$(PNR_TOPS)),$(PNR_TOPS))
@@ -201,22 +202,34 @@ VVP        ?= vvp
 GATE_DIR   := $(abspath $(BUILD)/gate)
 GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_LIBS   = $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v
+# Verilator updates a flop built from the platform's sequential UDP tables in
+# the same edge as the flop that feeds it, so the Verilator run takes the
+# flops from the platform's dff.v and our own model of DFFHQx4 instead
+GATE_VLT_LIBS = $(filter-out $(wildcard $(GATE_CELLS)/*SEQ*.v),$(GATE_LIBS)) $(GATE_CELLS)/dff.v dv/gate/gw_gate_dff.v
 GATE_ARGS  ?= +test=accept +seed=101 +batch=2:2:200 +tag=_gate
 
+.PHONY: gate-harness gate-reset
+
+# Both halves run even when one fails
 gate:
 	@test -f $(NETLIST) || { echo "gate: no netlist, run make synth first"; exit 1; }
 	@mkdir -p $(GATE_DIR)
+	@$(MAKE) --no-print-directory -k gate-harness gate-reset
+
+gate-harness:
 	@rm -f $(GATE_DIR)/verif/top1/Vgw_harness
 	@echo "gate: building the harness on the netlist, log in $(GATE_DIR)/harness_build.log"
 	@$(MAKE) --no-print-directory VERIF_BUILD=$(GATE_DIR)/verif VERIF_JOBS=$(JOBS) VLT= \
 	  VERILATOR="$(VERILATOR) -Wno-SPECIFYIGN -Wno-PINNOTFOUND" \
-	  TOP_SOURCES="rtl/gw_pkg.sv $(NETLIST) $(GATE_LIBS) -f $(MACRO_F)" \
+	  TOP_SOURCES="rtl/gw_pkg.sv $(NETLIST) $(GATE_VLT_LIBS) -f $(MACRO_F)" \
 	  $(GATE_DIR)/verif/top1/Vgw_harness > $(GATE_DIR)/harness_build.log 2>&1 \
 	  || { tail -n 30 $(GATE_DIR)/harness_build.log; exit 1; }
 	@$(GATE_DIR)/verif/top1/Vgw_harness $(GATE_ARGS) > $(GATE_DIR)/harness.log 2>&1; \
 	  status=$$?; tail -n 5 $(GATE_DIR)/harness.log; \
 	  [ $$status = 0 ] && grep -q '^PASS' $(GATE_DIR)/harness.log \
 	  || { echo "gate: harness test failed, see $(GATE_DIR)/harness.log"; exit 1; }
+
+gate-reset:
 	@$(ICARUS) -g2012 -o $(GATE_DIR)/reset.vvp -s tb_gate_reset dv/gate/tb_gate_reset.sv \
 	  $(NETLIST) $(GATE_LIBS) $(shell cat $(MACRO_F)) > $(GATE_DIR)/reset_build.log 2>&1 \
 	  || { tail -n 30 $(GATE_DIR)/reset_build.log; exit 1; }

@@ -83,7 +83,7 @@ make lint elab test coverage mutants formal
 ## Synthesis, layout and gate level
 
 These targets use the stock OpenROAD flow in `$FLOW_HOME` (default
-`/opt/orfs/flow`) with one configuration, `syn/config.mk`, and one
+`/opt/orfs/flow`), OpenSTA and Icarus Verilog, with one configuration, `syn/config.mk`, and one
 constraint file, `syn/constraint.sdc`. The SDC gives every port except the
 clock a maximum delay of 30% and a minimum delay of 5% of the 2,083 ps
 period, on inputs and outputs. Every run has its own work folder under
@@ -165,10 +165,9 @@ doorbell in the first cycles. Cells per unit from `make synth`:
   registers in gw_rdma, gw_tile, gw_mult and gw_desc, and three 256-bit
   state sets in gw_round. The unit budgets of the plan assume about two cells
   per loaded flop, and an enabled flop maps to three cells here.
-- Layout has not been run: there is no `make pnr` yet, so routing, hold
-  timing, the fast corner and the gate-level test from unknown values are
-  not checked. `make sta` times the netlist before placement at the slow
-  corner only.
+- The whole instance has not been laid out, so routing, hold timing and the
+  fast corner of gw_top are not checked yet. `make pnr` has run end to end on
+  gw_pad as its own top only.
 - The formal proofs name internal signals of gw_mult and gw_wdma in their
   induction invariants, so a rework of either unit needs the invariants
   updated. They do not cover a reset in mid-run or the W data values, and
