@@ -83,10 +83,10 @@ make lint elab test coverage mutants formal
 ## Synthesis, layout and gate level
 
 These targets use the stock OpenROAD flow in `$FLOW_HOME` (default
-`/opt/orfs/flow`), OpenSTA and Icarus Verilog, with one configuration, `syn/config.mk`, and one
-constraint file, `syn/constraint.sdc`. The SDC gives every port except the
-clock a maximum delay of 30% and a minimum delay of 5% of the 2,083 ps
-period, on inputs and outputs. Every run has its own work folder under
+`/opt/orfs/flow`), OpenSTA and Icarus Verilog, with one configuration,
+`syn/config.mk`, and one constraint file, `syn/constraint.sdc`. The SDC gives
+every port except the clock a maximum delay of 30% and a minimum delay of 5%
+of the 2,083 ps period, on inputs and outputs. Every run has its own work folder under
 `build/flow`, and synthesis always starts from scratch because the flow does
 not track changes to the configuration.
 
@@ -116,6 +116,10 @@ the unit on each of those ports.
 
 The gate-level runs take the platform's cell models (`*RVT*.v` and `empty.v`
 in `platforms/asap7/verilog/stdcell`) and the macro models in `dv/macros`.
+Verilator 5.052 lets a flop built from the platform's sequential UDP tables
+take the value that the flop feeding it loads in the same edge, so the
+harness build replaces the sequential models with the platform's `dff.v`
+and `dv/gate/gw_gate_dff.v` (DFFHQx4). Icarus takes the models as they are.
 The Icarus testbench `dv/gate/tb_gate_reset.sv` starts every flop and macro
 from X, holds reset for 16 cycles with the ports idle and the ready inputs
 high, and then requires every VALID and READY output, the AXI4-Lite response
