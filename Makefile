@@ -224,7 +224,7 @@ gate-harness:
 	  TOP_SOURCES="rtl/gw_pkg.sv $(NETLIST) $(GATE_VLT_LIBS) -f $(MACRO_F)" \
 	  $(GATE_DIR)/verif/top1/Vgw_harness > $(GATE_DIR)/harness_build.log 2>&1 \
 	  || { tail -n 30 $(GATE_DIR)/harness_build.log; exit 1; }
-	@$(GATE_DIR)/verif/top1/Vgw_harness $(GATE_ARGS) > $(GATE_DIR)/harness.log 2>&1; \
+	@$(GATE_DIR)/verif/top1/Vgw_harness +verilator+rand+reset+2 $(GATE_ARGS) > $(GATE_DIR)/harness.log 2>&1; \
 	  status=$$?; tail -n 5 $(GATE_DIR)/harness.log; \
 	  [ $$status = 0 ] && grep -q '^PASS' $(GATE_DIR)/harness.log \
 	  || { echo "gate: harness test failed, see $(GATE_DIR)/harness.log"; exit 1; }

@@ -1,4 +1,4 @@
-// Verilator model of the one ASAP7 flop that the platform's dff.v lacks
+// Flop model of DFFHQx4 for the harness run, which the platform's dff.v lacks
 module DFFHQx4_ASAP7_75t_R (
     Q,
     D,
