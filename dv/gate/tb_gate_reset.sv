@@ -188,8 +188,8 @@ module tb_gate_reset;
                $countones(unknown_seen), Controls);
       $fatal(1);
     end
-    $display("PASS gate_reset: %0d control outputs known for %0d cycles after reset",
-             Controls, IdleCycles);
+    $display("PASS gate_reset: %0d control outputs known for %0d cycles after reset", Controls,
+             IdleCycles);
     $finish;
   end
 
