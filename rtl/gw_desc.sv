@@ -225,7 +225,6 @@ module gw_desc
 
   // Run pass signals
   logic              run_ready;
-  logic              run_first_step;
   logic       [15:0] run_slot;
   logic              dispatch_done;
   logic              run_busy;
@@ -241,7 +240,7 @@ module gw_desc
 
   assign all_empty = &unit_empty;
   assign run_phase = state == StStart || state == StRun;
-  assign desc_fault = state == StRun && run_first_step && desc_data.valid && desc_data.err;
+  assign desc_fault = state == StRun && beat_fire && desc_data.err;
   assign run_fault = (run_phase && rd_err) || desc_fault || (state == StRun && wr_err);
   assign run_abort = run_phase && ctl.abort;
   assign finish = state == StRun && ends_armed && dispatch_done && trace_done && table_done
@@ -257,8 +256,8 @@ module gw_desc
       .entries   (entries[15:0]),
       .beat_valid(desc_data.valid),
       .beat_data (desc_data.data),
+      .beat_err  (desc_data.err),
       .beat_ready(run_ready),
-      .first_step(run_first_step),
       .slot      (run_slot),
       .done      (dispatch_done),
       .busy      (run_busy),

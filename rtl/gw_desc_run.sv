@@ -1,10 +1,12 @@
 // Run pass of gw_desc: entry descriptors to read requests and jobs
 //
-// Each entry beat is held at gw_rdma's output until it has been turned into
-// its read requests (the message bytes, or a continuation's chaining state and
-// then its blocks) and its job for gw_pad. The requests are read straight from
-// the held beat, and the job sits in an output register, so the reads of the
-// next entry go out while gw_pad still works on the current job.
+// An entry beat is taken only when the request and job registers are both
+// free, and everything the entry needs is copied out of it in that cycle:
+// the message or block address, the chaining-state address and the length
+// field, which is the byte count of a message and the block count of a
+// continuation. The request goes out from those registers (the chaining state
+// first for a continuation), and the job waits in its own register, so the
+// reads of an entry go out while gw_pad still works on the previous job.
 module gw_desc_run
   import gw_pkg::*;
 (
@@ -18,8 +20,8 @@ module gw_desc_run
 
     input  logic  beat_valid,
     input  data_t beat_data,
+    input  logic  beat_err,
     output logic  beat_ready,
-    output logic  first_step,
 
     output logic [15:0] slot,
     output logic        done,
@@ -31,85 +33,53 @@ module gw_desc_run
 
   localparam logic [32:0] ChainBytes = 33'd32;
 
-  typedef enum logic [1:0] {
-    StepFirst,
-    StepSecond,
-    StepJob
-  } step_e;
+  logic                   take;
+  logic                   dispatch;
+  logic                   req_valid;
+  logic                   req_chain;
+  logic                   job_valid;
+  job_kind_e              job_kind;
+  logic       [     32:0] job_size;
+  addr_t                  data_addr;
+  logic       [AddrW-1:5] chain_addr;
 
-  step_e             step;
-  logic              req_valid;
-  logic              req_chain;
-  logic              job_valid;
-  job_kind_e         job_kind;
-  logic       [32:0] job_size;
+  desc_msg_t              entry_msg;
+  desc_cont_t             entry_cont;
+  logic                   entry_cont_kind;
+  logic       [     32:0] entry_len;
 
-  desc_msg_t         entry_msg;
-  desc_cont_t        entry_cont;
-  logic              entry_cont_kind;
-  logic       [32:0] entry_len;
-  logic              advance;
-
+  // A message and a continuation keep their address and their length or
+  // block count in the same words
   assign entry_msg = desc_msg_t'(beat_data);
   assign entry_cont = desc_cont_t'(beat_data);
-  assign entry_cont_kind = beat_data[3:0] == DescContinue;
+  assign entry_cont_kind = entry_msg.dtype == DescContinue;
   assign entry_len = {entry_msg.len_hi, entry_msg.len_lo};
-  assign advance = run && !hold && beat_valid;
 
-  assign beat_ready = step == StepJob && !job_valid && !req_valid;
-  assign first_step = step == StepFirst;
-  assign done = slot == entries && step == StepFirst && !req_valid && !job_valid;
+  assign beat_ready = run && !req_valid && !job_valid;
+  assign take = beat_valid && beat_ready;
+  assign dispatch = take && !beat_err && !hold;
+  assign done = slot == entries && !req_valid && !job_valid;
   assign busy = req_valid || job_valid;
 
-  // Steps of one entry
+  // Request and job valid flags
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      step <= StepFirst;
       req_valid <= 1'b0;
       req_chain <= 1'b0;
       job_valid <= 1'b0;
     end else begin
       if (req_valid && msg_req.ready) begin
-        req_valid <= 1'b0;
+        req_valid <= req_chain;
+        req_chain <= 1'b0;
       end
       if (job_valid && job.ready) begin
         job_valid <= 1'b0;
       end
 
-      if (start) begin
-        step <= StepFirst;
-      end else if (advance) begin
-        case (step)
-          StepFirst: begin
-            if (entry_cont_kind) begin
-              if (!req_valid) begin
-                step <= StepSecond;
-                req_valid <= 1'b1;
-                req_chain <= 1'b1;
-              end
-            end else if (entry_len == '0) begin
-              step <= StepJob;
-            end else if (!req_valid) begin
-              step <= StepJob;
-              req_valid <= 1'b1;
-              req_chain <= 1'b0;
-            end
-          end
-          StepSecond: begin
-            if (!req_valid) begin
-              step <= StepJob;
-              req_valid <= 1'b1;
-              req_chain <= 1'b0;
-            end
-          end
-          StepJob: begin
-            if (!job_valid && !req_valid) begin
-              step <= StepFirst;
-              job_valid <= 1'b1;
-            end
-          end
-          default: step <= StepFirst;
-        endcase
+      if (dispatch) begin
+        req_valid <= entry_cont_kind || entry_len != '0;
+        req_chain <= entry_cont_kind;
+        job_valid <= 1'b1;
       end
     end
   end
@@ -119,33 +89,32 @@ module gw_desc_run
     if (!rst_n || start) begin
       slot <= '0;
     end else begin
-      slot <= slot + 16'(run && beat_valid && beat_ready);
+      slot <= slot + 16'(take);
     end
   end
 
-  // Job contents, loaded while the job register is free
+  // Entry fields, copied in the cycle the beat is taken
   always_ff @(posedge clk) begin
-    if (!job_valid) begin
-      job_kind <= entry_cont_kind ? JobContinue : JobMessage;
-      job_size <= entry_cont_kind ? 33'(entry_cont.blocks) : entry_len;
-    end
-  end
-
-  // Requests from the held beat
-  always_comb begin
-    if (req_chain) begin
-      msg_req.addr = {entry_cont.chain_addr_hi, entry_cont.chain_addr_lo};
-      msg_req.len  = ChainBytes;
-    end else if (entry_cont_kind) begin
-      msg_req.addr = {entry_cont.addr_hi, entry_cont.addr_lo};
-      msg_req.len  = {entry_cont.blocks[26:0], 6'd0};
-    end else begin
-      msg_req.addr = {entry_msg.addr_hi, entry_msg.addr_lo};
-      msg_req.len  = entry_len;
+    if (dispatch) begin
+      job_kind   <= entry_cont_kind ? JobContinue : JobMessage;
+      job_size   <= entry_len;
+      data_addr  <= {entry_msg.addr_hi, entry_msg.addr_lo};
+      chain_addr <= {entry_cont.chain_addr_hi, entry_cont.chain_addr_lo[31:5]};
     end
   end
 
   assign msg_req.valid = req_valid;
+  assign msg_req.addr  = req_chain ? {chain_addr, 5'd0} : data_addr;
+
+  always_comb begin
+    if (req_chain) begin
+      msg_req.len = ChainBytes;
+    end else if (job_kind == JobContinue) begin
+      msg_req.len = {job_size[26:0], 6'd0};
+    end else begin
+      msg_req.len = job_size;
+    end
+  end
 
   // A message job holds its byte count and a continuation its block count,
   // and the other field follows from it
@@ -157,8 +126,8 @@ module gw_desc_run
   assign job.kind = job_kind;
   assign job.len = job_kind == JobContinue ? {job_size[26:0], 6'd0} : job_size;
   assign job.blocks = job_kind == JobContinue ? job_size[31:0] : job_msg_blocks;
-  // The job's entry was taken as the job was loaded, and no other entry is
-  // taken while it waits
+  // The job's entry was the last one taken, and no other is taken while the
+  // job or its requests wait
   assign job.slot = slot_t'(slot - 16'd1);
   assign job.batch_last = slot == entries;
 

@@ -157,14 +157,17 @@ module tb_desc;
   int unsigned inj_batch = 0;
   bit          inj_pending = 1'b0;
 
-  // Descriptor reader: lines become one beat per descriptor after a latency
+  // Descriptor reader: lines become one beat per descriptor after a latency.
+  // Like gw_rdma when another access takes its read-buffer port, the reader
+  // drops valid on a beat that has not been taken and shows garbage until it
+  // offers the same beat again.
   typedef struct {
     addr48_t     addr;
     int unsigned due;
     bit          last;
   } dbeat_t;
 
-  dbeat_t            dbeats      [$];
+  dbeat_t            dbeats            [$];
   int unsigned       dbeats_left;
   logic              dreq_ready;
   logic              dd_valid;
@@ -174,13 +177,30 @@ module tb_desc;
   logic              dd_last;
   logic              rdma_empty;
 
+  // Beat held for the consumer
+  bit                held;
+  line_t             held_data;
+  bit                held_err;
+  logic        [1:0] held_resp;
+  bit                held_last;
+  int unsigned       withdraw_pct = 25;
+  int unsigned       withdrawals = 0;
+
+  function automatic line_t garbage();
+    line_t value;
+    for (int i = 0; i < 8; i++) begin
+      value[32*i+:32] = $urandom();
+    end
+    return value;
+  endfunction
+
   assign desc_req.ready = dreq_ready;
   assign desc_data.valid = dd_valid;
   assign desc_data.data = dd_data;
   assign desc_data.err = dd_err;
   assign desc_data.last = dd_last;
   assign desc_data.bytes = 6'd32;
-  assign rdma_empty = dbeats_left == 0 && !dd_valid;
+  assign rdma_empty = dbeats_left == 0 && !held;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -188,6 +208,7 @@ module tb_desc;
       dbeats_left <= 0;
       dreq_ready <= 1'b0;
       dd_valid <= 1'b0;
+      held = 1'b0;
     end else begin
       dreq_ready <= $urandom_range(99) < desc_ready_pct;
       if (desc_req.valid && desc_req.ready && !cfg.stop) begin
@@ -203,20 +224,35 @@ module tb_desc;
       if (cfg.stop) begin
         dbeats.delete();
       end
-      if (!dd_valid || desc_data.ready) begin
-        if (dbeats.size() != 0 && dbeats[0].due <= cycle && $urandom_range(
-                99
-            ) >= beat_gap_pct) begin
-          automatic dbeat_t beat = dbeats.pop_front();
-          automatic bit failed = mem.env_read(beat.addr);
-          dd_valid <= 1'b1;
-          dd_data  <= mem.peek(beat.addr);
-          dd_err   <= failed;
-          dd_resp  <= failed ? mem.resp_of(beat.addr) : 2'b00;
-          dd_last  <= beat.last;
-        end else begin
-          dd_valid <= 1'b0;
+      if (dd_valid && desc_data.ready) begin
+        held = 1'b0;
+      end
+      if (!held && dbeats.size() != 0 && dbeats[0].due <= cycle && $urandom_range(
+              99
+          ) >= beat_gap_pct) begin
+        automatic dbeat_t beat = dbeats.pop_front();
+        automatic bit failed = mem.env_read(beat.addr);
+        held = 1'b1;
+        held_data = mem.peek(beat.addr);
+        held_err = failed;
+        held_resp = failed ? mem.resp_of(beat.addr) : 2'b00;
+        held_last = beat.last;
+      end
+      if (held && $urandom_range(99) >= withdraw_pct) begin
+        dd_valid <= 1'b1;
+        dd_data  <= held_data;
+        dd_err   <= held_err;
+        dd_resp  <= held_resp;
+        dd_last  <= held_last;
+      end else begin
+        if (held && dd_valid) begin
+          withdrawals++;
         end
+        dd_valid <= 1'b0;
+        dd_data  <= garbage();
+        dd_err   <= 1'($urandom());
+        dd_resp  <= 2'($urandom());
+        dd_last  <= 1'($urandom());
       end
       dbeats_left <= dbeats.size();
     end
@@ -623,8 +659,7 @@ module tb_desc;
 
   task automatic wait_quiet(input int unsigned completions);
     int unsigned start_cycle = cycle;
-    while (!(sb.cpl_log.size() >= completions && !ctl.busy && dbeats.size() == 0
-             && !dd_valid)) begin
+    while (!(sb.cpl_log.size() >= completions && !ctl.busy && dbeats.size() == 0 && !held)) begin
       @(posedge clk);
       if (cycle - start_cycle > WatchdogCycles) begin
         sb.fail($sformatf("watchdog: %0d of %0d completions", sb.cpl_log.size(), completions));
@@ -998,7 +1033,8 @@ module tb_desc;
   task automatic scenario_cring_full();
     Outcome        list  [$];
     logic   [31:0] value;
-    setup_rings(48'h0_6600_0000, 4, 48'h0_9900_0000, 1);
+    // Five batches of up to four descriptors need more than 16 slots
+    setup_rings(48'h0_6600_0000, 5, 48'h0_9900_0000, 1);
     repeat (5) host.post_good($urandom_range(2));
     axil_read(RegDringHead, value);
     model.expect_ring(list, value, host.tail, null, 0);
@@ -1245,6 +1281,7 @@ module tb_desc;
       desc_ready_pct = $urandom_range(100, 20);
       desc_lat_max = $urandom_range(80, 2);
       beat_gap_pct = $urandom_range(50);
+      withdraw_pct = $urandom_range(60);
       msg_ready_pct = $urandom_range(100, 10);
       job_ready_pct = $urandom_range(100, 10);
       result_delay_max = $urandom_range(200, 1);
@@ -1300,9 +1337,13 @@ module tb_desc;
     $display("tb_desc: test %s, seed %0d", test_name, seed_value);
     run_test(test_name);
     repeat (20) @(posedge clk);
+    if (withdrawals == 0) begin
+      sb.fail("the descriptor reader never withdrew a beat");
+    end
     if (sb.failures == 0 && sb.checks != 0) begin
       $display("PASS tb_desc %s: %0d checks, %0d batches OK, %0d ended with an error as expected",
                test_name, sb.checks, sb.total_ok + sb.batches_ok, sb.total_bad + sb.batches_bad);
+      $display("  %0d descriptor beats withdrawn before their handshake", withdrawals);
     end else begin
       $display("FAIL tb_desc %s: %0d failures in %0d checks", test_name, sb.failures, sb.checks);
       $fatal(1);

@@ -2,7 +2,8 @@
 module gw_desc_chk
   import gw_pkg::*;
 #(
-    parameter int unsigned NumUnits = 9
+    parameter int unsigned NumUnits = 9,
+    localparam int unsigned BatchShapeW = 4 + HeightW + 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,6 +18,7 @@ module gw_desc_chk
     input logic  [32:0] desc_req_len,
     input logic         desc_data_valid,
     input logic         desc_data_ready,
+    input data_t        desc_data_data,
     input logic  [ 5:0] desc_data_bytes,
     input logic         desc_data_last,
 
@@ -42,7 +44,15 @@ module gw_desc_chk
 
     input logic [NumUnits-1:0] unit_empty,
     input logic                wr_idle,
-    input logic [        31:0] entries
+    input logic [        31:0] entries,
+
+    input logic                    batch_start_wait,
+    input logic                    search_wait,
+    input logic                    search_starved,
+    input logic                    check_taken,
+    input addr_t [            2:0] batch_bases,
+    input logic  [BatchShapeW-1:0] batch_shape,
+    input logic  [           31:0] batch_names
 );
 
   localparam int unsigned LineFifoDepth = 16;
@@ -87,6 +97,56 @@ module gw_desc_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     cpl_valid && !cpl_ready |=> cpl_valid && $stable(
       cpl_record
+  ));
+
+  // Descriptor beats. The source keeps a beat stable while it stays valid,
+  // but may drop valid before the handshake, so every decision taken from
+  // beat data must fall in a handshake cycle.
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      desc_data_valid && !desc_data_ready
+  ) && desc_data_valid |-> $stable(
+      desc_data_data
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$past(
+      desc_beat_fire
+  ) |-> $stable(
+      batch_bases
+  ) && $stable(
+      batch_shape
+  ) && $stable(
+      batch_names
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) check_taken |-> $past(desc_beat_fire));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n && batch_start_wait
+  ) && !batch_start_wait |-> $past(
+      desc_beat_fire
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n && search_wait
+  ) && !search_wait |-> $past(
+      desc_beat_fire || search_starved
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && !$past(
+      job_valid
+  ) |-> $past(
+      desc_beat_fire
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) msg_req_valid && !$past(
+      msg_req_valid
+  ) |-> $past(
+      desc_beat_fire
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$past(
+      desc_beat_fire
+  ) |-> $stable(
+      job_kind
+  ) && $stable(
+      job_len
   ));
 
   // Descriptor lines: aligned, whole descriptors, at most eight
@@ -210,37 +270,45 @@ endmodule
 bind gw_desc gw_desc_chk #(
     .NumUnits(NumUnits)
 ) u_gw_desc_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .cfg_start      (cfg.start),
-    .cfg_active     (cfg.active),
-    .cfg_stop       (cfg.stop),
-    .desc_req_valid (desc_req.valid),
-    .desc_req_ready (desc_req.ready),
-    .desc_req_addr  (desc_req.addr),
-    .desc_req_len   (desc_req.len),
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg_start(cfg.start),
+    .cfg_active(cfg.active),
+    .cfg_stop(cfg.stop),
+    .desc_req_valid(desc_req.valid),
+    .desc_req_ready(desc_req.ready),
+    .desc_req_addr(desc_req.addr),
+    .desc_req_len(desc_req.len),
     .desc_data_valid(desc_data.valid),
     .desc_data_ready(desc_data.ready),
+    .desc_data_data(desc_data.data),
     .desc_data_bytes(desc_data.bytes),
-    .desc_data_last (desc_data.last),
-    .msg_req_valid  (msg_req.valid),
-    .msg_req_ready  (msg_req.ready),
-    .msg_req_addr   (msg_req.addr),
-    .msg_req_len    (msg_req.len),
-    .job_valid      (job.valid),
-    .job_ready      (job.ready),
-    .job_kind       (job.kind),
-    .job_len        (job.len),
-    .job_slot       (job.slot),
-    .job_batch_last (job.batch_last),
-    .cpl_cmd_valid  (cpl.cmd_valid),
-    .cpl_cmd_ready  (cpl.cmd_ready),
-    .cpl_cmd_addr   (cpl.cmd_addr),
-    .cpl_valid      (cpl.valid),
-    .cpl_ready      (cpl.ready),
-    .cpl_record     (record),
-    .cpl_done       (cpl.done),
-    .unit_empty     (unit_empty),
-    .wr_idle        (wr_idle),
-    .entries        (entries)
+    .desc_data_last(desc_data.last),
+    .msg_req_valid(msg_req.valid),
+    .msg_req_ready(msg_req.ready),
+    .msg_req_addr(msg_req.addr),
+    .msg_req_len(msg_req.len),
+    .job_valid(job.valid),
+    .job_ready(job.ready),
+    .job_kind(job.kind),
+    .job_len(job.len),
+    .job_slot(job.slot),
+    .job_batch_last(job.batch_last),
+    .cpl_cmd_valid(cpl.cmd_valid),
+    .cpl_cmd_ready(cpl.cmd_ready),
+    .cpl_cmd_addr(cpl.cmd_addr),
+    .cpl_valid(cpl.valid),
+    .cpl_ready(cpl.ready),
+    .cpl_record(record),
+    .cpl_done(cpl.done),
+    .unit_empty(unit_empty),
+    .wr_idle(wr_idle),
+    .entries(entries),
+    .batch_start_wait(state == StHead),
+    .search_wait(state == StReread || state == StSearch),
+    .search_starved(fetch_starved && fetch_idle),
+    .check_taken(u_check.s1_valid),
+    .batch_bases({cfg.trace_base, cfg.result_base, cfg.mult_base}),
+    .batch_shape({cfg.layout, cfg.field, cfg.encoding, cfg.height, cfg.col_stride}),
+    .batch_names({count, tag})
 );
