@@ -95,25 +95,32 @@ module gw_desc_check
     HeaderDone
   } header_state_e;
 
-  header_state_e               header_state;
-  logic                        h_err;
-  logic          [        1:0] h_resp;
-  logic                        h_type;
-  logic                        h_reserved;
-  logic                        h_align;
-  logic                        h_height;
-  logic                        h_count_low;
-  logic                        h_count_high;
-  logic                        h_field;
-  logic                        h_stride;
-  logic          [       15:0] last_offset;
-  logic          [       15:0] entry_count;
-  logic          [StrideW-1:0] stride_min;
+  localparam int unsigned TraceAlignW = 6;
+  localparam int unsigned SlotAlignW = 5;
 
-  desc_start_t                 beat_start;
-  desc_msg_t                   beat_msg;
-  desc_cont_t                  beat_cont;
-  desc_end_t                   beat_end;
+  logic          [AddrW-1:TraceAlignW] trace_high;
+  logic          [ AddrW-1:SlotAlignW] result_high;
+  logic          [ AddrW-1:SlotAlignW] mult_high;
+
+  header_state_e                       header_state;
+  logic                                h_err;
+  logic          [                1:0] h_resp;
+  logic                                h_type;
+  logic                                h_reserved;
+  logic                                h_align;
+  logic                                h_height;
+  logic                                h_count_low;
+  logic                                h_count_high;
+  logic                                h_field;
+  logic                                h_stride;
+  logic          [               15:0] last_offset;
+  logic          [               15:0] entry_count;
+  logic          [        StrideW-1:0] stride_min;
+
+  desc_start_t                         beat_start;
+  desc_msg_t                           beat_msg;
+  desc_cont_t                          beat_cont;
+  desc_end_t                           beat_end;
 
   assign beat_start = desc_start_t'(beat_data);
   assign beat_msg   = desc_msg_t'(beat_data);
@@ -134,9 +141,9 @@ module gw_desc_check
       encoding <= encoding_e'(beat_start.encoding);
       height <= beat_start.height;
       col_stride <= beat_start.col_stride;
-      trace_base <= {beat_start.trace_base_hi, beat_start.trace_base_lo};
-      result_base <= {beat_start.result_base_hi, beat_start.result_base_lo};
-      mult_base <= {beat_start.mult_base_hi, beat_start.mult_base_lo};
+      trace_high <= {beat_start.trace_base_hi, beat_start.trace_base_lo[31:TraceAlignW]};
+      result_high <= {beat_start.result_base_hi, beat_start.result_base_lo[31:SlotAlignW]};
+      mult_high <= {beat_start.mult_base_hi, beat_start.mult_base_lo[31:SlotAlignW]};
       tag <= beat_start.tag;
       h_resp <= beat_resp;
       h_reserved <= start_reserved(beat_start);
@@ -155,7 +162,13 @@ module gw_desc_check
     end
   end
 
-  assign stride_min = field == FieldGoldilocks ? {height, 3'd0} : {1'b0, height, 2'd0};
+  assign stride_min  = field == FieldGoldilocks ? {height, 3'd0} : {1'b0, height, 2'd0};
+
+  // Base alignment is checked on the batch-start and a batch that fails never
+  // starts, so the low bits are not stored
+  assign trace_base  = {trace_high, TraceAlignW'(0)};
+  assign result_base = {result_high, SlotAlignW'(0)};
+  assign mult_base   = {mult_high, SlotAlignW'(0)};
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -233,7 +246,6 @@ module gw_desc_check
   logic    [      3:0] beat_type;
   logic                beat_last;
   logic    [AddrW-1:5] chain_addr;
-  logic    [     43:0] chain_slot;
   logic    [     32:0] msg_len;
 
   assign beat_type = beat_data[3:0];
@@ -242,8 +254,23 @@ module gw_desc_check
   assign msg_len = {beat_msg.len_hi, beat_msg.len_lo};
 
   // Result slot of a chaining state, compared with the entry count in stage 2.
-  // The low five bits of both addresses are checked elsewhere.
-  assign chain_slot = {1'b0, chain_addr} - {1'b0, result_base[AddrW-1:5]};
+  // The low five bits of both addresses are checked elsewhere. Only slots
+  // below 2^16 matter, so we subtract the low 16 bits of the slot addresses
+  // and compare the high bits with the result base's, or with one more than
+  // it when the low part borrows. A carry out of that increment means no
+  // high part can match.
+  localparam int unsigned SlotLowW = 16;
+  localparam int unsigned SlotHighW = AddrW - 5 - SlotLowW;
+
+  logic [ SlotLowW:0] chain_low;
+  logic [SlotHighW:0] result_next;
+  logic               chain_near;
+
+  assign chain_low = {1'b0, chain_addr[SlotLowW+4:5]} - {1'b0, result_base[SlotLowW+4:5]};
+  assign result_next = {1'b0, result_base[AddrW-1:SlotLowW+5]} + (SlotHighW + 1)'(1);
+  assign chain_near = chain_low[SlotLowW]
+      ? {1'b0, chain_addr[AddrW-1:SlotLowW+5]} == result_next
+      : chain_addr[AddrW-1:SlotLowW+5] == result_base[AddrW-1:SlotLowW+5];
 
   // Blocks of L bytes are (L + 72) / 64, that is L / 64 + 1, plus one more
   // when L mod 64 is 56 or above. Counts past 16 bits only saturate.
@@ -298,8 +325,8 @@ module gw_desc_check
       end
     endcase
 
-    s1_chain_near <= beat_type == DescContinue && chain_slot[43:16] == '0;
-    s1_chain_slot <= chain_slot[15:0];
+    s1_chain_near <= beat_type == DescContinue && chain_near;
+    s1_chain_slot <= chain_low[SlotLowW-1:0];
 
     if (beat_type == DescContinue) begin
       s1_blocks <= blocks_t'(beat_cont.blocks[15:0]);

@@ -1000,6 +1000,37 @@ package desc_tb_pkg;
       b = {good_start(3), make_cont(1, 48'h20, ResultBase - 32), make_end(0)};
       add_case("chaining state below the region", b);
 
+      // Slot addresses are compared in a low and a high part, so regions
+      // across a 2 MiB boundary and slot 65,536 need their own cases
+      b = {
+        make_start(0, 0, 0, 4, BigHeight, 0, TraceBase, 48'h0123_401f_ffe0, MultBase, 16'h6),
+        make_msg(1, 48'h10),
+        make_cont(1, 48'h20, 48'h0123_4020_0000),
+        make_end(0)
+      };
+      add_case("chaining state across a 2 MiB boundary", b);
+      b = {
+        make_start(0, 0, 0, 4, BigHeight, 0, TraceBase, 48'h0123_401f_ffe0, MultBase, 16'h7),
+        make_msg(1, 48'h10),
+        make_cont(1, 48'h20, 48'h0123_4020_0020),
+        make_end(0)
+      };
+      add_case("chaining state just past a region across 2 MiB", b);
+      b = {
+        make_start(0, 0, 0, 4, BigHeight, 0, TraceBase, 48'h0123_4000_0000, MultBase, 16'h8),
+        make_msg(1, 48'h10),
+        make_cont(1, 48'h20, 48'h0123_4020_0000),
+        make_end(0)
+      };
+      add_case("chaining state 65,536 slots past the result base", b);
+      b = {
+        make_start(0, 0, 0, 4, BigHeight, 0, TraceBase, 48'hffff_ffff_ffe0, MultBase, 16'h9),
+        make_msg(1, 48'h10),
+        make_cont(1, 48'h20, 48'h0000_0000_0000),
+        make_end(0)
+      };
+      add_case("chaining state at address 0 with the results at the top", b);
+
       // Reason 9: column stride
       b = {make_start(1, 0, 1, 2, 1000, 3968, TraceBase, ResultBase, MultBase, 16'h6), make_end(0)};
       add_case("stride too short", b);
