@@ -122,6 +122,8 @@ module gw_desc
   logic              fetch_starved;
   logic              stop_q;
   logic              drain_settled;
+  ring_ptr_t         fetch_ptr;
+  addr_t             slot_addr;
 
   // Check pass
   logic              check_clear;
@@ -141,15 +143,17 @@ module gw_desc
   logic       [31:0] entries;
   rows_t             real_rows;
   logic       [15:0] count;
+  logic       [15:0] last_offset;
   logic       [15:0] tag;
-  logic       [15:0] offset;
+  ring_ptr_t         offset;
 
-  assign check_beat = beat_fire && (state == StHead || (state == StBody && offset < count));
+  assign check_beat = beat_fire && (state == StHead || (state == StBody && offset < RingPtrW'(count)));
 
   gw_desc_fetch u_fetch (
       .clk       (clk),
       .rst_n     (rst_n),
-      .ring_base (ctl.dring_base[AddrW-1:5]),
+      .line_addr (slot_addr),
+      .line_ptr  (fetch_ptr),
       .ring_index(dring_index),
       .ring_tail (ctl.dring_tail),
       .go        (fetch_go),
@@ -175,7 +179,7 @@ module gw_desc
       .beat_data   (desc_data.data),
       .beat_err    (desc_data.err),
       .beat_resp   (desc_resp),
-      .beat_offset (offset),
+      .beat_offset (offset[15:0]),
       .header_done (header_done),
       .header_ok   (header_ok),
       .idle        (check_idle),
@@ -191,6 +195,7 @@ module gw_desc
       .entries     (entries),
       .real_rows   (real_rows),
       .count       (count),
+      .last_offset (last_offset),
       .layout      (cfg.layout),
       .field       (cfg.field),
       .encoding    (cfg.encoding),
@@ -205,7 +210,9 @@ module gw_desc
   // Batch registers
   ring_ptr_t         start_ptr;
   ring_ptr_t         start_next;
-  ring_ptr_t         search_ptr;
+  ring_ptr_t         ptr_base;
+  ring_ptr_t         ptr_step;
+  ring_ptr_t         ptr_sum;
   logic              search_halt;
   logic              abort_seen;
   logic              active_q;
@@ -225,7 +232,6 @@ module gw_desc
 
   // Run pass signals
   logic              run_ready;
-  logic       [15:0] run_slot;
   logic              dispatch_done;
   logic              run_busy;
 
@@ -250,15 +256,14 @@ module gw_desc
   gw_desc_run u_run (
       .clk       (clk),
       .rst_n     (rst_n),
-      .start     (state == StStart),
       .run       (state == StRun),
       .hold      (run_fault || run_abort),
-      .entries   (entries[15:0]),
+      .offset    (offset[15:0]),
+      .last      (last_offset),
       .beat_valid(desc_data.valid),
       .beat_data (desc_data.data),
       .beat_err  (desc_data.err),
       .beat_ready(run_ready),
-      .slot      (run_slot),
       .done      (dispatch_done),
       .busy      (run_busy),
       .msg_req   (msg_req),
@@ -315,7 +320,8 @@ module gw_desc
 
   assign fetch_set_limit = state == StSetup && header_done && header_ok && !abort_seen;
   assign fetch_halt = state == StCheckEnd || state == StDrain || state == StSearchEnd
-                      || (state == StRun && (run_fault || run_abort));
+                      || (state == StRun && (run_fault || run_abort)) || state == StPrep
+                      || state == StAddr || state == StPost;
   assign check_clear = can_start;
 
   // Batch state machine
@@ -372,7 +378,7 @@ module gw_desc
         end
 
         StBody: begin
-          if (check_fault || ctl.abort || offset == count) begin
+          if (check_fault || ctl.abort || offset == RingPtrW'(count)) begin
             state <= StCheckEnd;
           end
         end
@@ -430,7 +436,7 @@ module gw_desc
               cring_tail <= (cring_tail + ring_ptr_t'(1)) & cring_full;
               if (skip_by_count) begin
                 state <= StIdle;
-                head  <= (start_ptr + ring_ptr_t'(count)) & dring_full;
+                head  <= ptr_sum;
               end else if (start_err) begin
                 state <= StReread;
               end else begin
@@ -457,17 +463,14 @@ module gw_desc
             if (desc_data.err) begin
               state <= StSearchEnd;
               search_halt <= 1'b1;
-            end else if (beat_type == DescBatchStart) begin
+            end else if (beat_type == DescBatchStart || beat_type == DescBatchEnd) begin
               state <= StSearchEnd;
-              head  <= search_ptr;
-            end else if (beat_type == DescBatchEnd) begin
-              state <= StSearchEnd;
-              head  <= (search_ptr + ring_ptr_t'(1)) & dring_full;
+              head  <= ptr_sum;
             end
           end else if (fetch_starved && fetch_idle) begin
             state <= StSearchEnd;
             search_halt <= 1'b1;
-            head <= search_ptr;
+            head <= ptr_sum;
           end
         end
 
@@ -494,34 +497,62 @@ module gw_desc
     end
   end
 
-  // The slot of the faulting descriptor is needed in StAddr only, after
-  // start_ptr and err_offset have settled in StPrep
-  always_ff @(posedge clk) begin
-    err_index <= (start_ptr + ring_ptr_t'(err_offset)) & dring_index;
-  end
-
   // The head only moves off the batch-start once start_ptr is no longer read
   assign start_ptr  = head;
   assign start_next = (start_ptr + ring_ptr_t'(1)) & dring_full;
 
-  // Offset of the next check pass beat from the batch-start
+  // Offset from the batch-start of the next beat in the check pass, the run
+  // pass and the search. The run pass and the search start at 1.
   always_ff @(posedge clk) begin
     if (!rst_n || can_start) begin
       offset <= '0;
+    end else if (state == StStart || state == StPost) begin
+      offset <= ring_ptr_t'(1);
     end else begin
-      offset <= offset + 16'(check_beat);
+      offset <= offset + ring_ptr_t'(check_beat || (beat_fire && (state == StRun || state == StSearch)));
     end
   end
 
-  // One adder for both ring slots. The faulting descriptor's address is taken
-  // in StAddr, and the record address is used from StPost on.
+  // One adder moves ring pointers by an offset: the skip by count, the end
+  // of the search (one further past a batch-end) and the slot of the faulting
+  // descriptor, which is taken in StPrep for StAddr
+  always_comb begin
+    ptr_base = start_ptr;
+    ptr_step = ring_ptr_t'(err_offset);
+    if (state == StPost) begin
+      ptr_step = ring_ptr_t'(count);
+    end else if (state == StSearch) begin
+      ptr_step = offset;
+      if (beat_fire && beat_type == DescBatchEnd) begin
+        ptr_base = start_next;
+      end
+    end
+  end
+
+  assign ptr_sum = (ptr_base + ptr_step) & dring_full;
+
+  always_ff @(posedge clk) begin
+    err_index <= ptr_sum & dring_index;
+  end
+
+  // One adder for every ring slot address: descriptor lines for the line
+  // reader, the faulting descriptor in StAddr and the record from StPost on.
+  // The line reader is halted from StPrep to the posting.
   logic      [AddrW-1:5] slot_base;
   ring_ptr_t             slot_index;
-  addr_t                 slot_addr;
 
-  assign slot_base  = state == StAddr ? ctl.dring_base[AddrW-1:5] : ctl.cring_base[AddrW-1:5];
-  assign slot_index = state == StAddr ? err_index : cring_tail & cring_index;
-  assign slot_addr  = {slot_base + (AddrW - 5)'(slot_index), 5'd0};
+  always_comb begin
+    slot_base  = ctl.dring_base[AddrW-1:5];
+    slot_index = fetch_ptr & dring_index;
+    if (state == StAddr) begin
+      slot_index = err_index;
+    end else if (state == StPost) begin
+      slot_base  = ctl.cring_base[AddrW-1:5];
+      slot_index = cring_tail & cring_index;
+    end
+  end
+
+  assign slot_addr = {slot_base + (AddrW - 5)'(slot_index), 5'd0};
 
   // Pointers and the error record
   always_ff @(posedge clk) begin
@@ -551,7 +582,7 @@ module gw_desc
         err_addr   <= rd_err_addr;
       end else if (desc_fault) begin
         err_status <= StatusReadErr;
-        err_offset <= run_slot + 16'd1;
+        err_offset <= offset[15:0];
         err_resp <= desc_resp;
         err_from_desc <= 1'b1;
       end else if (state == StRun && wr_err) begin
@@ -567,11 +598,6 @@ module gw_desc
       err_addr <= slot_addr;
     end
 
-    if (state == StPost) begin
-      search_ptr <= start_next;
-    end else if (state == StSearch && beat_fire) begin
-      search_ptr <= (search_ptr + ring_ptr_t'(1)) & dring_full;
-    end
   end
 
   // Results counted on the result source. The done levels of the previous

@@ -38,6 +38,7 @@ module gw_desc_check
     output rows_t             real_rows,
 
     output logic      [15:0] count,
+    output logic      [15:0] last_offset,
     output layout_e          layout,
     output field_e           field,
     output encoding_e        encoding,
@@ -113,7 +114,6 @@ module gw_desc_check
   logic                                h_count_high;
   logic                                h_field;
   logic                                h_stride;
-  logic          [               15:0] last_offset;
   logic          [               15:0] entry_count;
   logic          [        StrideW-1:0] stride_min;
 

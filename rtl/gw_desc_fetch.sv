@@ -11,9 +11,10 @@ module gw_desc_fetch
     input logic clk,
     input logic rst_n,
 
-    input logic      [AddrW-1:5] ring_base,
-    input ring_ptr_t             ring_index,
-    input ring_ptr_t             ring_tail,
+    input  addr_t     line_addr,
+    output ring_ptr_t line_ptr,
+    input  ring_ptr_t ring_index,
+    input  ring_ptr_t ring_tail,
 
     input logic             go,
     input ring_ptr_t        go_ptr,
@@ -83,7 +84,9 @@ module gw_desc_fetch
   assign more = !bounded || remaining > 0;
   assign room = in_flight <= 5'(InFlightMax - LineMax);
   assign line_count = smaller(smaller(avail, to_end), left);
-  assign issue = state == LineSize && active && !halt && !stop && line_count != '0;
+  // A limit is added in a cycle without an issue, so one adder updates the
+  // descriptors still to request
+  assign issue = state == LineSize && active && !halt && !stop && !set_limit && line_count != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -135,13 +138,14 @@ module gw_desc_fetch
 
   // Line bounds, each clipped to a line, one cycle ahead of the issue. Every
   // LineSize cycle follows a LineWait cycle, so the bounds load every cycle,
-  // and the address is only loaded while no request is out.
+  // and the address from gw_desc's slot adder is only loaded while no
+  // request is out.
   always_ff @(posedge clk) begin
     avail  <= clip((ring_tail - ptr) & full_mask);
     to_end <= to_end_less[RingPtrW-1:3] != '0 ? 4'(LineMax) : 4'(to_end_less[2:0]) + 4'd1;
     left   <= bounded ? clip(count_t'(remaining)) : 4'(LineMax);
     if (state == LineWait) begin
-      req_addr <= {ring_base + (AddrW - 5)'(ptr & index_mask), 5'd0};
+      req_addr <= line_addr;
     end
     if (issue) begin
       req_count <= line_count;
@@ -151,10 +155,10 @@ module gw_desc_fetch
   // Descriptors still to request. Unbounded reads count down from zero, so a
   // limit set later adds to a negative value.
   left_t limit_added;
-  left_t line_taken;
+  left_t remaining_step;
 
   assign limit_added = set_limit && !halt ? left_t'(limit) : '0;
-  assign line_taken  = issue ? left_t'(line_count) : '0;
+  assign remaining_step = issue ? -left_t'(line_count) : limit_added;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -162,7 +166,7 @@ module gw_desc_fetch
     end else if (go) begin
       remaining <= go_bounded ? left_t'(go_limit) : '0;
     end else begin
-      remaining <= remaining + limit_added - line_taken;
+      remaining <= remaining + remaining_step;
     end
   end
 
@@ -175,6 +179,7 @@ module gw_desc_fetch
     end
   end
 
+  assign line_ptr = ptr;
   assign desc_req.valid = req_valid;
   assign desc_req.addr = req_addr;
   assign desc_req.len = 33'({req_count, 5'd0});

@@ -13,19 +13,18 @@ module gw_desc_run
     input logic clk,
     input logic rst_n,
 
-    input logic        start,
     input logic        run,
     input logic        hold,
-    input logic [15:0] entries,
+    input logic [15:0] offset,
+    input logic [15:0] last,
 
     input  logic  beat_valid,
     input  data_t beat_data,
     input  logic  beat_err,
     output logic  beat_ready,
 
-    output logic [15:0] slot,
-    output logic        done,
-    output logic        busy,
+    output logic done,
+    output logic busy,
 
     gw_rdreq_if.src msg_req,
     gw_job_if.src   job
@@ -58,7 +57,7 @@ module gw_desc_run
   assign beat_ready = run && !req_valid && !job_valid;
   assign take = beat_valid && beat_ready;
   assign dispatch = take && !beat_err && !hold;
-  assign done = slot == entries && !req_valid && !job_valid;
+  assign done = offset == last && !req_valid && !job_valid;
   assign busy = req_valid || job_valid;
 
   // Request and job valid flags
@@ -81,15 +80,6 @@ module gw_desc_run
         req_chain <= entry_cont_kind;
         job_valid <= 1'b1;
       end
-    end
-  end
-
-  // Entries taken
-  always_ff @(posedge clk) begin
-    if (!rst_n || start) begin
-      slot <= '0;
-    end else begin
-      slot <= slot + 16'(take);
     end
   end
 
@@ -126,9 +116,10 @@ module gw_desc_run
   assign job.kind = job_kind;
   assign job.len = job_kind == JobContinue ? {job_size[26:0], 6'd0} : job_size;
   assign job.blocks = job_kind == JobContinue ? job_size[31:0] : job_msg_blocks;
-  // The job's entry was the last one taken, and no other is taken while the
-  // job or its requests wait
-  assign job.slot = slot_t'(slot - 16'd1);
-  assign job.batch_last = slot == entries;
+  // The job's entry was the last one taken, one offset back from the next
+  // beat and two past its slot, and no other is taken while the job or its
+  // requests wait
+  assign job.slot = slot_t'(offset - 16'd2);
+  assign job.batch_last = offset == last;
 
 endmodule
