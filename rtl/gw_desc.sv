@@ -132,12 +132,14 @@ module gw_desc
   logic              header_ok;
   logic              check_idle;
   logic              check_fault;
+  logic              check_fault_set;
   status_e           check_status;
   malformed_e        check_reason;
   logic       [15:0] check_offset;
   logic       [ 1:0] check_resp;
   logic              start_err;
   logic              start_valid;
+  logic              end_seen;
   logic              end_found;
   logic              end_irq;
   logic       [31:0] entries;
@@ -184,13 +186,14 @@ module gw_desc
       .header_ok   (header_ok),
       .idle        (check_idle),
       .fault       (check_fault),
+      .fault_set   (check_fault_set),
       .fault_status(check_status),
       .fault_reason(check_reason),
       .fault_offset(check_offset),
       .fault_resp  (check_resp),
       .start_err   (start_err),
       .start_valid (start_valid),
-      .end_found   (end_found),
+      .end_seen    (end_seen),
       .end_irq     (end_irq),
       .entries     (entries),
       .real_rows   (real_rows),
@@ -208,41 +211,41 @@ module gw_desc
   );
 
   // Batch registers
-  ring_ptr_t         start_ptr;
-  ring_ptr_t         start_next;
-  ring_ptr_t         ptr_base;
-  ring_ptr_t         ptr_step;
-  ring_ptr_t         ptr_sum;
-  logic              search_halt;
-  logic              abort_seen;
-  logic              active_q;
-  logic       [15:0] results;
+  ring_ptr_t        start_ptr;
+  ring_ptr_t        start_next;
+  ring_ptr_t        ptr_base;
+  ring_ptr_t        ptr_step;
+  ring_ptr_t        ptr_sum;
+  logic             search_halt;
+  logic             abort_seen;
+  logic             active_q;
+  logic      [15:0] results;
 
-  logic              err_set;
-  status_e           err_status;
-  malformed_e        err_reason;
-  logic       [15:0] err_offset;
-  logic       [ 1:0] err_resp;
-  addr_t             err_addr;
-  logic              err_from_desc;
-  ring_ptr_t         err_index;
-  addr_t             cpl_addr;
-  logic              cmd_valid;
-  logic              data_valid;
+  logic             err_set;
+  logic      [ 2:0] err_status;
+  logic      [ 3:0] err_reason;
+  logic      [15:0] err_offset;
+  logic      [ 1:0] err_resp;
+  addr_t            err_addr;
+  logic             err_from_desc;
+  ring_ptr_t        err_index;
+  addr_t            cpl_addr;
+  logic             cmd_valid;
+  logic             data_valid;
 
   // Run pass signals
-  logic              run_ready;
-  logic              dispatch_done;
-  logic              run_busy;
+  logic             run_ready;
+  logic             dispatch_done;
+  logic             run_busy;
 
   // Errors of a running batch, where a read or write error beats an abort
-  logic              run_phase;
-  logic              desc_fault;
-  logic              run_fault;
-  logic              run_abort;
-  logic              finish;
-  logic              all_empty;
-  logic              ends_armed;
+  logic             run_phase;
+  logic             desc_fault;
+  logic             run_fault;
+  logic             run_abort;
+  logic             finish;
+  logic             all_empty;
+  logic             ends_armed;
 
   assign all_empty = &unit_empty;
   assign run_phase = state == StStart || state == StRun;
@@ -279,6 +282,8 @@ module gw_desc
   assign posted = state == StPost && cpl.done && !cpl.err;
   assign post_failed = state == StPost && cpl.done && cpl.err;
   assign search_halted = state == StSearchEnd && fetch_idle && search_halt;
+  // The batch-end at count - 1 counts only if no earlier descriptor failed
+  assign end_found = end_seen && (!check_fault || err_offset == last_offset);
   assign skip_by_count = !err_set || end_found;
 
   always_comb begin
@@ -557,40 +562,41 @@ module gw_desc
   // Pointers and the error record
   always_ff @(posedge clk) begin
     if (can_start) begin
-      err_status <= StatusOk;
-      err_reason <= MalNone;
+      err_status <= 3'(StatusOk);
+      err_reason <= 4'(MalNone);
       err_offset <= '0;
       err_resp <= '0;
       err_addr <= '0;
       err_from_desc <= 1'b0;
     end
 
-    if (state == StCheckEnd && fetch_idle && check_idle && check_fault) begin
-      err_status <= check_status;
-      err_reason <= check_reason;
+    if (check_fault_set) begin
+      err_status <= 3'(check_status);
+      err_reason <= 4'(check_reason);
       err_offset <= check_offset;
       err_resp <= check_resp;
       err_from_desc <= 1'b1;
-    end else if (state == StCheckEnd && fetch_idle && check_idle && (abort_seen || ctl.abort)) begin
-      err_status <= StatusAborted;
+    end else if (state == StCheckEnd && fetch_idle && check_idle && !check_fault
+                 && (abort_seen || ctl.abort)) begin
+      err_status <= 3'(StatusAborted);
     end
 
     if (run_phase && !finish) begin
       if (rd_err) begin
-        err_status <= StatusReadErr;
+        err_status <= 3'(StatusReadErr);
         err_resp   <= rd_err_resp;
         err_addr   <= rd_err_addr;
       end else if (desc_fault) begin
-        err_status <= StatusReadErr;
+        err_status <= 3'(StatusReadErr);
         err_offset <= offset[15:0];
         err_resp <= desc_resp;
         err_from_desc <= 1'b1;
       end else if (state == StRun && wr_err) begin
-        err_status <= StatusWriteErr;
+        err_status <= 3'(StatusWriteErr);
         err_resp   <= wr_err_resp;
         err_addr   <= wr_err_addr;
       end else if (run_abort) begin
-        err_status <= StatusAborted;
+        err_status <= 3'(StatusAborted);
       end
     end
 
@@ -619,14 +625,14 @@ module gw_desc
 
   always_comb begin
     record = '0;
-    record.status = err_set ? err_status : StatusOk;
+    record.status = err_set ? 8'(err_status) : StatusOk;
     record.instance_id = 3'(INSTANCE_ID);
     record.tag = start_valid ? tag : '0;
     record.start_index = 16'(start_ptr & dring_index);
     record.real_rows = err_set ? '0 : real_rows;
     record.entries = entries;
     record.err_offset = err_offset;
-    record.err_reason = err_reason;
+    record.err_reason = 8'(err_reason);
     record.err_resp = err_resp;
     record.err_addr_lo = err_addr[31:0];
     record.err_addr_hi = err_addr[47:32];
@@ -669,8 +675,8 @@ module gw_desc
   assign ctl.ev_error = (posted && err_set) || post_failed;
   assign ctl.ev_halt = post_failed || search_halted;
   assign ctl.err_valid = (posted && err_set) || post_failed;
-  assign ctl.err_code = post_failed ? StatusCplWriteErr : err_status;
-  assign ctl.err_reason = post_failed ? MalNone : err_reason;
+  assign ctl.err_code = post_failed ? StatusCplWriteErr : status_e'(8'(err_status));
+  assign ctl.err_reason = post_failed ? MalNone : malformed_e'(8'(err_reason));
   assign ctl.err_index = post_failed ? '0 : err_offset;
   assign ctl.err_addr = post_failed ? cpl_addr : err_addr;
   assign ctl.cnt_batch = posted;

@@ -26,13 +26,14 @@ module gw_desc_check
     output logic idle,
 
     output logic              fault,
+    output logic              fault_set,
     output status_e           fault_status,
     output malformed_e        fault_reason,
     output logic       [15:0] fault_offset,
     output logic       [ 1:0] fault_resp,
     output logic              start_err,
     output logic              start_valid,
-    output logic              end_found,
+    output logic              end_seen,
     output logic              end_irq,
     output logic       [31:0] entries,
     output rows_t             real_rows,
@@ -425,34 +426,36 @@ module gw_desc_check
 
   assign overflow = s3_entry && (total_over || total > AccW'(height));
 
-  // First fault in descriptor order
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      fault <= 1'b0;
-      fault_status <= StatusOk;
-      fault_reason <= MalNone;
-      fault_offset <= '0;
-      fault_resp <= RespOkay;
-    end else if (!fault) begin
-      if (header_state == HeaderReport && header_fault) begin
-        fault <= 1'b1;
-        fault_status <= header_status;
-        fault_reason <= header_reason;
-        fault_offset <= '0;
-        fault_resp <= h_err ? h_resp : RespOkay;
-      end else if (s3_valid && (s3_fault || overflow)) begin
-        fault <= 1'b1;
-        fault_status <= s3_fault ? s3_status : StatusOverflow;
-        fault_reason <= s3_fault ? s3_reason : MalNone;
-        fault_offset <= s3_offset;
-        fault_resp <= s3_fault ? s3_resp : RespOkay;
-      end
+  // First fault in descriptor order. gw_desc keeps its fields in the error
+  // record, so only the flag is held here.
+  logic header_report;
+
+  assign header_report = header_state == HeaderReport && header_fault;
+  assign fault_set = !fault && (header_report || (s3_valid && (s3_fault || overflow)));
+
+  always_comb begin
+    if (header_report) begin
+      fault_status = header_status;
+      fault_reason = header_reason;
+      fault_offset = '0;
+      fault_resp   = h_err ? h_resp : RespOkay;
+    end else begin
+      fault_status = s3_fault ? s3_status : StatusOverflow;
+      fault_reason = s3_fault ? s3_reason : MalNone;
+      fault_offset = s3_offset;
+      fault_resp   = s3_fault ? s3_resp : RespOkay;
     end
   end
 
-  // The batch-end at count - 1 counts only if no earlier descriptor failed
-  logic end_seen;
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      fault <= 1'b0;
+    end else if (fault_set) begin
+      fault <= 1'b1;
+    end
+  end
 
+  // The batch-end at count - 1, read without an error
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       end_seen <= 1'b0;
@@ -462,8 +465,6 @@ module gw_desc_check
       end_irq  <= beat_end.irq;
     end
   end
-
-  assign end_found = end_seen && (!fault || fault_offset == last_offset);
 
   assign real_rows = total[HeightW-1:0];
   assign entries = 32'(entry_count);
