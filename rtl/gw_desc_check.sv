@@ -158,11 +158,11 @@ module gw_desc_check
       h_count_high <= 17'(count) > (17'd1 << ring_log2);
       h_stride <= layout == LayoutColMajor
                   && (col_stride[5:0] != '0 || col_stride < 32'(stride_min));
-      last_offset <= count - 16'd1;
       entry_count <= h_count_low || !start_valid ? '0 : count - 16'd2;
     end
   end
 
+  assign last_offset = entry_count + 16'd1;
   assign stride_min  = field == FieldGoldilocks ? {height, 3'd0} : {1'b0, height, 2'd0};
 
   // Base alignment is checked on the batch-start and a batch that fails never
@@ -339,14 +339,14 @@ module gw_desc_check
   end
 
   // Stage 2: the descriptor's own fault and its rows
-  logic                     s2_valid;
-  logic                     s2_fault;
-  logic       [        1:0] s2_resp;
-  status_e                  s2_status;
-  malformed_e               s2_reason;
-  logic                     s2_entry;
-  logic       [HeightW-1:0] s2_rows;
-  logic                     s2_huge;
+  logic             s2_valid;
+  logic             s2_fault;
+  logic       [1:0] s2_resp;
+  status_e          s2_status;
+  malformed_e       s2_reason;
+  logic             s2_entry;
+  blocks_t          s2_blocks;
+  logic             s2_huge;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -380,9 +380,9 @@ module gw_desc_check
     end else begin
       s2_fault <= 1'b0;
     end
-    s2_entry <= s1_entry && !s1_err;
-    s2_rows  <= {s1_blocks, 6'd0} + HeightW'(s1_blocks);
-    s2_huge  <= s1_huge;
+    s2_entry  <= s1_entry && !s1_err;
+    s2_blocks <= s1_blocks;
+    s2_huge   <= s1_huge;
   end
 
   // Stage 3: running row total against the height. Body descriptors come in
@@ -398,7 +398,11 @@ module gw_desc_check
   logic                  total_over;
   logic       [  AccW:0] total_next;
 
-  assign total_next = {1'b0, total} + (s2_valid && s2_entry ? (AccW + 1)'(s2_rows) : '0);
+  // An entry adds 65 rows per block, summed in one carry-propagate add
+  blocks_t               entry_blocks;
+
+  assign entry_blocks = s2_valid && s2_entry ? s2_blocks : '0;
+  assign total_next = {1'b0, total} + (AccW + 1)'({entry_blocks, 6'd0}) + (AccW + 1)'(entry_blocks);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
