@@ -2,12 +2,13 @@
 //
 // A batch is handled in two passes. The check pass reads its descriptors from
 // the batch-start to the batch-end through gw_desc_check, and only a clean
-// batch raises cfg.start. The run pass reads the entries again and turns each
-// into its read requests and a job for gw_pad, one descriptor beat at a time,
-// so the next message is read while the current one is hashed. When the back
-// end has written everything, or after an error when every unit is empty, the
+// batch raises cfg.start, after which the run pass reads the entries again and
+// turns each into its read requests and a job for gw_pad. When the back end
+// has written everything, or after an error when every unit is empty, the
 // completion record is written, and a failed batch is followed by the search
-// for the next batch-start.
+// for the next batch-start. Beat data is used only in the cycle its beat is
+// taken, because gw_rdma withdraws a waiting beat whenever another access
+// needs its read buffer port.
 module gw_desc
   import gw_pkg::*;
 #(
@@ -149,7 +150,12 @@ module gw_desc
   logic       [15:0] tag;
   ring_ptr_t         offset;
 
-  assign check_beat = beat_fire && (state == StHead || (state == StBody && offset < RingPtrW'(count)));
+  // The body starts at offset 1 and a count below 2 never reaches it, so the
+  // offset meets the count exactly at the end of the body
+  logic              body_open;
+
+  assign body_open  = offset != RingPtrW'(count);
+  assign check_beat = beat_fire && (state == StHead || (state == StBody && body_open));
 
   gw_desc_fetch u_fetch (
       .clk       (clk),
@@ -383,7 +389,7 @@ module gw_desc
         end
 
         StBody: begin
-          if (check_fault || ctl.abort || offset == RingPtrW'(count)) begin
+          if (check_fault || ctl.abort || !body_open) begin
             state <= StCheckEnd;
           end
         end

@@ -2,10 +2,11 @@
 //
 // The batch-start (offset 0) is decoded first and held as the batch
 // configuration, and two setup cycles check it against the ring size and its
-// own height and report its fault. Every later descriptor runs
-// down a three-stage pipeline (field checks, rows of its blocks, running row
-// total against the height) and the first fault in descriptor order is kept.
-// Within one descriptor the lowest reason number wins, and overflow comes last.
+// own height and report its fault. Every later descriptor runs down a
+// three-stage pipeline (field checks, its own fault, running row total against
+// the height), and the first fault in descriptor order goes to gw_desc's error
+// record. Within one descriptor the lowest reason number wins, and overflow
+// comes last.
 module gw_desc_check
   import gw_pkg::*;
 (
@@ -338,7 +339,7 @@ module gw_desc_check
     end
   end
 
-  // Stage 2: the descriptor's own fault and its rows
+  // Stage 2: the descriptor's own fault
   logic             s2_valid;
   logic             s2_fault;
   logic       [1:0] s2_resp;
