@@ -546,9 +546,9 @@ module gw_desc
     err_index <= ptr_sum & dring_index;
   end
 
-  // One adder for every ring slot address: descriptor lines for the line
-  // reader, the faulting descriptor in StAddr and the record from StPost on.
-  // The line reader is halted from StPrep to the posting.
+  // One adder for every ring slot address: the line reader's request, the
+  // faulting descriptor in StAddr and the record from StPost on. The line
+  // reader has no request out from StPrep to the posting.
   logic      [AddrW-1:5] slot_base;
   ring_ptr_t             slot_index;
 

@@ -57,7 +57,6 @@ module gw_desc_fetch
   logic        [3:0] to_end;
   logic        [3:0] left;
   logic              req_valid;
-  addr_t             req_addr;
   logic        [3:0] req_count;
 
   ring_ptr_t         full_mask;
@@ -118,17 +117,19 @@ module gw_desc_fetch
           if (issue) begin
             state <= LineIssue;
             req_valid <= 1'b1;
-            ptr <= (ptr + ring_ptr_t'(line_count)) & full_mask;
             starved <= 1'b0;
           end else begin
             state   <= LineWait;
             starved <= active && avail == '0;
           end
         end
+        // The pointer moves only once the request is taken, because the
+        // request address comes straight from it through gw_desc's slot adder
         LineIssue: begin
           if (desc_req.ready) begin
             state <= LineWait;
             req_valid <= 1'b0;
+            ptr <= (ptr + ring_ptr_t'(req_count)) & full_mask;
           end
         end
         default: state <= LineWait;
@@ -137,16 +138,11 @@ module gw_desc_fetch
   end
 
   // Line bounds, each clipped to a line, one cycle ahead of the issue. Every
-  // LineSize cycle follows a LineWait cycle, so the bounds load every cycle,
-  // and the address from gw_desc's slot adder is only loaded while no
-  // request is out.
+  // LineSize cycle follows a LineWait cycle, so the bounds load every cycle.
   always_ff @(posedge clk) begin
     avail  <= clip((ring_tail - ptr) & full_mask);
     to_end <= to_end_less[RingPtrW-1:3] != '0 ? 4'(LineMax) : 4'(to_end_less[2:0]) + 4'd1;
     left   <= bounded ? clip(count_t'(remaining)) : 4'(LineMax);
-    if (state == LineWait) begin
-      req_addr <= line_addr;
-    end
     if (issue) begin
       req_count <= line_count;
     end
@@ -181,7 +177,7 @@ module gw_desc_fetch
 
   assign line_ptr = ptr;
   assign desc_req.valid = req_valid;
-  assign desc_req.addr = req_addr;
+  assign desc_req.addr = line_addr;
   assign desc_req.len = 33'({req_count, 5'd0});
 
   assign idle = state == LineWait && in_flight == '0 && !req_valid;
