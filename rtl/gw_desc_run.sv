@@ -93,28 +93,22 @@ module gw_desc_run
     end
   end
 
-  assign msg_req.valid = req_valid;
-  assign msg_req.addr  = req_chain ? {chain_addr, 5'd0} : data_addr;
-
-  always_comb begin
-    if (req_chain) begin
-      msg_req.len = ChainBytes;
-    end else if (job_kind == JobContinue) begin
-      msg_req.len = {job_size[26:0], 6'd0};
-    end else begin
-      msg_req.len = job_size;
-    end
-  end
-
   // A message job holds its byte count and a continuation its block count,
   // and the other field follows from it
+  logic [32:0] job_bytes;
   logic [31:0] job_msg_blocks;
+
+  assign job_bytes = job_kind == JobContinue ? {job_size[26:0], 6'd0} : job_size;
+
+  assign msg_req.valid = req_valid;
+  assign msg_req.addr = req_chain ? {chain_addr, 5'd0} : data_addr;
+  assign msg_req.len = req_chain ? ChainBytes : job_bytes;
 
   assign job_msg_blocks = 32'(job_size[32:6]) + (job_size[5:0] >= 6'd56 ? 32'd2 : 32'd1);
 
   assign job.valid = job_valid;
   assign job.kind = job_kind;
-  assign job.len = job_kind == JobContinue ? {job_size[26:0], 6'd0} : job_size;
+  assign job.len = job_bytes;
   assign job.blocks = job_kind == JobContinue ? job_size[31:0] : job_msg_blocks;
   // The job's entry was the last one taken, one offset back from the next
   // beat and two past its slot, and no other is taken while the job or its
