@@ -91,12 +91,18 @@ module gw_desc
   // Ring pointers owned here
   ring_ptr_t head;
   ring_ptr_t cring_tail;
-  ring_ptr_t cring_used;
+  logic      cring_wrap;
+  logic      cring_borrow;
   logic      cring_room;
   logic      can_start;
 
-  assign cring_used = (cring_tail - ctl.cring_head) & cring_full;
-  assign cring_room = (cring_used & ~cring_index) == '0;
+  // The ring has room when tail - head over the index bits and the wrap bit
+  // is below the ring size, that is when the wrap bit of the difference is
+  // clear. We form that bit from the wrap bits and the borrow of the index
+  // bits rather than subtracting.
+  assign cring_wrap = ((cring_tail ^ ctl.cring_head) & cring_full & ~cring_index) != '0;
+  assign cring_borrow = (cring_tail & cring_index) < (ctl.cring_head & cring_index);
+  assign cring_room = cring_wrap == cring_borrow;
   assign can_start = state == StIdle && ctl.enable && !dring_head_write && ring_on(
       ctl.dring_log2
   ) && ring_on(
