@@ -302,8 +302,7 @@ module gw_desc
     case (state)
       StSetup: beat_ready = 1'b0;
       StRun:   beat_ready = run_ready;
-      // A request read from the held beat is still out
-      default: beat_ready = !run_busy;
+      default: beat_ready = 1'b1;
     endcase
   end
 
