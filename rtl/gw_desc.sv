@@ -519,13 +519,17 @@ module gw_desc
 
   // Offset from the batch-start of the next beat in the check pass, the run
   // pass and the search. The run pass and the search start at 1.
+  logic offset_step;
+
+  assign offset_step = check_beat || (beat_fire && (state == StRun || state == StSearch));
+
   always_ff @(posedge clk) begin
     if (!rst_n || can_start) begin
       offset <= '0;
     end else if (state == StStart || state == StPost) begin
       offset <= ring_ptr_t'(1);
     end else begin
-      offset <= offset + ring_ptr_t'(check_beat || (beat_fire && (state == StRun || state == StSearch)));
+      offset <= offset + ring_ptr_t'(offset_step);
     end
   end
 
