@@ -2,10 +2,11 @@
 //
 // The batch-start (offset 0) is decoded first and held as the batch
 // configuration, and two setup cycles check it against the ring size and its
-// own height and report its fault. Every later descriptor runs
-// down a three-stage pipeline (field checks, rows of its blocks, running row
-// total against the height) and the first fault in descriptor order is kept.
-// Within one descriptor the lowest reason number wins, and overflow comes last.
+// own height and report its fault. Every later descriptor runs down a
+// three-stage pipeline (field checks, its own fault, running row total against
+// the height), and the first fault in descriptor order goes to gw_desc's error
+// record. Within one descriptor the lowest reason number wins, and overflow
+// comes last.
 module gw_desc_check
   import gw_pkg::*;
 (
@@ -26,18 +27,20 @@ module gw_desc_check
     output logic idle,
 
     output logic              fault,
+    output logic              fault_set,
     output status_e           fault_status,
     output malformed_e        fault_reason,
     output logic       [15:0] fault_offset,
     output logic       [ 1:0] fault_resp,
     output logic              start_err,
     output logic              start_valid,
-    output logic              end_found,
+    output logic              end_seen,
     output logic              end_irq,
     output logic       [31:0] entries,
     output rows_t             real_rows,
 
     output logic      [15:0] count,
+    output logic      [15:0] last_offset,
     output layout_e          layout,
     output field_e           field,
     output encoding_e        encoding,
@@ -95,25 +98,31 @@ module gw_desc_check
     HeaderDone
   } header_state_e;
 
-  header_state_e               header_state;
-  logic                        h_err;
-  logic          [        1:0] h_resp;
-  logic                        h_type;
-  logic                        h_reserved;
-  logic                        h_align;
-  logic                        h_height;
-  logic                        h_count_low;
-  logic                        h_count_high;
-  logic                        h_field;
-  logic                        h_stride;
-  logic          [       15:0] last_offset;
-  logic          [       15:0] entry_count;
-  logic          [StrideW-1:0] stride_min;
+  localparam int unsigned TraceAlignW = 6;
+  localparam int unsigned SlotAlignW = 5;
 
-  desc_start_t                 beat_start;
-  desc_msg_t                   beat_msg;
-  desc_cont_t                  beat_cont;
-  desc_end_t                   beat_end;
+  logic          [AddrW-1:TraceAlignW] trace_high;
+  logic          [ AddrW-1:SlotAlignW] result_high;
+  logic          [ AddrW-1:SlotAlignW] mult_high;
+
+  header_state_e                       header_state;
+  logic                                h_err;
+  logic          [                1:0] h_resp;
+  logic                                h_type;
+  logic                                h_reserved;
+  logic                                h_align;
+  logic                                h_height;
+  logic                                h_count_low;
+  logic                                h_count_high;
+  logic                                h_field;
+  logic                                h_stride;
+  logic          [               15:0] entry_count;
+  logic          [        StrideW-1:0] stride_min;
+
+  desc_start_t                         beat_start;
+  desc_msg_t                           beat_msg;
+  desc_cont_t                          beat_cont;
+  desc_end_t                           beat_end;
 
   assign beat_start = desc_start_t'(beat_data);
   assign beat_msg   = desc_msg_t'(beat_data);
@@ -134,9 +143,9 @@ module gw_desc_check
       encoding <= encoding_e'(beat_start.encoding);
       height <= beat_start.height;
       col_stride <= beat_start.col_stride;
-      trace_base <= {beat_start.trace_base_hi, beat_start.trace_base_lo};
-      result_base <= {beat_start.result_base_hi, beat_start.result_base_lo};
-      mult_base <= {beat_start.mult_base_hi, beat_start.mult_base_lo};
+      trace_high <= {beat_start.trace_base_hi, beat_start.trace_base_lo[31:TraceAlignW]};
+      result_high <= {beat_start.result_base_hi, beat_start.result_base_lo[31:SlotAlignW]};
+      mult_high <= {beat_start.mult_base_hi, beat_start.mult_base_lo[31:SlotAlignW]};
       tag <= beat_start.tag;
       h_resp <= beat_resp;
       h_reserved <= start_reserved(beat_start);
@@ -150,12 +159,18 @@ module gw_desc_check
       h_count_high <= 17'(count) > (17'd1 << ring_log2);
       h_stride <= layout == LayoutColMajor
                   && (col_stride[5:0] != '0 || col_stride < 32'(stride_min));
-      last_offset <= count - 16'd1;
       entry_count <= h_count_low || !start_valid ? '0 : count - 16'd2;
     end
   end
 
-  assign stride_min = field == FieldGoldilocks ? {height, 3'd0} : {1'b0, height, 2'd0};
+  assign last_offset = entry_count + 16'd1;
+  assign stride_min  = field == FieldGoldilocks ? {height, 3'd0} : {1'b0, height, 2'd0};
+
+  // Base alignment is checked on the batch-start and a batch that fails never
+  // starts, so the low bits are not stored
+  assign trace_base  = {trace_high, TraceAlignW'(0)};
+  assign result_base = {result_high, SlotAlignW'(0)};
+  assign mult_base   = {mult_high, SlotAlignW'(0)};
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -233,7 +248,6 @@ module gw_desc_check
   logic    [      3:0] beat_type;
   logic                beat_last;
   logic    [AddrW-1:5] chain_addr;
-  logic    [     43:0] chain_slot;
   logic    [     32:0] msg_len;
 
   assign beat_type = beat_data[3:0];
@@ -242,8 +256,23 @@ module gw_desc_check
   assign msg_len = {beat_msg.len_hi, beat_msg.len_lo};
 
   // Result slot of a chaining state, compared with the entry count in stage 2.
-  // The low five bits of both addresses are checked elsewhere.
-  assign chain_slot = {1'b0, chain_addr} - {1'b0, result_base[AddrW-1:5]};
+  // The low five bits of both addresses are checked elsewhere. Only slots
+  // below 2^16 matter, so we subtract the low 16 bits of the slot addresses
+  // and compare the high bits with the result base's, or with one more than
+  // it when the low part borrows. A carry out of that increment means no
+  // high part can match.
+  localparam int unsigned SlotLowW = 16;
+  localparam int unsigned SlotHighW = AddrW - 5 - SlotLowW;
+
+  logic [ SlotLowW:0] chain_low;
+  logic [SlotHighW:0] result_next;
+  logic               chain_near;
+
+  assign chain_low = {1'b0, chain_addr[SlotLowW+4:5]} - {1'b0, result_base[SlotLowW+4:5]};
+  assign result_next = {1'b0, result_base[AddrW-1:SlotLowW+5]} + (SlotHighW + 1)'(1);
+  assign chain_near = chain_low[SlotLowW]
+      ? {1'b0, chain_addr[AddrW-1:SlotLowW+5]} == result_next
+      : chain_addr[AddrW-1:SlotLowW+5] == result_base[AddrW-1:SlotLowW+5];
 
   // Blocks of L bytes are (L + 72) / 64, that is L / 64 + 1, plus one more
   // when L mod 64 is 56 or above. Counts past 16 bits only saturate.
@@ -298,8 +327,8 @@ module gw_desc_check
       end
     endcase
 
-    s1_chain_near <= beat_type == DescContinue && chain_slot[43:16] == '0;
-    s1_chain_slot <= chain_slot[15:0];
+    s1_chain_near <= beat_type == DescContinue && chain_near;
+    s1_chain_slot <= chain_low[SlotLowW-1:0];
 
     if (beat_type == DescContinue) begin
       s1_blocks <= blocks_t'(beat_cont.blocks[15:0]);
@@ -310,15 +339,15 @@ module gw_desc_check
     end
   end
 
-  // Stage 2: the descriptor's own fault and its rows
-  logic                     s2_valid;
-  logic                     s2_fault;
-  logic       [        1:0] s2_resp;
-  status_e                  s2_status;
-  malformed_e               s2_reason;
-  logic                     s2_entry;
-  logic       [HeightW-1:0] s2_rows;
-  logic                     s2_huge;
+  // Stage 2: the descriptor's own fault
+  logic             s2_valid;
+  logic             s2_fault;
+  logic       [1:0] s2_resp;
+  status_e          s2_status;
+  malformed_e       s2_reason;
+  logic             s2_entry;
+  blocks_t          s2_blocks;
+  logic             s2_huge;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -352,9 +381,9 @@ module gw_desc_check
     end else begin
       s2_fault <= 1'b0;
     end
-    s2_entry <= s1_entry && !s1_err;
-    s2_rows  <= {s1_blocks, 6'd0} + HeightW'(s1_blocks);
-    s2_huge  <= s1_huge;
+    s2_entry  <= s1_entry && !s1_err;
+    s2_blocks <= s1_blocks;
+    s2_huge   <= s1_huge;
   end
 
   // Stage 3: running row total against the height. Body descriptors come in
@@ -370,7 +399,11 @@ module gw_desc_check
   logic                  total_over;
   logic       [  AccW:0] total_next;
 
-  assign total_next = {1'b0, total} + (s2_valid && s2_entry ? (AccW + 1)'(s2_rows) : '0);
+  // An entry adds 65 rows per block, summed in one carry-propagate add
+  blocks_t               entry_blocks;
+
+  assign entry_blocks = s2_valid && s2_entry ? s2_blocks : '0;
+  assign total_next = {1'b0, total} + (AccW + 1)'({entry_blocks, 6'd0}) + (AccW + 1)'(entry_blocks);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -398,34 +431,36 @@ module gw_desc_check
 
   assign overflow = s3_entry && (total_over || total > AccW'(height));
 
-  // First fault in descriptor order
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      fault <= 1'b0;
-      fault_status <= StatusOk;
-      fault_reason <= MalNone;
-      fault_offset <= '0;
-      fault_resp <= RespOkay;
-    end else if (!fault) begin
-      if (header_state == HeaderReport && header_fault) begin
-        fault <= 1'b1;
-        fault_status <= header_status;
-        fault_reason <= header_reason;
-        fault_offset <= '0;
-        fault_resp <= h_err ? h_resp : RespOkay;
-      end else if (s3_valid && (s3_fault || overflow)) begin
-        fault <= 1'b1;
-        fault_status <= s3_fault ? s3_status : StatusOverflow;
-        fault_reason <= s3_fault ? s3_reason : MalNone;
-        fault_offset <= s3_offset;
-        fault_resp <= s3_fault ? s3_resp : RespOkay;
-      end
+  // First fault in descriptor order. gw_desc keeps its fields in the error
+  // record, so only the flag is held here.
+  logic header_report;
+
+  assign header_report = header_state == HeaderReport && header_fault;
+  assign fault_set = !fault && (header_report || (s3_valid && (s3_fault || overflow)));
+
+  always_comb begin
+    if (header_report) begin
+      fault_status = header_status;
+      fault_reason = header_reason;
+      fault_offset = '0;
+      fault_resp   = h_err ? h_resp : RespOkay;
+    end else begin
+      fault_status = s3_fault ? s3_status : StatusOverflow;
+      fault_reason = s3_fault ? s3_reason : MalNone;
+      fault_offset = s3_offset;
+      fault_resp   = s3_fault ? s3_resp : RespOkay;
     end
   end
 
-  // The batch-end at count - 1 counts only if no earlier descriptor failed
-  logic end_seen;
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      fault <= 1'b0;
+    end else if (fault_set) begin
+      fault <= 1'b1;
+    end
+  end
 
+  // The batch-end at count - 1, read without an error
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       end_seen <= 1'b0;
@@ -435,8 +470,6 @@ module gw_desc_check
       end_irq  <= beat_end.irq;
     end
   end
-
-  assign end_found = end_seen && (!fault || fault_offset == last_offset);
 
   assign real_rows = total[HeightW-1:0];
   assign entries = 32'(entry_count);
