@@ -25,7 +25,7 @@ gw_pkg.sv
 gw_cfg_if.sv
 gw_wsrc_if.sv
 gw_ram_1r1w.sv
-fakeregfile_128x64.sv
+fakeregfile_32x46.sv
 gw_wdma_cut.sv
 gw_wdma.sv
 gw_wdma_formal.sv
@@ -35,7 +35,7 @@ gw_wdma_formal.sv
 ../rtl/if/gw_cfg_if.sv
 ../rtl/if/gw_wsrc_if.sv
 ../rtl/ram/gw_ram_1r1w.sv
-../dv/macros/fakeregfile_128x64.sv
+../dv/macros/fakeregfile_32x46.sv
 ../rtl/gw_wdma_cut.sv
 ../rtl/gw_wdma.sv
 gw_wdma_formal.sv

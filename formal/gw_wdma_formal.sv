@@ -412,20 +412,23 @@ module gw_wdma_formal
 
   // Inductive invariants on the W and B bookkeeping, so the proof needs no
   // run from reset
-  localparam int unsigned WQueueW = $clog2(MaxWriteOutstanding);
+  localparam int unsigned QueueW = $clog2(MaxWriteOutstanding);
   localparam int unsigned PageBeatW = 12 - BeatShift;
+  localparam int unsigned WEntryW = 2 + 4;
 
-  logic             skid_last;
-  seq_t             w_base;
-  seq_t             track_ahead;
-  logic [3:0]       head_len;
-  logic [3:0]       track_queued_len;
+  logic               skid_last;
+  seq_t               w_base;
+  seq_t               track_ahead;
+  logic [WEntryW-1:0] head_entry;
+  logic [        3:0] head_len;
+  logic [        3:0] track_queued_len;
 
   assign skid_last        = u_dut.skid_valid && u_dut.skid_last;
   assign w_base           = w_seq + SeqW'(skid_last);
   assign track_ahead      = track_aw - w_base;
-  assign head_len         = u_dut.w_queue[u_dut.w_head].len;
-  assign track_queued_len = u_dut.w_queue[track_aw[WQueueW-1:0]].len;
+  assign head_entry       = u_dut.u_w_queue.g_32x46.u_macro.mem[u_dut.w_head][WEntryW-1:0];
+  assign head_len         = u_dut.w_front.len;
+  assign track_queued_len = u_dut.u_w_queue.g_32x46.u_macro.mem[track_aw[QueueW-1:0]][3:0];
 
   // Burst cutters that split commands into bursts
   logic [Sources-1:0] cut_ok;
@@ -435,8 +438,9 @@ module gw_wdma_formal
       assign cut_ok[s] = !u_dut.g_cut[s].u_cut.valid
           || (u_dut.g_cut[s].u_cut.g_many.count != '0
           && u_dut.g_cut[s].u_cut.g_many.count <= 5'(MaxBurstBeats)
-          && {1'b0, u_dut.g_cut[s].u_cut.addr[PageBeatW-1:0]}
-          + 8'(u_dut.g_cut[s].u_cut.g_many.count) <= 8'(PageBeats));
+          && {1'b0, u_dut.g_cut[s].u_cut.offset}
+          + 8'(u_dut.g_cut[s].u_cut.g_many.count) <= 8'(PageBeats)
+          && (!u_dut.g_cut[s].u_cut.g_many.wrap || u_dut.g_cut[s].u_cut.offset == '0));
     end else begin : g_one
       assign cut_ok[s] = 1'b1;
     end
@@ -450,10 +454,13 @@ module gw_wdma_formal
           && b_open <= OutW'(MaxWriteOutstanding));
       i_reserved : assert (u_dut.reserved == 6'(outstanding) + 6'(u_dut.aw_valid)
           && u_dut.reserved <= 6'(MaxWriteOutstanding));
-      i_pointers : assert (u_dut.w_tail == aw_seq[WQueueW-1:0]
-          && u_dut.w_head == w_base[WQueueW-1:0] && u_dut.b_tail == aw_seq
-          && u_dut.b_head == b_seq);
+      i_pointers : assert (u_dut.w_tail == aw_seq[QueueW-1:0]
+          && u_dut.w_head == w_base[QueueW-1:0] && u_dut.b_tail == aw_seq[QueueW-1:0]
+          && u_dut.b_head == b_seq[QueueW-1:0]);
       i_w_count : assert (OutW'(u_dut.w_count) == w_open - OutW'(skid_last));
+
+      // The queue head as read back from the macro or the bypass
+      i_w_front : assert (u_dut.w_count == '0 || u_dut.w_front == head_entry);
 
       // Beats of the burst on the W channel
       i_w_beat : assert (u_dut.skid_valid
@@ -468,7 +475,7 @@ module gw_wdma_formal
 
       // Burst shape
       i_cut : assert (cut_ok == '1);
-      i_aw : assert (!u_dut.aw_valid || {1'b0, u_dut.aw_addr[11:BeatShift]}
+      i_aw : assert (!u_dut.aw_valid || {1'b0, u_dut.aw_addr[PageBeatW-1:0]}
           + 8'(u_dut.aw_len) < 8'(PageBeats));
     end
   end
@@ -487,7 +494,7 @@ module gw_wdma_formal
   logic [EntryW-1:0] track_entry;
   logic              track_queued;
 
-  assign track_entry  = u_dut.u_b_queue.g_128x64.u_macro.mem[track_aw][EntryW-1:0];
+  assign track_entry  = u_dut.u_b_queue.g_32x46.u_macro.mem[track_aw[QueueW-1:0]][EntryW-1:0];
   assign track_queued = OutW'(track_aw - b_seq) < outstanding;
 
   logic [Sources-1:0] source_ok;
@@ -506,7 +513,8 @@ module gw_wdma_formal
     assign issued       = aw_sum[s] + (aw_here ? SumW'(u_dut.aw_len) + 1'b1 : '0);
     assign cut_end      = aw_ends_here ? cmd_end[s][1] : cmd_end[s][0];
     assign cut_valid    = u_dut.g_cut[s].u_cut.valid;
-    assign cut_addr     = u_dut.g_cut[s].u_cut.addr;
+    assign cut_addr     = {u_dut.g_cut[s].u_cut.page + (BeatAddrW - PageBeatW)'(u_dut.burst_wrap[s]),
+                           u_dut.g_cut[s].u_cut.offset};
 
     // What is left in the cutter matches the open command
     if (s == 0 || s == 2) begin : g_many
@@ -537,7 +545,7 @@ module gw_wdma_formal
   always_comb begin
     if (rst_n) begin
       i_sources : assert (source_ok == '1);
-      i_aw_cmd : assert (!u_dut.aw_valid || (u_dut.aw_addr[AddrW-1-:2] == u_dut.aw_source
+      i_aw_cmd : assert (!u_dut.aw_valid || (u_dut.aw_addr[BeatAddrW-1-:2] == u_dut.aw_source
           && u_dut.aw_last == (aw_sum[u_dut.aw_source] + SumW'(u_dut.aw_len) + 1'b1
           == cmd_end[u_dut.aw_source][0])
           && cmd_end[u_dut.aw_source][0] - aw_sum[u_dut.aw_source] - SumW'(u_dut.aw_len) - 1'b1

@@ -4,7 +4,7 @@
 // fewer than 32 bursts are out. W beats follow in AW order from a queue of
 // accepted bursts, and B responses return in the same order, so a second
 // queue entry per burst tells which source to report to and which address
-// failed.
+// failed. Both queues sit in register-file macros.
 module gw_wdma
   import gw_pkg::*;
 (
@@ -47,15 +47,11 @@ module gw_wdma
   localparam int unsigned Sources = 4;
   localparam int unsigned LenW = $clog2(MaxBurstBeats);
   localparam int unsigned OutstandingW = $clog2(MaxWriteOutstanding) + 1;
-  localparam int unsigned WQueueW = $clog2(MaxWriteOutstanding);
+  localparam int unsigned QueueW = $clog2(MaxWriteOutstanding);
   localparam int unsigned BeatShift = $clog2(BeatBytes);
   localparam int unsigned BeatAddrW = AddrW - BeatShift;
+  localparam int unsigned PageBeatW = 12 - BeatShift;
   localparam int unsigned TableBeatsW = $clog2(2 * MultTableLines + 1);
-
-  // The B queue is kept in the 128-entry register-file macro to save flops.
-  // The outstanding limit keeps at most 32 of its entries live.
-  localparam int unsigned BQueueDepth = 128;
-  localparam int unsigned BQueueW = $clog2(BQueueDepth);
 
   localparam logic [2:0] SizeBeat = 3'(BeatShift);
   localparam logic [1:0] BurstIncr = 2'b01;
@@ -79,34 +75,41 @@ module gw_wdma
     logic [BeatAddrW-1:0] addr;
   } b_entry_t;
 
+  typedef logic [AddrW-1:12] page_t;
+  typedef logic [PageBeatW-1:0] offset_t;
+
   // Source ports gathered by index
   logic     [     Sources-1:0] cmd_valid;
   logic     [     Sources-1:0] cmd_ready;
-  addr_t                       cmd_addr       [            Sources];
-  logic     [            31:0] cmd_beats      [            Sources];
+  addr_t                       cmd_addr       [Sources];
+  logic     [            31:0] cmd_beats      [Sources];
   logic     [     Sources-1:0] data_valid;
   logic     [     Sources-1:0] data_ready;
-  data_t                       data           [            Sources];
-  strb_t                       strb           [            Sources];
+  data_t                       data           [Sources];
+  strb_t                       strb           [Sources];
   logic     [     Sources-1:0] done;
   logic     [     Sources-1:0] done_err;
 
   // Cutters and arbitration
   logic     [     Sources-1:0] flush;
   logic     [     Sources-1:0] burst_valid;
-  addr_t                       burst_addr     [            Sources];
-  logic     [        LenW-1:0] burst_len      [            Sources];
+  page_t                       burst_page     [Sources];
+  logic     [     Sources-1:0] burst_wrap;
+  offset_t                     burst_offset   [Sources];
+  logic     [        LenW-1:0] burst_len      [Sources];
   logic     [     Sources-1:0] burst_last;
   logic     [     Sources-1:0] committed;
   logic     [     Sources-1:0] may_issue;
   logic     [     Sources-1:0] eligible;
   logic     [     Sources-1:0] grant;
   source_e                     select;
-  logic     [OutstandingW-1:0] w_owed         [            Sources];
+  page_t                       next_page;
+  logic     [OutstandingW-1:0] w_owed         [Sources];
+  logic     [     Sources-1:0] built;
 
   // AW register and slot counts
   logic                        aw_valid;
-  addr_t                       aw_addr;
+  logic     [   BeatAddrW-1:0] aw_addr;
   logic     [        LenW-1:0] aw_len;
   source_e                     aw_source;
   logic                        aw_last;
@@ -116,10 +119,14 @@ module gw_wdma
   logic     [OutstandingW-1:0] batch_reserved;
 
   // W order queue and beat builder
-  w_entry_t                    w_queue        [MaxWriteOutstanding];
-  logic     [     WQueueW-1:0] w_head;
-  logic     [     WQueueW-1:0] w_tail;
+  logic     [      QueueW-1:0] w_head;
+  logic     [      QueueW-1:0] w_tail;
+  logic     [      QueueW-1:0] w_read_addr;
   logic     [OutstandingW-1:0] w_count;
+  w_entry_t                    w_write_entry;
+  w_entry_t                    w_stored;
+  logic                        w_bypass;
+  w_entry_t                    w_bypass_entry;
   w_entry_t                    w_front;
   logic     [        LenW-1:0] w_beat;
   logic                        w_fill;
@@ -139,9 +146,9 @@ module gw_wdma
 
   // B queue and responses
   logic                        bready;
-  logic     [     BQueueW-1:0] b_head;
-  logic     [     BQueueW-1:0] b_tail;
-  logic     [     BQueueW-1:0] b_read_addr;
+  logic     [      QueueW-1:0] b_head;
+  logic     [      QueueW-1:0] b_tail;
+  logic     [      QueueW-1:0] b_read_addr;
   b_entry_t                    b_write_entry;
   b_entry_t                    b_front;
   logic                        b_taken;
@@ -218,18 +225,21 @@ module gw_wdma
     gw_wdma_cut #(
         .BeatsW(BeatsW)
     ) u_cut (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .flush      (flush[s]),
-        .cmd_valid  (cmd_valid[s]),
-        .cmd_ready  (cmd_ready[s]),
-        .cmd_addr   (cmd_addr[s]),
-        .cmd_beats  (cmd_beats[s][BeatsW-1:0]),
-        .burst_valid(burst_valid[s]),
-        .burst_grant(grant[s]),
-        .burst_addr (burst_addr[s]),
-        .burst_len  (burst_len[s]),
-        .burst_last (burst_last[s])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .flush       (flush[s]),
+        .cmd_valid   (cmd_valid[s]),
+        .cmd_ready   (cmd_ready[s]),
+        .cmd_addr    (cmd_addr[s]),
+        .cmd_beats   (cmd_beats[s][BeatsW-1:0]),
+        .burst_valid (burst_valid[s]),
+        .burst_grant (grant[s]),
+        .burst_page  (burst_page[s]),
+        .burst_wrap  (burst_wrap[s]),
+        .burst_offset(burst_offset[s]),
+        .burst_len   (burst_len[s]),
+        .burst_last  (burst_last[s]),
+        .next_page   (next_page)
     );
   end
 
@@ -277,6 +287,10 @@ module gw_wdma
     end
   end
 
+  // The one page incrementer serves every cutter. The granted cutter takes
+  // the stepped page back for its next burst.
+  assign next_page = burst_page[select] + page_t'(burst_wrap[select]);
+
   // AW register
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -290,7 +304,7 @@ module gw_wdma
 
   always_ff @(posedge clk) begin
     if (aw_load) begin
-      aw_addr   <= burst_addr[select];
+      aw_addr   <= {next_page, burst_offset[select]};
       aw_len    <= burst_len[select];
       aw_source <= select;
       aw_last   <= burst_last[select];
@@ -309,7 +323,18 @@ module gw_wdma
     end
   end
 
-  // Bursts per source whose beats are not all built yet
+  // Bursts per source whose beats are not all built yet. A one-beat source
+  // is granted only with nothing owed, so it keeps the low bit alone.
+  function automatic logic [OutstandingW-1:0] owed_mask(input source_e source);
+    return beats_width(source) == 1 ? OutstandingW'(1) : '1;
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < Sources; s++) begin
+      built[s] = w_take && w_end && w_front.source == source_e'(s);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int s = 0; s < Sources; s++) begin
@@ -317,8 +342,8 @@ module gw_wdma
       end
     end else begin
       for (int s = 0; s < Sources; s++) begin
-        w_owed[s] <= w_owed[s] + OutstandingW'(grant[s])
-                   - OutstandingW'(w_take && w_end && w_front.source == source_e'(s));
+        w_owed[s] <= (w_owed[s] + OutstandingW'(grant[s]) - OutstandingW'(built[s])) &
+            owed_mask(source_e'(s));
       end
     end
   end
@@ -340,15 +365,42 @@ module gw_wdma
     end
   end
 
+  // The head entry is read again every cycle. An entry written while it is
+  // the one being read comes back undefined, so the written entry is kept
+  // for that cycle and used in place of the read data.
+  assign w_write_entry = '{source: aw_source, len: aw_len};
+  assign w_read_addr   = w_head + QueueW'(w_take && w_end);
+
+  gw_ram_1r1w #(
+      .DEPTH(MaxWriteOutstanding),
+      .WIDTH($bits(w_entry_t)),
+      .MACRO(1'b1)
+  ) u_w_queue (
+      .clk  (clk),
+      .we   (aw_taken),
+      .waddr(w_tail),
+      .wdata(w_write_entry),
+      .re   (1'b1),
+      .raddr(w_read_addr),
+      .rdata(w_stored)
+  );
+
   always_ff @(posedge clk) begin
-    if (aw_taken) begin
-      w_queue[w_tail] <= '{source: aw_source, len: aw_len};
+    if (!rst_n) begin
+      w_bypass <= 1'b0;
+    end else begin
+      w_bypass <= aw_taken && w_tail == w_read_addr;
     end
   end
 
+  always_ff @(posedge clk) begin
+    w_bypass_entry <= w_write_entry;
+  end
+
+  assign w_front = w_bypass ? w_bypass_entry : w_stored;
+
   // Beat builder. During batch stop a burst of the batch is finished with
   // WSTRB zero instead of waiting for data that will never come.
-  assign w_front = w_queue[w_head];
   assign w_fill  = flush[w_front.source];
   assign w_end   = w_beat == w_front.len;
   assign w_take  = w_count != '0 && !skid_valid && (w_fill || data_valid[w_front.source]);
@@ -410,12 +462,13 @@ module gw_wdma
   // comes at least two cycles after the write (its first W beat leaves the
   // cycle after AW at the earliest), so the entry has been read back cleanly
   // by then.
-  assign b_write_entry = '{source: aw_source, last: aw_last, addr: aw_addr[AddrW-1:BeatShift]};
-  assign b_read_addr   = b_head + BQueueW'(b_taken);
+  assign b_write_entry = '{source: aw_source, last: aw_last, addr: aw_addr};
+  assign b_read_addr   = b_head + QueueW'(b_taken);
 
   gw_ram_1r1w #(
-      .DEPTH(BQueueDepth),
-      .WIDTH($bits(b_entry_t))
+      .DEPTH(MaxWriteOutstanding),
+      .WIDTH($bits(b_entry_t)),
+      .MACRO(1'b1)
   ) u_b_queue (
       .clk  (clk),
       .we   (aw_taken),
@@ -495,7 +548,7 @@ module gw_wdma
 
   // AXI outputs, all VALID and READY low while in reset
   assign m_axi_awvalid = aw_valid && rst_n;
-  assign m_axi_awaddr = aw_addr;
+  assign m_axi_awaddr = {aw_addr, BeatShift'(0)};
   assign m_axi_awlen = 8'(aw_len);
   assign m_axi_awsize = SizeBeat;
   assign m_axi_awburst = BurstIncr;

@@ -1,9 +1,12 @@
 // Burst cutter for one write source. It holds the command being cut and
 // offers one INCR burst at a time, at most 16 beats and never across a 4 KiB
-// page. The length of the offered burst is kept in a register and the next one
-// is worked out with small adds beside the count update, so a grant loads the
-// following burst in the same cycle. Sources whose commands are always one
-// beat (BeatsW of 1) only hold the address.
+// page. The address is kept as a page number and a beat offset within the
+// page, and a burst that ends on a page end only sets wrap, so the page
+// number is stepped by the one incrementer in gw_wdma behind the source
+// select. The length of the offered burst is kept in a register and the next
+// one is worked out with small adds beside the count update, so a grant loads
+// the following burst in the same cycle. Sources whose commands are always
+// one beat (BeatsW of 1) only hold the address.
 module gw_wdma_cut
   import gw_pkg::*;
 #(
@@ -18,34 +21,40 @@ module gw_wdma_cut
     input  logic  [               BeatsW-1:0] cmd_beats,
     output logic                              burst_valid,
     input  logic                              burst_grant,
-    output addr_t                             burst_addr,
+    output logic  [               AddrW-1:12] burst_page,
+    output logic                              burst_wrap,
+    output logic  [     11:$clog2(BeatBytes)] burst_offset,
     output logic  [$clog2(MaxBurstBeats)-1:0] burst_len,
-    output logic                              burst_last
+    output logic                              burst_last,
+    input  logic  [               AddrW-1:12] next_page
 );
 
-  // Addresses are kept in beats, with the beat index within the page below
   localparam int unsigned BeatShift = $clog2(BeatBytes);
   localparam int unsigned PageBeatW = 12 - BeatShift;
-  localparam int unsigned BeatAddrW = AddrW - BeatShift;
   localparam int unsigned BurstCountW = $clog2(MaxBurstBeats) + 1;
 
-  typedef logic [BeatAddrW-1:0] beat_addr_t;
+  typedef logic [AddrW-1:12] page_t;
+  typedef logic [PageBeatW-1:0] offset_t;
   typedef logic [BurstCountW-1:0] count_t;
 
-  logic       valid;
-  logic       load;
-  beat_addr_t addr;
+  logic    valid;
+  logic    load;
+  page_t   page;
+  offset_t offset;
 
-  assign load      = cmd_valid && cmd_ready && !flush;
-  assign cmd_ready = !valid || flush;
+  assign load         = cmd_valid && cmd_ready && !flush;
+  assign cmd_ready    = !valid || flush;
 
-  assign burst_valid = valid;
-  assign burst_addr  = {addr, BeatShift'(0)};
+  assign burst_valid  = valid;
+  assign burst_page   = page;
+  assign burst_offset = offset;
 
   if (BeatsW == 1) begin : g_one
-    logic unused_beats;
+    logic  unused_beats;
+    page_t unused_next_page;
 
-    assign unused_beats = cmd_beats[0];
+    assign unused_beats     = cmd_beats[0];
+    assign unused_next_page = next_page;
 
     always_ff @(posedge clk) begin
       if (!rst_n || flush) begin
@@ -59,33 +68,34 @@ module gw_wdma_cut
 
     always_ff @(posedge clk) begin
       if (load) begin
-        addr <= cmd_addr[AddrW-1:BeatShift];
+        page   <= cmd_addr[AddrW-1:12];
+        offset <= cmd_addr[11:BeatShift];
       end
     end
 
+    assign burst_wrap = 1'b0;
     assign burst_len  = '0;
     assign burst_last = 1'b1;
   end else begin : g_many
-    function automatic count_t first_count(input logic [PageBeatW-1:0] offset,
-                                           input logic [BeatsW-1:0] beats);
+    function automatic count_t first_count(input offset_t start, input logic [BeatsW-1:0] beats);
       logic   [PageBeatW:0] to_page;
       count_t               cap;
-      to_page = (PageBeatW + 1)'(1 << PageBeatW) - (PageBeatW + 1)'(offset);
+      to_page = (PageBeatW + 1)'(1 << PageBeatW) - (PageBeatW + 1)'(start);
       cap     = (beats[BeatsW-1:BurstCountW-1] != '0) ? count_t'(MaxBurstBeats) : count_t'(beats);
       return ((PageBeatW + 1)'(cap) <= to_page) ? cap : count_t'(to_page);
     endfunction
 
-    logic [       BeatsW-1:0] remaining;
-    count_t                   count;
-    logic                     last;
-    logic [    PageBeatW:0]   offset_sum;
-    beat_addr_t               next_addr;
-    logic [       BeatsW-1:0] next_remaining;
-    logic                     many_left;
-    logic [             5:0]  few_left;
-    logic [    PageBeatW:0]   next_to_page;
-    count_t                   next_cap;
-    count_t                   next_count;
+    logic   [ BeatsW-1:0] remaining;
+    count_t               count;
+    logic                 wrap;
+    logic                 last;
+    logic   [PageBeatW:0] offset_sum;
+    logic   [ BeatsW-1:0] next_remaining;
+    logic                 many_left;
+    logic   [        5:0] few_left;
+    logic   [PageBeatW:0] next_to_page;
+    count_t               next_cap;
+    count_t               next_count;
 
     // Current burst
     assign many_left = remaining[BeatsW-1:BurstCountW+1] != '0;
@@ -93,19 +103,13 @@ module gw_wdma_cut
 
     // Following burst
     always_comb begin
-      offset_sum = {1'b0, addr[PageBeatW-1:0]} + (PageBeatW + 1)'(count);
-      next_addr = {
-        addr[BeatAddrW-1:PageBeatW] + (BeatAddrW - PageBeatW)'(offset_sum[PageBeatW]),
-        offset_sum[PageBeatW-1:0]
-      };
+      offset_sum = {1'b0, offset} + (PageBeatW + 1)'(count);
       next_remaining = remaining - BeatsW'(count);
       few_left = remaining[5:0] - 6'(count);
-      next_to_page = (PageBeatW + 1)'(1 << PageBeatW)
-          - (PageBeatW + 1)'(offset_sum[PageBeatW-1:0]);
+      next_to_page = (PageBeatW + 1)'(1 << PageBeatW) - (PageBeatW + 1)'(offset_sum[PageBeatW-1:0]);
       next_cap = (many_left || few_left >= 6'(MaxBurstBeats)) ? count_t'(MaxBurstBeats)
                                                                : count_t'(few_left);
-      next_count = ((PageBeatW + 1)'(next_cap) <= next_to_page) ? next_cap
-                                                               : count_t'(next_to_page);
+      next_count = ((PageBeatW + 1)'(next_cap) <= next_to_page) ? next_cap : count_t'(next_to_page);
     end
 
     always_ff @(posedge clk) begin
@@ -120,16 +124,20 @@ module gw_wdma_cut
 
     always_ff @(posedge clk) begin
       if (load) begin
-        addr      <= cmd_addr[AddrW-1:BeatShift];
+        page      <= cmd_addr[AddrW-1:12];
+        offset    <= cmd_addr[11:BeatShift];
+        wrap      <= 1'b0;
         remaining <= cmd_beats;
         count     <= first_count(cmd_addr[11:BeatShift], cmd_beats);
       end else if (burst_grant) begin
-        addr      <= next_addr;
-        remaining <= next_remaining;
-        count     <= next_count;
+        page           <= next_page;
+        {wrap, offset} <= offset_sum;
+        remaining      <= next_remaining;
+        count          <= next_count;
       end
     end
 
+    assign burst_wrap = wrap;
     assign burst_len  = $bits(burst_len)'(count - count_t'(1));
     assign burst_last = last;
   end

@@ -11,7 +11,7 @@ WDMA_SIM_FLAGS = $(or $(SIM_FLAGS),--binary --timing --assert --x-assign unique 
   --x-initial unique rtl/lint/verilator.vlt)
 WDMA_RUN_FLAGS = $(or $(SIM_RUN_FLAGS),+verilator+rand+reset+2 +verilator+seed+1)
 WDMA_FILES := rtl/gw_pkg.sv rtl/if/gw_cfg_if.sv rtl/if/gw_wsrc_if.sv rtl/ram/gw_ram_1r1w.sv \
-  dv/macros/fakeregfile_128x64.sv rtl/gw_wdma_cut.sv rtl/gw_wdma.sv rtl/chk/gw_wdma_chk.sv \
+  dv/macros/fakeregfile_32x46.sv rtl/gw_wdma_cut.sv rtl/gw_wdma.sv rtl/chk/gw_wdma_chk.sv \
   dv/wdma/tb_gw_wdma.sv
 
 .PHONY: $(addprefix test-,$(WDMA_TESTS))

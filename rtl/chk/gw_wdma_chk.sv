@@ -34,6 +34,8 @@ module gw_wdma_chk
     input logic  [ 3:0] done,
     input logic  [ 1:0] aw_source,
     input logic  [ 3:0] grant,
+    input logic  [ 3:0] owed,
+    input logic  [ 3:0] built,
 
     input logic idle,
     input logic empty,
@@ -243,6 +245,16 @@ module gw_wdma_chk
   a_stop_no_issue :
   assert property (@(posedge clk) !rst_n || !stop || grant[Cpl-1:0] == '0);
 
+  // A source's last burst is built only while it owes one, and the one-beat
+  // sources, whose count is one bit, are granted only when they owe none
+  localparam logic [Sources-1:0] OneBeat = 4'b1010;
+
+  a_owed_built :
+  assert property (@(posedge clk) !rst_n || (built & ~owed) == '0);
+
+  a_owed_one_beat :
+  assert property (@(posedge clk) !rst_n || (grant & owed & OneBeat) == '0);
+
   // What the AXI slave and the sources must do: checked in simulation,
   // assumed in a proof
   logic               b_order_ok;
@@ -348,6 +360,8 @@ bind gw_wdma gw_wdma_chk u_chk (
     .done         (done),
     .aw_source    (aw_source),
     .grant        (grant),
+    .owed         ({w_owed[3] != '0, w_owed[2] != '0, w_owed[1] != '0, w_owed[0] != '0}),
+    .built        (built),
     .idle         (idle),
     .empty        (empty),
     .wr_err       (wr_err)

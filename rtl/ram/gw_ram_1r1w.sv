@@ -1,11 +1,13 @@
 // Two-port RAM with one write and one read port on the same clock. Up to
 // 4 kbit it is a plain flop array, above that the ASAP7 register-file macro
-// of the same depth, with a narrower word zero-padded. Read data is only
+// of the same depth, with a narrower word zero-padded. A smaller array can
+// still ask for the macro (MACRO) to save its flops. Read data is only
 // defined in the cycle after a read, and a read of the address written in
 // the same cycle returns undefined data, so users bypass that case.
 module gw_ram_1r1w #(
     parameter int unsigned DEPTH = 64,
-    parameter int unsigned WIDTH = 32
+    parameter int unsigned WIDTH = 32,
+    parameter bit          MACRO = 1'b0
 ) (
     input  logic                     clk,
     input  logic                     we,
@@ -18,7 +20,7 @@ module gw_ram_1r1w #(
 
   localparam int unsigned MaxFlopBits = 4096;
 
-  if (DEPTH * WIDTH <= MaxFlopBits) begin : g_flops
+  if (DEPTH * WIDTH <= MaxFlopBits && !MACRO) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
@@ -52,6 +54,30 @@ module gw_ram_1r1w #(
     assign rdata       = macro_rdata[WIDTH-1:0];
 
     fakeregfile_128x64 u_macro (
+        .wclk     (clk),
+        .wen_in   (we),
+        .waddr_in (waddr),
+        .wdata_in (macro_wdata),
+        .wmask_in ({MacroWidth{1'b1}}),
+        .rclk     (clk),
+        .ren_in   (re),
+        .raddr_in (raddr),
+        .rdata_out(macro_rdata)
+    );
+
+  end else if (DEPTH == 32 && WIDTH <= 46) begin : g_32x46
+    localparam int unsigned MacroWidth = 46;
+
+    logic [MacroWidth-1:0] macro_wdata;
+    logic [MacroWidth-1:0] macro_rdata;
+
+    always_comb begin
+      macro_wdata = '0;
+      macro_wdata[WIDTH-1:0] = wdata;
+    end
+    assign rdata = macro_rdata[WIDTH-1:0];
+
+    fakeregfile_32x46 u_macro (
         .wclk     (clk),
         .wen_in   (we),
         .waddr_in (waddr),
