@@ -413,14 +413,19 @@ module gw_wdma
 
   assign data_ready = flush | w_pick;
 
-  // Beat on offer, the held one or that of the picked source. The selects
-  // are one-hot, so the 256-bit multiplexer is a plain AND-OR.
+  // Beat on offer, the held one or that of the head burst's source. The
+  // source select is one-hot, so the 256-bit multiplexer is a plain AND-OR,
+  // and it is not gated by the queue count because WVALID covers that.
   always_comb begin
-    beat_data = skid_valid ? skid_data : '0;
-    beat_strb = skid_valid ? skid_strb : '0;
+    beat_data = '0;
+    beat_strb = '0;
     for (int s = 0; s < Sources; s++) begin
-      beat_data = beat_data | (w_pick[s] ? data[s] : '0);
-      beat_strb = beat_strb | (w_pick[s] && !flush[s] ? strb[s] : '0);
+      beat_data = beat_data | (w_front.source == source_e'(s) ? data[s] : '0);
+      beat_strb = beat_strb | (w_front.source == source_e'(s) && !flush[s] ? strb[s] : '0);
+    end
+    if (skid_valid) begin
+      beat_data = skid_data;
+      beat_strb = skid_strb;
     end
   end
 

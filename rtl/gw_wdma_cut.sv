@@ -3,10 +3,9 @@
 // page. The address is kept as a page number and a beat offset within the
 // page, and a burst that ends on a page end only sets wrap, so the page
 // number is stepped by the one incrementer in gw_wdma behind the source
-// select. The length of the offered burst is kept in a register and the next
-// one is worked out with small adds beside the count update, so a grant loads
-// the following burst in the same cycle. Sources whose commands are always
-// one beat (BeatsW of 1) only hold the address.
+// select. The burst length follows from the beats left and the offset with
+// small compares. Sources whose commands are always one beat (BeatsW of 1)
+// only hold the address.
 module gw_wdma_cut
   import gw_pkg::*;
 #(
@@ -77,47 +76,28 @@ module gw_wdma_cut
     assign burst_len  = '0;
     assign burst_last = 1'b1;
   end else begin : g_many
-    function automatic count_t first_count(input offset_t start, input logic [BeatsW-1:0] beats);
-      logic   [PageBeatW:0] to_page;
-      count_t               cap;
-      to_page = (PageBeatW + 1)'(1 << PageBeatW) - (PageBeatW + 1)'(start);
-      cap     = (beats[BeatsW-1:BurstCountW-1] != '0) ? count_t'(MaxBurstBeats) : count_t'(beats);
-      return ((PageBeatW + 1)'(cap) <= to_page) ? cap : count_t'(to_page);
-    endfunction
-
     logic   [ BeatsW-1:0] remaining;
-    count_t               count;
     logic                 wrap;
-    logic                 last;
+    logic                 fits;
+    logic   [PageBeatW:0] to_page;
+    count_t               cap;
+    count_t               count;
     logic   [PageBeatW:0] offset_sum;
-    logic   [ BeatsW-1:0] next_remaining;
-    logic                 many_left;
-    logic   [        5:0] few_left;
-    logic   [PageBeatW:0] next_to_page;
-    count_t               next_cap;
-    count_t               next_count;
 
-    // Current burst
-    assign many_left = remaining[BeatsW-1:BurstCountW+1] != '0;
-    assign last      = !many_left && remaining[BurstCountW:0] == (BurstCountW + 1)'(count);
+    // Burst on offer: up to 16 beats and no further than the page end
+    assign fits = remaining[BeatsW-1:BurstCountW-1] == '0 || remaining == BeatsW'(MaxBurstBeats);
+    assign to_page = (PageBeatW + 1)'(1 << PageBeatW) - (PageBeatW + 1)'(offset);
+    assign cap = fits ? count_t'(remaining) : count_t'(MaxBurstBeats);
+    assign count = ((PageBeatW + 1)'(cap) <= to_page) ? cap : count_t'(to_page);
 
-    // Following burst
-    always_comb begin
-      offset_sum = {1'b0, offset} + (PageBeatW + 1)'(count);
-      next_remaining = remaining - BeatsW'(count);
-      few_left = remaining[5:0] - 6'(count);
-      next_to_page = (PageBeatW + 1)'(1 << PageBeatW) - (PageBeatW + 1)'(offset_sum[PageBeatW-1:0]);
-      next_cap = (many_left || few_left >= 6'(MaxBurstBeats)) ? count_t'(MaxBurstBeats)
-                                                               : count_t'(few_left);
-      next_count = ((PageBeatW + 1)'(next_cap) <= next_to_page) ? next_cap : count_t'(next_to_page);
-    end
+    assign offset_sum = {1'b0, offset} + (PageBeatW + 1)'(count);
 
     always_ff @(posedge clk) begin
       if (!rst_n || flush) begin
         valid <= 1'b0;
       end else if (load) begin
         valid <= 1'b1;
-      end else if (burst_grant && last) begin
+      end else if (burst_grant && burst_last) begin
         valid <= 1'b0;
       end
     end
@@ -128,18 +108,16 @@ module gw_wdma_cut
         offset    <= cmd_addr[11:BeatShift];
         wrap      <= 1'b0;
         remaining <= cmd_beats;
-        count     <= first_count(cmd_addr[11:BeatShift], cmd_beats);
       end else if (burst_grant) begin
         page           <= next_page;
         {wrap, offset} <= offset_sum;
-        remaining      <= next_remaining;
-        count          <= next_count;
+        remaining      <= remaining - BeatsW'(count);
       end
     end
 
     assign burst_wrap = wrap;
     assign burst_len  = $bits(burst_len)'(count - count_t'(1));
-    assign burst_last = last;
+    assign burst_last = fits && (PageBeatW + 1)'(cap) <= to_page;
   end
 
 endmodule
