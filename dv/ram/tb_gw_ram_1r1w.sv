@@ -2,6 +2,7 @@
 module tb_gw_ram_1r1w #(
     parameter int unsigned DEPTH  = 32,
     parameter int unsigned WIDTH  = 32,
+    parameter bit          MACRO  = 1'b0,
     parameter int unsigned CYCLES = 20000,
     parameter int unsigned SEED   = 1
 );
@@ -26,7 +27,8 @@ module tb_gw_ram_1r1w #(
 
   gw_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .MACRO(MACRO)
   ) dut (
       .clk  (clk),
       .we   (we),

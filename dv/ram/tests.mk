@@ -1,11 +1,13 @@
-# RAM wrappers, one flop shape and one macro shape each
-RAM_TESTS := ram_sp_flop ram_sp_macro ram_1r1w_flop ram_1r1w_macro
+# RAM wrappers, one flop shape and one macro shape each, and a small array
+# kept in a macro
+RAM_TESTS := ram_sp_flop ram_sp_macro ram_1r1w_flop ram_1r1w_macro ram_1r1w_small_macro
 TESTS += $(RAM_TESTS)
 
 ram_sp_flop_ARGS    := --top-module tb_gw_ram_sp -GDEPTH=16 -GWIDTH=32
 ram_sp_macro_ARGS   := --top-module tb_gw_ram_sp -GDEPTH=64 -GWIDTH=256
 ram_1r1w_flop_ARGS  := --top-module tb_gw_ram_1r1w -GDEPTH=32 -GWIDTH=46
 ram_1r1w_macro_ARGS := --top-module tb_gw_ram_1r1w -GDEPTH=128 -GWIDTH=40
+ram_1r1w_small_macro_ARGS := --top-module tb_gw_ram_1r1w -GDEPTH=32 -GWIDTH=6 -GMACRO=1
 
 $(addprefix test-,$(RAM_TESTS)): test-%:
 	mkdir -p $(BUILD)/ram/$*
