@@ -166,7 +166,8 @@ Memories
 
 All memories are built through the project's RAM wrappers (``gw_ram_sp``,
 ``gw_ram_1r1w``), which place one of the ASAP7 platform macros for any array
-above 4,096 bits. No memory is reset.
+above 4,096 bits. A smaller array can ask for a macro too, which gw_wdma does
+for its two burst queues to save flops. No memory is reset.
 
 ==============  ========================================  =========  ===============
 memory          shape                                     unit       size
@@ -175,12 +176,15 @@ read buffer     64 x 256 bit, one port                    gw_rdma    2 KiB
 counter banks   8 banks of 128 x 64 bit, 1R1W             gw_mult    8 KiB
 tile buffers    2 buffers of 8 skewed banks of 16-bit     gw_tile    32 KiB at most
                 cells, one-port macros
+burst queues    2 queues of 32 x 46 bit, 1R1W             gw_wdma    368 bytes
 ==============  ========================================  =========  ===============
 
 A tile buffer holds 16 rows of 392 cells, so the two need 24.5 KiB of cells.
 The one-port macros have no write mask, so every write covers a whole word.
 A 1R1W read of the address being written in the same cycle returns undefined
-data, and gw_mult bypasses that case.
+data. gw_mult and the W order queue of gw_wdma bypass that case. The B order
+queue needs no bypass, because the B of a burst comes at least two cycles
+after its entry is written.
 
 Budgets
 -------
