@@ -311,7 +311,8 @@ module gw_wdma
     end
   end
 
-  // Slots are taken when the AW register loads and given back with the B
+  // Slots are taken when the AW register loads and given back with the B,
+  // so neither queue ever holds more than 32 bursts
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reserved       <= '0;

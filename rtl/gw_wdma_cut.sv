@@ -36,6 +36,8 @@ module gw_wdma_cut
   typedef logic [PageBeatW-1:0] offset_t;
   typedef logic [BurstCountW-1:0] count_t;
 
+  localparam count_t FullBurst = count_t'(MaxBurstBeats);
+
   logic    valid;
   logic    load;
   page_t   page;
@@ -85,9 +87,9 @@ module gw_wdma_cut
     logic   [PageBeatW:0] offset_sum;
 
     // Burst on offer: up to 16 beats and no further than the page end
-    assign fits = remaining[BeatsW-1:BurstCountW-1] == '0 || remaining == BeatsW'(MaxBurstBeats);
+    assign fits = remaining[BeatsW-1:BurstCountW-1] == '0 || remaining == BeatsW'(FullBurst);
     assign to_page = (PageBeatW + 1)'(1 << PageBeatW) - (PageBeatW + 1)'(offset);
-    assign cap = fits ? count_t'(remaining) : count_t'(MaxBurstBeats);
+    assign cap = fits ? count_t'(remaining) : FullBurst;
     assign count = ((PageBeatW + 1)'(cap) <= to_page) ? cap : count_t'(to_page);
 
     assign offset_sum = {1'b0, offset} + (PageBeatW + 1)'(count);
