@@ -105,6 +105,7 @@ module gw_wdma
   source_e                     select;
   page_t                       next_page;
   logic     [OutstandingW-1:0] w_owed         [Sources];
+  logic     [OutstandingW-1:0] owed_mask      [Sources];
   logic     [     Sources-1:0] built;
 
   // AW register and slot counts
@@ -326,9 +327,9 @@ module gw_wdma
 
   // Bursts per source whose beats are not all built yet. A one-beat source
   // is granted only with nothing owed, so it keeps the low bit alone.
-  function automatic logic [OutstandingW-1:0] owed_mask(input source_e source);
-    return beats_width(source) == 1 ? OutstandingW'(1) : '1;
-  endfunction
+  for (genvar s = 0; s < Sources; s++) begin : g_owed_mask
+    assign owed_mask[s] = beats_width(source_e'(s)) == 1 ? OutstandingW'(1) : '1;
+  end
 
   always_comb begin
     for (int s = 0; s < Sources; s++) begin
@@ -343,8 +344,7 @@ module gw_wdma
       end
     end else begin
       for (int s = 0; s < Sources; s++) begin
-        w_owed[s] <= (w_owed[s] + OutstandingW'(grant[s]) - OutstandingW'(built[s])) &
-            owed_mask(source_e'(s));
+        w_owed[s] <= (w_owed[s] + OutstandingW'(grant[s]) - OutstandingW'(built[s])) & owed_mask[s];
       end
     end
   end
