@@ -1,9 +1,10 @@
 // Random reads and writes of gw_ram_1r1w against a reference array
 module tb_gw_ram_1r1w #(
-    parameter int unsigned DEPTH  = 32,
-    parameter int unsigned WIDTH  = 32,
-    parameter int unsigned CYCLES = 20000,
-    parameter int unsigned SEED   = 1
+    parameter int unsigned DEPTH       = 32,
+    parameter int unsigned WIDTH       = 32,
+    parameter bit          FORCE_MACRO = 1'b0,
+    parameter int unsigned CYCLES      = 20000,
+    parameter int unsigned SEED        = 1
 );
 
   localparam int unsigned AddrWidth = $clog2(DEPTH);
@@ -26,7 +27,8 @@ module tb_gw_ram_1r1w #(
 
   gw_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .FORCE_MACRO(FORCE_MACRO)
   ) dut (
       .clk  (clk),
       .we   (we),
