@@ -1,7 +1,9 @@
 // Field encoder. Eight lanes turn a group of 16-bit trace cells into one
 // 256-bit beat of 32-bit BabyBear or KoalaBear elements in the same cycle, and
-// the beat register is the only stage. A Goldilocks group leaves as two beats
-// of 64-bit elements, so it stays on offer until its second half is loaded.
+// the beat register is the only stage. A Goldilocks group is taken in one
+// cycle and leaves as two beats of 64-bit elements. The first beat keeps the
+// upper four cells in its odd lanes, which are zero on the bus in that field,
+// so the second beat needs no hold register.
 // The multiplicity counts go through a separate multiply-reduce pipeline that
 // never stalls.
 module gw_fenc
@@ -28,7 +30,6 @@ module gw_fenc
   logic                      montgomery;
 
   logic                      out_free;
-  logic                      last_part;
   logic                      beat_valid;
   logic                      second_half;
   element_t                  encoded     [GroupCells];
@@ -44,20 +45,17 @@ module gw_fenc
 
   // Beat control
   assign out_free    = !beat_valid || beat.ready;
-  assign last_part   = !goldilocks || second_half;
 
   // Batch stop drops whatever arrives
-  assign cells.ready = (out_free && last_part) || cfg.stop;
+  assign cells.ready = (out_free && !second_half) || cfg.stop;
 
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.stop) begin
       beat_valid  <= 1'b0;
       second_half <= 1'b0;
     end else if (out_free) begin
-      beat_valid <= cells.valid;
-      if (cells.valid && goldilocks) begin
-        second_half <= !second_half;
-      end
+      beat_valid  <= cells.valid || second_half;
+      second_half <= !second_half && cells.valid && goldilocks;
     end
   end
 
@@ -71,16 +69,26 @@ module gw_fenc
     );
   end
 
-  // Beat register, with a Goldilocks cell in the even lanes and zeros in the
-  // odd lanes above it
+  // Beat register. In Goldilocks the even lanes carry the elements and the
+  // odd lanes park the upper half of the group for the second beat.
   always_comb begin
     for (int i = 0; i < GroupCells; i++) begin
-      if (goldilocks) begin
-        next_data[i] = (i % 2 == 0) ? element_t'(cells.cells[WideCells*second_half+i/2]) : '0;
-        next_strb[i] = cells.mask[WideCells*second_half+i/2];
-      end else begin
-        next_data[i] = encoded[i];
-        next_strb[i] = cells.mask[i];
+      next_data[i] = encoded[i];
+      next_strb[i] = cells.mask[i];
+    end
+    if (goldilocks) begin
+      for (int j = 0; j < WideCells; j++) begin
+        if (second_half) begin
+          next_data[2*j]   = beat_data[2*j+1];
+          next_strb[2*j]   = beat_strb[2*j+1];
+          next_data[2*j+1] = '0;
+          next_strb[2*j+1] = 1'b0;
+        end else begin
+          next_data[2*j]   = element_t'(cells.cells[j]);
+          next_strb[2*j]   = cells.mask[j];
+          next_data[2*j+1] = element_t'(cells.cells[WideCells+j]);
+          next_strb[2*j+1] = cells.mask[WideCells+j];
+        end
       end
     end
   end
@@ -98,6 +106,12 @@ module gw_fenc
     for (int i = 0; i < GroupCells; i++) begin
       beat.data[ElementW*i+:ElementW]       = {1'b0, beat_data[i]};
       beat.strb[NarrowBytes*i+:NarrowBytes] = {NarrowBytes{beat_strb[i]}};
+    end
+    if (goldilocks) begin
+      for (int j = 0; j < WideCells; j++) begin
+        beat.data[ElementW*(2*j+1)+:ElementW]       = '0;
+        beat.strb[NarrowBytes*(2*j+1)+:NarrowBytes] = {NarrowBytes{beat_strb[2*j]}};
+      end
     end
   end
 
