@@ -249,37 +249,43 @@ void trace_on_page(Stimulus& s, std::vector<Desc>& descs, BatchConfig& config) {
   descs[0] = desc_start(config);
 }
 
-// Trace write bursts of row-major batches that carry the last beat of one
-// entry's block and the first beat of the next entry's row 0
-struct EntryJoins {
-  std::vector<std::pair<uint64_t, unsigned>> bursts;  // address and beats
+// Entries of row-major batches whose row 0 has a trace burst accepted on AW
+// before the result slot of the entry ahead of them. The digest's W beat then
+// queues behind row 0, which the hash core must build first.
+struct RowZeroAhead {
+  std::vector<std::pair<uint64_t, unsigned>> bursts;  // address and beats, in AW order
 
   void watch(WriteSlave& writer) {
     writer.watch_aw = [this](const Burst& b, uint64_t) { bursts.push_back({b.addr, b.len + 1}); };
+  }
+  size_t first_aw(uint64_t begin, uint64_t end) const {
+    for (size_t k = 0; k < bursts.size(); k++) {
+      if (bursts[k].first < end && begin < bursts[k].first + 32ull * bursts[k].second) return k;
+    }
+    return bursts.size();
   }
   unsigned count(const Batch& b) const {
     const uint64_t row_bytes = uint64_t{kCells} * cell_bytes(b.config.field);
     unsigned joins = 0;
     for (size_t m = 1; m < b.entries.size(); m++) {
-      const uint64_t join = b.config.trace_base + b.entries[m].first_block * kBlockRows * row_bytes;
-      for (const auto& burst : bursts) joins += burst.first < join && join < burst.first + 32ull * burst.second;
+      const uint64_t row0 = b.config.trace_base + b.entries[m].first_block * kBlockRows * row_bytes;
+      const uint64_t slot = b.config.result_base + 32ull * (m - 1);
+      joins += first_aw(row0, row0 + row_bytes) < first_aw(slot, slot + 32);
     }
     return joins;
   }
 };
 
 // Back-to-back short messages and continuations right after messages, in
-// row-major layout, with B slow enough that 32 write bursts stay outstanding.
-// With 3,185 beats a block in BabyBear (6,370 in Goldilocks) most 16-beat
-// bursts at an entry boundary carry the end of one entry and row 0 of the
-// next, and go out before that entry's digest is ready.
+// row-major layout, with B slow enough that 32 write bursts stay outstanding,
+// so row 0 of an entry goes out on AW before the digest of the entry ahead.
 void test_digest_wait(Harness& h) {
   Stimulus s = stimulus(h, 0);
   bring_up(h, 0, s);
   Host& host = h.host(0);
   const int field = field_arg(kBabyBear);
-  EntryJoins joins;
-  joins.watch(h.writer(0));
+  RowZeroAhead ahead;
+  ahead.watch(h.writer(0));
 
   std::vector<std::vector<EntrySpec>> batches = {
       {message(55), message(55)},
@@ -307,14 +313,14 @@ void test_digest_wait(Harness& h) {
   for (size_t k = first; k < host.done.size(); k++) {
     const Batch& b = host.done[k].batch;
     if (b.status != kStatusOk) fail("batch ended with an error", host.done[k].stimulus, "status 0", b.describe());
-    const unsigned n = joins.count(b);
-    std::printf("batch %zu: %u bursts carry the end of one entry and row 0 of the next\n", k, n);
+    const unsigned n = ahead.count(b);
+    std::printf("batch %zu: %u entries have row 0 on AW before the digest ahead of them\n", k, n);
     total += n;
   }
   const size_t outstanding = h.writer(0).max_outstanding;
   std::printf("at most %zu write bursts outstanding\n", outstanding);
   if (outstanding < 32) fail("test setup: 32 write bursts never outstanding", "", "32", std::to_string(outstanding));
-  if (total == 0) fail("test setup: no burst joins two entries", "", "at least 1", "0");
+  if (total == 0) fail("test setup: no row 0 went out on AW before the digest ahead of it", "", "at least 1", "0");
   check_counters(h);
   h.pass(std::to_string(batches.size()) + " batches, " + std::to_string(total) + " joining bursts, " +
          std::to_string(outstanding) + " bursts outstanding");
