@@ -2,9 +2,10 @@
 // rows pass straight through, and the padding rows are generated here: most of
 // them go out first while the first message is still being read and hashed,
 // and up to TailPadRows are held back until after the last real row so the
-// end-of-batch count encoding runs behind them. Each range gets one write
-// command, which gw_wdma cuts into bursts. Column-major batches go through the
-// tile transposer in gw_tile_col, which shares the output skid.
+// end-of-batch count encoding runs behind them. Every row gets its own write
+// command, issued as its first group goes out, and one adder steps the
+// address. Column-major batches go through the tile transposer in
+// gw_tile_col, which shares the adder and the output register.
 module gw_tile
   import gw_pkg::*;
 (
@@ -20,316 +21,327 @@ module gw_tile
     output logic empty
 );
 
-  localparam int unsigned BeatBytesLog = $clog2(BeatBytes);
+  localparam int unsigned BeatShift = $clog2(BeatBytes);
+  localparam int unsigned BeatAddrW = AddrW - BeatShift;
+  localparam int unsigned StepW = HeightW + 6;
   localparam int unsigned TailRowW = $clog2(TailPadRows + 1);
-  localparam int unsigned TailBeatsW = $clog2(2 * RowGroups * TailPadRows + 1);
-  localparam int unsigned CellGroupW = $bits(group_t) + GroupCells + 1;
+  localparam int unsigned HalfCells = GroupCells / 2;
+  localparam int unsigned SetupSteps = 6;
+  localparam int unsigned SetupW = $clog2(SetupSteps);
+
+  localparam logic [GroupIdxW-1:0] LastGroup = GroupIdxW'(RowGroups - 1);
+  localparam logic [31:0] RowBeats = RowGroups;
+  localparam logic [31:0] RowBeatsWide = 2 * RowGroups;
+  localparam logic [TailRowW-1:0] TailRows = TailRowW'(TailPadRows);
+
+  typedef logic [BeatAddrW-1:0] beat_addr_t;
+  typedef logic [StepW-1:0] step_t;
 
   typedef enum logic [2:0] {
-    StIdle,
-    StSize,
-    StAddr,
-    StLink,
-    StHead,
-    StReal,
-    StTail,
-    StDone
-  } state_e;
+    RowIdle,
+    RowSetup,
+    RowHead,
+    RowReal,
+    RowTail,
+    RowDone
+  } row_state_e;
 
-  state_e                  state;
+  row_state_e                  state;
+  logic                        col_layout;
+  logic                        wide;
 
   // Batch geometry
-  rows_t                   pad_rows;
-  logic   [  TailRowW-1:0] tail_rows;
-  rows_t                   head_rows;
-  rows_t                   beat_rows;
-  logic   [          31:0] row_beats_step;
-  logic   [          31:0] head_beats;
-  logic   [          31:0] real_beats;
-  logic   [TailBeatsW-1:0] tail_beats;
-  logic                    wide_cells;
+  rows_t                       pad_rows;
+  logic       [TailRowW-1:0]   tail_rows;
+  logic                        has_head;
+  logic                        has_real;
 
-  // Emission counters
-  rows_t                   row_count;
-  rows_t                   row_next;
-  rows_t                   range_rows;
-  logic                    range_empty;
-  logic   [ GroupIdxW-1:0] group_count;
-  logic                    last_group;
-  logic                    last_row;
+  // Row counter, shared with the column-major fill
+  rows_t                       rows_left;
+  rows_t                       rows_next;
+  logic                        phase_end;
+  logic       [GroupIdxW-1:0]  group_count;
+  logic                        last_group;
+  logic       [  SetupW-1:0]   setup_step;
+  rows_t                       setup_rows;
 
-  // Command queue position: head, real, tail
-  logic   [           1:0] cmd_index;
-  logic                    cmd_pending;
-  logic                    cmd_advance;
-
-  // Row-major commands
-  logic                    row_cmd_valid;
-  logic   [          31:0] row_cmd_beats;
-
-  // Column-major path
-  logic                    col_in_ready;
-  logic                    col_out_valid;
-  group_t                  col_out_cells;
-  logic   [GroupCells-1:0] col_out_mask;
-  logic                    col_out_row_end;
-  logic                    col_cmd_valid;
-  logic                    col_addr_load;
-  logic                    col_addr_chain;
-  logic   [          31:0] col_addr_step;
-  logic   [          31:0] col_cmd_beats;
-  logic                    col_trace_done;
-  logic                    col_empty;
-  logic                    row_trace_done;
+  // Row-major emission and commands
+  logic                        row_open;
+  logic                        pad_load;
+  logic                        real_take;
+  logic                        row_emit;
+  logic                        row_cmd_valid;
+  logic                        row_cmd_jump;
+  logic                        row_trace_done;
 
   // Command address, shared by both layouts
-  addr_t                   cmd_addr;
-  addr_t                   addr_base;
-  addr_t                   addr_step;
-  logic                    addr_load;
-  logic                    addr_chain;
+  beat_addr_t                  cmd_addr;
+  beat_addr_t                  addr_base;
+  step_t                       addr_step;
+  step_t                       row_step;
+  logic                        addr_load;
+  logic                        addr_chain;
+  logic                        row_addr_load;
+  logic                        row_addr_chain;
 
-  // Output skid
-  logic                    skid_in_valid;
-  logic                    skid_in_ready;
-  group_t                  skid_in_cells;
-  logic   [GroupCells-1:0] skid_in_mask;
-  logic                    skid_in_row_end;
-  logic                    take_real;
-  logic                    take_col;
+  // Column-major path
+  logic                        col_in_ready;
+  logic                        col_row_filled;
+  logic                        col_load_low;
+  logic                        col_load_high;
+  logic                        col_final;
+  group_t                      col_cells;
+  logic       [GroupCells-1:0] col_mask;
+  logic                        col_row_end;
+  logic                        col_cmd_valid;
+  logic       [          31:0] col_cmd_beats;
+  logic                        col_addr_load;
+  logic                        col_addr_chain;
+  step_t                       col_addr_step;
+  logic                        col_trace_done;
+  logic                        col_empty;
 
-  function automatic logic [31:0] row_beats(input rows_t rows, input logic wide);
-    logic [31:0] beats;
-    // 49 beats per row: 32 + 16 + 1
-    beats = ({9'd0, rows} << 5) + ({9'd0, rows} << 4) + {9'd0, rows};
-    return wide ? (beats << 1) : beats;
-  endfunction
+  // Output register
+  logic                        out_free;
+  logic                        load_low;
+  logic                        load_high;
+  group_t                      load_cells;
+  logic       [GroupCells-1:0] load_mask;
 
-  assign last_group = group_count == GroupIdxW'(RowGroups - 1);
+  assign col_layout = cfg.layout == LayoutColMajor;
+  assign pad_rows   = cfg.height - cfg.real_rows;
 
-  // Row count of the range being sent
-  always_comb begin
-    case (state)
-      StHead:  range_rows = head_rows;
-      StTail:  range_rows = rows_t'(tail_rows);
-      default: range_rows = cfg.real_rows;
-    endcase
+  // The batch fields hold still from start on, so registers that depend
+  // only on them load every cycle
+  always_ff @(posedge clk) begin
+    wide      <= cfg.field == FieldGoldilocks;
+    has_head  <= pad_rows > rows_t'(TailPadRows);
+    has_real  <= cfg.real_rows != '0;
+    tail_rows <= pad_rows > rows_t'(TailPadRows) ? TailRows : pad_rows[TailRowW-1:0];
   end
 
-  assign range_empty = range_rows == '0;
-  assign row_next    = row_count + 1'b1;
-  assign last_row    = row_next == range_rows;
+  // Rows of the current range. The head range ends where the tail rows
+  // are left, and the real and tail ranges end at zero.
+  assign rows_next  = rows_left - 1'b1;
+  assign phase_end  = rows_next == (state == RowHead ? rows_t'(tail_rows) : '0);
+  assign last_group = group_count == LastGroup;
+
+  // A row starts only once the command of the row before has been taken
+  assign row_open  = group_count != '0 || !row_cmd_valid;
+  assign out_free  = !cells_out.valid || cells_out.ready;
+  assign pad_load  = (state == RowHead || state == RowTail) && out_free && row_open;
+  assign real_take = state == RowReal && rows_in.valid && out_free && row_open;
+  assign row_emit  = pad_load || real_take;
 
   // Sequencing
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.stop) begin
-      state          <= StIdle;
-      row_count      <= '0;
+      state          <= RowIdle;
       group_count    <= '0;
+      setup_step     <= '0;
+      row_cmd_valid  <= 1'b0;
       row_trace_done <= 1'b0;
-      cmd_pending    <= 1'b0;
-      cmd_index      <= '0;
     end else begin
       if (cfg.start) begin
         row_trace_done <= 1'b0;
       end
 
       case (state)
-        StIdle: begin
-          if (cfg.start && cfg.layout == LayoutRowMajor) begin
-            state <= StSize;
+        RowIdle: begin
+          setup_step <= '0;
+          if (cfg.start && !col_layout) begin
+            state <= RowSetup;
           end
         end
 
-        StSize: begin
-          state <= StAddr;
-        end
-
-        StAddr: begin
-          state <= StLink;
-        end
-
-        StLink: begin
-          state       <= StHead;
-          cmd_pending <= 1'b1;
-          cmd_index   <= '0;
-        end
-
-        StHead, StReal, StTail: begin
-          if (range_empty || (skid_in_valid && skid_in_ready && last_group && last_row)) begin
-            state <= state == StHead ? StReal : (state == StReal ? StTail : StDone);
+        RowSetup: begin
+          setup_step <= setup_step + 1'b1;
+          if (!has_head) begin
+            state <= has_real ? RowReal : RowTail;
+          end else if (setup_step == SetupW'(SetupSteps - 1)) begin
+            state <= RowHead;
           end
-          if (skid_in_valid && skid_in_ready) begin
+        end
+
+        RowHead, RowReal, RowTail: begin
+          if (row_emit) begin
             group_count <= last_group ? '0 : group_count + 1'b1;
-            if (last_group) begin
-              row_count <= last_row ? '0 : row_next;
-            end
+          end
+          if (row_emit && group_count == '0) begin
+            row_cmd_valid <= 1'b1;
+          end
+          if (row_emit && last_group && phase_end) begin
+            case (state)
+              RowHead: state <= has_real ? RowReal : RowTail;
+              RowReal: state <= tail_rows != '0 ? RowTail : RowDone;
+              default: state <= RowDone;
+            endcase
           end
         end
 
-        StDone: begin
-          if (!cmd_pending) begin
+        RowDone: begin
+          if (!row_cmd_valid) begin
             row_trace_done <= 1'b1;
-            state          <= StIdle;
+            state          <= RowIdle;
           end
         end
 
-        default: state <= StIdle;
+        default: state <= RowIdle;
       endcase
 
-      // Three commands in order; an empty range is skipped
-      if (cmd_advance) begin
-        if (cmd_index == 2'd2) begin
-          cmd_pending <= 1'b0;
-        end
-        cmd_index <= cmd_index + 1'b1;
+      if (row_cmd_valid && cmd.cmd_ready) begin
+        row_cmd_valid <= 1'b0;
       end
     end
   end
 
-  // Geometry, one subtract or one shift-add sum per stage. A row is a whole
-  // number of beats, so the byte offsets are the beat counts shifted, and
-  // one beat product serves the real and the head rows in turn.
-  assign beat_rows = state == StSize ? cfg.real_rows : head_rows;
-
-  // The batch fields hold still from start on, so the registers that depend
-  // only on them load every cycle and need no enable.
+  // The last head row's command is followed by the first real row at the
+  // trace base
   always_ff @(posedge clk) begin
-    pad_rows   <= cfg.height - cfg.real_rows;
-    wide_cells <= cfg.field == FieldGoldilocks;
-    tail_rows  <= pad_rows > rows_t'(TailPadRows) ? TailRowW'(TailPadRows)
-                                                  : pad_rows[TailRowW-1:0];
-    head_rows  <= pad_rows > rows_t'(TailPadRows) ? pad_rows - rows_t'(TailPadRows) : '0;
-    if (state == StSize) begin
-      real_beats <= row_beats(beat_rows, wide_cells);
-    end
-    if (state == StAddr) begin
-      head_beats <= row_beats(beat_rows, wide_cells);
-      tail_beats <= TailBeatsW'(row_beats(rows_t'(tail_rows), wide_cells));
+    if (row_emit && group_count == '0) begin
+      row_cmd_jump <= state == RowHead && phase_end;
     end
   end
 
-  // Command address. One register holds the address of the pending command
-  // in either layout, and one adder makes every address. In row-major layout
-  // these are the tail start (trace base plus the real rows), the head start
-  // (tail start plus the tail rows), then the trace base and the tail start
-  // again. Column-major steps come from gw_tile_col.
-  assign cmd_advance    = cmd_pending && (cmd.cmd_ready || !row_cmd_valid);
-  assign row_beats_step = state == StLink ? 32'(tail_beats) : real_beats;
+  // Row counter. In column-major layout it counts the real rows still to
+  // be filled.
+  always_ff @(posedge clk) begin
+    if (state == RowIdle && cfg.start) begin
+      rows_left <= col_layout ? cfg.real_rows : pad_rows;
+    end else if (col_layout) begin
+      if (col_row_filled) begin
+        rows_left <= rows_next;
+      end
+    end else if (state == RowSetup && !has_head && has_real) begin
+      rows_left <= cfg.real_rows;
+    end else if (row_emit && last_group) begin
+      if (!phase_end || state == RowHead && !has_real) begin
+        rows_left <= rows_next;
+      end else if (state == RowHead) begin
+        rows_left <= cfg.real_rows;
+      end else begin
+        rows_left <= rows_t'(tail_rows);
+      end
+    end
+  end
+
+  // Command address, in beats. The head rows start at the trace base plus
+  // the real and tail rows, which takes six adds of the row counts shifted
+  // (49 = 32 + 16 + 1, doubled for Goldilocks). After that every row is a
+  // row on from the one before, except the first real row.
+  always_comb begin
+    setup_rows = setup_step < SetupW'(3) ? cfg.real_rows : rows_t'(tail_rows);
+    case (setup_step)
+      SetupW'(0), SetupW'(3): row_step = step_t'(setup_rows) << (5 + 32'(wide));
+      SetupW'(1), SetupW'(4): row_step = step_t'(setup_rows) << (4 + 32'(wide));
+      default:                row_step = step_t'(setup_rows) << wide;
+    endcase
+    row_addr_load  = state == RowSetup;
+    row_addr_chain = state == RowSetup && setup_step != '0;
+    if (state == RowSetup && !has_head) begin
+      row_step = '0;
+    end
+    if (row_cmd_valid && cmd.cmd_ready) begin
+      row_addr_load  = 1'b1;
+      row_addr_chain = !row_cmd_jump;
+      row_step       = row_cmd_jump ? '0 : step_t'(wide ? 2 * RowGroups : RowGroups);
+    end
+  end
 
   always_comb begin
-    if (cfg.layout == LayoutColMajor) begin
+    if (col_layout) begin
       addr_load  = col_addr_load;
       addr_chain = col_addr_chain;
-      addr_step  = addr_t'(col_addr_step);
+      addr_step  = col_addr_step;
     end else begin
-      addr_load  = state == StAddr || state == StLink || cmd_advance;
-      addr_chain = state == StLink;
-      addr_step  = addr_t'(row_beats_step) << BeatBytesLog;
+      addr_load  = row_addr_load;
+      addr_chain = row_addr_chain;
+      addr_step  = row_step;
     end
   end
 
-  assign addr_base = addr_chain ? cmd_addr : cfg.trace_base;
+  assign addr_base = addr_chain ? cmd_addr : cfg.trace_base[AddrW-1:BeatShift];
 
   always_ff @(posedge clk) begin
     if (addr_load) begin
-      cmd_addr <= cmd_advance && cmd_index == 2'd0 ? cfg.trace_base : addr_base + addr_step;
-    end
-  end
-
-  // Commands
-  always_comb begin
-    row_cmd_valid = 1'b0;
-    row_cmd_beats = real_beats;
-    if (cmd_pending) begin
-      case (cmd_index)
-        2'd0: begin
-          row_cmd_valid = head_beats != '0;
-          row_cmd_beats = head_beats;
-        end
-        2'd1: begin
-          row_cmd_valid = real_beats != '0;
-        end
-        default: begin
-          row_cmd_valid = tail_beats != '0;
-          row_cmd_beats = 32'(tail_beats);
-        end
-      endcase
+      cmd_addr <= addr_base + beat_addr_t'(addr_step);
     end
   end
 
   assign cmd.cmd_valid = row_cmd_valid || col_cmd_valid;
-  assign cmd.cmd_addr  = cmd_addr;
-  assign cmd.cmd_beats = cfg.layout == LayoutColMajor ? col_cmd_beats : row_cmd_beats;
+  assign cmd.cmd_addr  = {cmd_addr, BeatShift'(0)};
+  assign cmd.cmd_beats = col_layout ? col_cmd_beats : (wide ? RowBeatsWide : RowBeats);
 
-  // Groups: real rows from gw_decomp, zero rows generated here, or the tile
-  // transposer in column-major layout. The zero rows come out of the AND-OR
-  // select with neither source enabled.
-  assign take_real = state == StReal;
-  assign take_col  = cfg.layout == LayoutColMajor && !take_real;
+  // Output register. Zero rows come out of the AND-OR select with no source
+  // enabled. A Goldilocks unit of the column-major path fills one half.
+  assign rows_in.ready = cfg.stop || (col_layout ? col_in_ready
+                                                 : state == RowReal && out_free && row_open);
 
-  assign skid_in_cells = (col_out_cells & {$bits(group_t){take_col}})
-                       | (rows_in.cells & {$bits(group_t){take_real}});
+  assign load_low  = row_emit || col_load_low;
+  assign load_high = row_emit || col_load_high;
+  assign load_cells = (rows_in.cells & {$bits(group_t){real_take}})
+                    | (col_cells & {$bits(group_t){col_layout}});
 
   always_comb begin
-    skid_in_valid   = 1'b0;
-    skid_in_mask    = '1;
-    skid_in_row_end = last_group;
-    rows_in.ready   = cfg.stop || col_in_ready;
-    if (take_col) begin
-      skid_in_valid   = col_out_valid;
-      skid_in_mask    = col_out_mask;
-      skid_in_row_end = col_out_row_end;
+    load_mask = '1;
+    if (real_take) begin
+      load_mask = rows_in.mask;
+    end else if (col_layout) begin
+      load_mask = col_mask;
     end
-    case (state)
-      StHead, StTail: skid_in_valid = !range_empty;
-      StReal: begin
-        skid_in_valid   = rows_in.valid && !range_empty;
-        skid_in_mask    = rows_in.mask;
-        skid_in_row_end = rows_in.row_end;
-        rows_in.ready   = cfg.stop || (skid_in_ready && !range_empty);
-      end
-      default: ;
-    endcase
   end
 
-  gw_tile_col u_col (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cfg        (cfg),
-      .in_valid   (rows_in.valid),
-      .in_cells   (rows_in.cells),
-      .in_ready   (col_in_ready),
-      .out_valid  (col_out_valid),
-      .out_cells  (col_out_cells),
-      .out_mask   (col_out_mask),
-      .out_row_end(col_out_row_end),
-      .out_ready  (skid_in_ready),
-      .cmd_valid  (col_cmd_valid),
-      .cmd_ready  (cmd.cmd_ready),
-      .cmd_beats  (col_cmd_beats),
-      .addr_load  (col_addr_load),
-      .addr_chain (col_addr_chain),
-      .addr_step  (col_addr_step),
-      .trace_done (col_trace_done),
-      .empty      (col_empty)
-  );
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.stop) begin
+      cells_out.valid <= 1'b0;
+    end else if (load_low || load_high) begin
+      cells_out.valid <= row_emit || col_final;
+    end else if (cells_out.ready) begin
+      cells_out.valid <= 1'b0;
+    end
+  end
 
-  gw_skid #(
-      .Width(CellGroupW)
-  ) u_out_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (cfg.stop),
-      .in_valid (skid_in_valid && !cfg.stop),
-      .in_ready (skid_in_ready),
-      .in_data  ({skid_in_cells, skid_in_mask, skid_in_row_end}),
-      .out_valid(cells_out.valid),
-      .out_ready(cells_out.ready),
-      .out_data ({cells_out.cells, cells_out.mask, cells_out.row_end})
+  always_ff @(posedge clk) begin
+    if (load_low) begin
+      cells_out.cells[HalfCells-1:0] <= load_cells[HalfCells-1:0];
+      cells_out.mask[HalfCells-1:0]  <= load_mask[HalfCells-1:0];
+    end
+    if (load_high) begin
+      cells_out.cells[GroupCells-1:HalfCells] <= load_cells[GroupCells-1:HalfCells];
+      cells_out.mask[GroupCells-1:HalfCells]  <= load_mask[GroupCells-1:HalfCells];
+      cells_out.row_end <= col_layout ? col_row_end : last_group;
+    end
+  end
+
+  gw_tile_col #(
+      .StepW(StepW)
+  ) u_col (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .in_valid     (rows_in.valid),
+      .in_cells     (rows_in.cells),
+      .in_ready     (col_in_ready),
+      .row_filled   (col_row_filled),
+      .last_row     (rows_left == rows_t'(1)),
+      .out_free     (out_free),
+      .out_load_low (col_load_low),
+      .out_load_high(col_load_high),
+      .out_final    (col_final),
+      .out_cells    (col_cells),
+      .out_mask     (col_mask),
+      .out_row_end  (col_row_end),
+      .cmd_valid    (col_cmd_valid),
+      .cmd_ready    (cmd.cmd_ready),
+      .cmd_beats    (col_cmd_beats),
+      .addr_load    (col_addr_load),
+      .addr_chain   (col_addr_chain),
+      .addr_step    (col_addr_step),
+      .trace_done   (col_trace_done),
+      .empty        (col_empty)
   );
 
   assign trace_done = row_trace_done || col_trace_done;
-  assign empty = state == StIdle && !cells_out.valid && !cmd_pending && col_empty;
+  assign empty = state == RowIdle && !cells_out.valid && !row_cmd_valid && col_empty;
 
 endmodule

@@ -34,7 +34,7 @@ module gw_tile_chk
     input logic                  fill_write,
     input logic                  fill_buffer,
     input logic [ GroupIdxW-1:0] fill_group,
-    input logic [GroupCells-1:0] read_ce,
+    input logic                  read_on,
     input logic                  read_buffer,
     input logic [           1:0] tiles_ready,
     input logic [           1:0] tiles_commanded
@@ -129,7 +129,7 @@ module gw_tile_chk
   a_stop_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) stop && $past(
       stop
-  ) |-> !out_valid && !cmd_valid && !fill_write && read_ce == '0);
+  ) |-> !out_valid && !cmd_valid && !fill_write && !read_on);
 
   a_empty :
   assert property (@(posedge clk) disable iff (!rst_n) empty |-> !out_valid && !cmd_valid);
@@ -159,11 +159,11 @@ module gw_tile_chk
   assert property (@(posedge clk) disable iff (!rst_n) fill_write |-> !full[fill_buffer]);
 
   a_drain_owns :
-  assert property (@(posedge clk) disable iff (!rst_n) read_ce != '0 |-> full[read_buffer]);
+  assert property (@(posedge clk) disable iff (!rst_n) read_on |-> full[read_buffer]);
 
   a_one_port :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(fill_write && read_ce != '0 && fill_buffer == read_buffer));
+    !(fill_write && read_on && fill_buffer == read_buffer));
 
   // Filled tiles wait for their commands, and commanded tiles for the drain,
   // in the two buffers between them
@@ -214,7 +214,7 @@ bind gw_tile gw_tile_chk u_gw_tile_chk (
     .fill_write     (u_col.fill_write),
     .fill_buffer    (u_col.fill_buffer),
     .fill_group     (u_col.fill_group),
-    .read_ce        (u_col.read_ce),
+    .read_on        (u_col.read_on),
     .read_buffer    (u_col.read_buffer),
     .tiles_ready    (u_col.tiles_ready),
     .tiles_commanded(u_col.tiles_commanded)
