@@ -1,10 +1,10 @@
 // Column-major path of gw_tile. One 16-row tile buffer fills from gw_decomp
 // while the other drains column by column, and each column of a tile goes out
-// as one write command. A bank word holds lanes p and p + 4 of one row group,
-// and row r keeps that pair in bank (p + r) mod 8, so a row group writes four
-// banks and a column segment of up to 8 rows reads every bank at one address.
-// The rows past the last real tile are all padding and go out first, one
-// command per column, while the first tiles fill.
+// as one write command. A bank word is a whole row group and row r goes to
+// bank r mod 8, so a group is one write and a column segment of up to 8 rows
+// reads every bank at one address, lane j from bank j. The rows past the last
+// real tile are all padding and go out first, one command per column, while
+// the first tiles fill.
 module gw_tile_col
   import gw_pkg::*;
 #(
@@ -46,19 +46,16 @@ module gw_tile_col
   localparam int unsigned Buffers = 2;
   localparam int unsigned Banks = GroupCells;
   localparam int unsigned BankSelW = $clog2(Banks);
-  localparam int unsigned Pairs = GroupCells / 2;
-  localparam int unsigned PairW = $clog2(Pairs);
+  localparam int unsigned HalfCells = GroupCells / 2;
   localparam int unsigned TileRows = 16;
   localparam int unsigned TileRowW = $clog2(TileRows);
   localparam int unsigned TileCountW = HeightW - TileRowW;
   localparam int unsigned ColumnW = $clog2(RowCells);
-  localparam int unsigned BankAddrW = GroupIdxW + 1 + PairW;
-  localparam int unsigned WordW = 2 * CellW;
+  localparam int unsigned BankAddrW = 1 + GroupIdxW;
   localparam int unsigned UnitW = HeightW - 2;
   localparam int unsigned NarrowRows = 8;
   localparam int unsigned WideRows = 4;
-  localparam int unsigned CellSources = 8;
-  localparam int unsigned GroupW = $bits(group_t);
+  localparam int unsigned CellSources = Buffers * GroupCells;
 
   localparam logic [ColumnW-1:0] LastColumn = ColumnW'(RowCells - 1);
   localparam logic [GroupIdxW-1:0] LastGroup = GroupIdxW'(RowGroups - 1);
@@ -66,9 +63,7 @@ module gw_tile_col
   localparam logic [TileRowW:0] FullTile = (TileRowW + 1)'(TileRows);
 
   typedef logic [BankAddrW-1:0] bank_addr_t;
-  typedef logic [WordW-1:0] word_t;
   typedef logic [UnitW-1:0] units_t;
-  typedef word_t [Pairs-1:0] pairs_t;
 
   typedef enum logic [1:0] {
     ColIdle,
@@ -105,10 +100,7 @@ module gw_tile_col
   logic                         fill_take;
   logic                         fill_write;
   logic                         fill_tile_end;
-  pairs_t                       fill_pairs;
-  pairs_t                       fill_rotated;
-  logic       [      Banks-1:0] write_bank;
-  bank_addr_t                   write_addr      [  Banks];
+  bank_addr_t                   write_addr;
 
   // Commands
   logic                         cmd_busy;
@@ -141,6 +133,9 @@ module gw_tile_col
   logic       [     TileRowW:0] tile_real;
   logic       [ GroupCells-1:0] unit_mask;
   logic       [ GroupCells-1:0] unit_real;
+  logic       [ GroupCells-1:0] place_mask;
+  logic       [ GroupCells-1:0] place_real;
+  logic                         place_cross;
   bank_addr_t                   drain_addr;
   logic                         issue;
   logic                         blocked;
@@ -155,18 +150,19 @@ module gw_tile_col
   logic                         unit_buffer;
   logic                         unit_row_end;
   logic                         unit_tile_end;
+  logic                         unit_half;
   bank_addr_t                   unit_addr;
   logic       [CellSources-1:0] unit_pick;
-  logic       [   BankSelW-1:0] unit_rotation;
   logic       [ GroupCells-1:0] unit_lanes_mask;
-  logic       [ GroupCells-1:0] unit_lanes_real;
+  logic       [ GroupCells-1:0] unit_keep;
+  logic       [ GroupCells-1:0] unit_cross;
 
   // Bank reads
   logic                         read_on;
   logic                         read_buffer;
+  logic                         read_half;
   bank_addr_t                   read_addr;
-  logic       [  2*WordW-1:0]   bank_rdata      [Buffers] [Banks];
-  group_t                       bank_cell;
+  group_t                       bank_rdata      [Buffers] [Banks];
   group_t                       lanes;
 
   assign launch = state == ColLaunch;
@@ -225,47 +221,9 @@ module gw_tile_col
   assign last_units = wide ? (units_t'(last_rows) + units_t'(WideRows - 1)) >> 2
                             : (units_t'(last_rows) + units_t'(NarrowRows - 1)) >> 3;
 
-  // Lane rotations, one stage per select bit
-  function automatic pairs_t rotate_pairs(input pairs_t pairs, input logic [PairW-1:0] amount);
-    pairs_t result;
-    result = pairs;
-    for (int s = 0; s < PairW; s++) begin
-      if (amount[s]) begin
-        result = $bits(pairs_t)'({result, result} >> ((Pairs - (1 << s)) * WordW));
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic group_t rotate_down(input group_t group, input logic [BankSelW-1:0] amount);
-    group_t result;
-    result = group;
-    for (int s = 0; s < BankSelW; s++) begin
-      if (amount[s]) begin
-        result = GroupW'({result, result} >> ((1 << s) * CellW));
-      end
-    end
-    return result;
-  endfunction
-
-  // Fill: pair p of row r goes to bank (p + r) mod 8, at group, row half
-  // and pair. The four banks that row r does not use get no write.
-  always_comb begin
-    for (int p = 0; p < Pairs; p++) begin
-      fill_pairs[p] = {in_cells[p+Pairs], in_cells[p]};
-    end
-  end
-
-  assign fill_rotated = rotate_pairs(fill_pairs, fill_row[PairW-1:0]);
-
-  always_comb begin
-    for (int b = 0; b < Banks; b++) begin
-      logic [BankSelW-1:0] pair;
-      pair          = BankSelW'(b) - fill_row[BankSelW-1:0];
-      write_bank[b] = fill_take && !pair[BankSelW-1];
-      write_addr[b] = {fill_group, fill_row[TileRowW-1], pair[PairW-1:0]};
-    end
-  end
+  // Fill: row r goes to bank r mod 8 of the fill buffer, at the row half
+  // and the group
+  assign write_addr = {fill_row[TileRowW-1], fill_group};
 
   assign in_ready = fill_busy && !full[fill_buffer];
   assign fill_take = in_valid && in_ready;
@@ -416,6 +374,20 @@ module gw_tile_col
     end
   end
 
+  // A Goldilocks unit reads the four banks from its first row mod 8 and
+  // goes to the lower half of the group, or to the upper half as the second
+  // unit. It crosses over when the two differ.
+  always_comb begin
+    place_mask  = unit_mask;
+    place_real  = unit_real;
+    place_cross = 1'b0;
+    if (wide) begin
+      place_mask  = drain_second ? unit_mask << HalfCells : unit_mask;
+      place_real  = drain_second ? unit_real << HalfCells : unit_real;
+      place_cross = unit_row[BankSelW-1] != drain_second;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.stop) begin
       drain_busy   <= 1'b0;
@@ -462,11 +434,8 @@ module gw_tile_col
     end
   end
 
-  // Every bank holds rows of the unit at one address: group, row half and
-  // the column's pair
-  assign drain_addr = {
-    drain_column[ColumnW-1:BankSelW], unit_row[TileRowW-1], drain_column[PairW-1:0]
-  };
+  // Every bank holds a row of the unit at one address: row half and group
+  assign drain_addr = {unit_row[TileRowW-1], drain_column[ColumnW-1:BankSelW]};
 
   // Unit in flight. A unit that the output register cannot take is read
   // again.
@@ -487,60 +456,67 @@ module gw_tile_col
       unit_buffer   <= drain_buffer;
       unit_row_end  <= unit_last;
       unit_tile_end <= unit_last && drain_column == LastColumn && !drain_pad;
+      unit_half     <= drain_column[BankSelW-1];
       unit_addr     <= drain_addr;
       for (int k = 0; k < CellSources; k++) begin
-        unit_pick[k] <= 3'(k) == {drain_buffer, drain_column[ColumnW-1], drain_column[PairW]};
+        unit_pick[k] <= 4'(k) == {drain_buffer, drain_column[BankSelW-1:0]};
       end
-      // Lane j of the unit is row r0 + j in bank (c + r0 + j) mod 8. The
-      // second Goldilocks unit of a group is turned four lanes further, so
-      // its rows land in the upper half where the group needs them.
-      unit_rotation <= {unit_row[PairW] ^ (wide && drain_second), drain_column[PairW-1:0]};
-      unit_lanes_mask <= wide && drain_second ? unit_mask << WideRows : unit_mask;
-      unit_lanes_real <= wide && drain_second ? unit_real << WideRows : unit_real;
+      unit_lanes_mask <= place_mask;
+      unit_keep       <= place_cross ? '0 : place_real;
+      unit_cross      <= place_cross ? place_real : '0;
     end
   end
 
   assign read_on = blocked ? unit_read : issue && !drain_pad;
   assign read_buffer = blocked ? unit_buffer : drain_buffer;
+  assign read_half = blocked ? unit_half : drain_column[BankSelW-1];
   assign read_addr = blocked ? unit_addr : drain_addr;
 
   // Banks
   for (genvar x = 0; x < Buffers; x++) begin : g_buffer
+    logic       fill_here;
+    logic       read_here;
+    bank_addr_t addr;
+
+    assign fill_here = fill_take && fill_buffer == 1'(x);
+    assign read_here = read_on && read_buffer == 1'(x);
+    assign addr      = fill_here ? write_addr : read_addr;
+
     for (genvar b = 0; b < Banks; b++) begin : g_bank
       logic write;
-      assign write = write_bank[b] && fill_buffer == 1'(x);
+      assign write = fill_here && fill_row[BankSelW-1:0] == BankSelW'(b);
 
       gw_tile_bank #(
           .BankAddrW(BankAddrW),
-          .WordW    (WordW)
+          .WordW    ($bits(group_t))
       ) u_bank (
-          .clk  (clk),
-          .ce   (write || (read_on && read_buffer == 1'(x))),
-          .we   (write),
-          .addr (write ? write_addr[b] : read_addr),
-          .wdata(fill_rotated[b%Pairs]),
-          .rdata(bank_rdata[x][b])
+          .clk    (clk),
+          .ce_low (write || (read_here && !read_half)),
+          .ce_high(write || (read_here && read_half)),
+          .we     (write),
+          .addr   (addr),
+          .wdata  (in_cells),
+          .rdata  (bank_rdata[x][b])
       );
     end
   end
 
-  // Each bank cell is one of eight: buffer, macro (top group bit) and half
-  // of the word (lane bit 2). The select is decoded at issue, and a flat
-  // AND-OR is smaller than a tree of 2:1 multiplexers.
+  // Lane j is bank j's cell of the column, one of sixteen by buffer and
+  // lane. The select is decoded at issue, and a flat AND-OR is smaller than
+  // a tree of 2:1 multiplexers.
   always_comb begin
     for (int b = 0; b < Banks; b++) begin
-      bank_cell[b] = '0;
+      lanes[b] = '0;
       for (int k = 0; k < CellSources; k++) begin
-        bank_cell[b] |= bank_rdata[k/4][b][(k%4)*CellW+:CellW] & {CellW{unit_pick[k]}};
+        lanes[b] |= bank_rdata[k/GroupCells][b][k%GroupCells] & {CellW{unit_pick[k]}};
       end
     end
   end
 
-  assign lanes = rotate_down(bank_cell, unit_rotation);
-
   always_comb begin
     for (int j = 0; j < GroupCells; j++) begin
-      out_cells[j] = lanes[j] & {CellW{unit_lanes_real[j]}};
+      out_cells[j] = (lanes[j] & {CellW{unit_keep[j]}})
+                   | (lanes[j^HalfCells] & {CellW{unit_cross[j]}});
     end
   end
 
