@@ -1,11 +1,11 @@
 // Trace row sequencer in front of the encoder. In row-major layout the real
-// rows pass straight through, and the padding rows are generated here: most of
-// them go out first while the first message is still being read and hashed,
-// and up to TailPadRows are held back until after the last real row so the
-// end-of-batch count encoding runs behind them. Every row gets its own write
-// command, issued as its first group goes out, and one adder steps the
-// address. Column-major batches go through the tile transposer in
-// gw_tile_col, which shares the adder and the output register.
+// rows pass straight through from the gw_decomp output register, and the
+// padding rows are generated here: most of them go out first while the first
+// message is still being read and hashed, and up to TailPadRows are held back
+// until after the last real row so the end-of-batch count encoding runs behind
+// them. Every row gets its own write command, issued as its first group goes
+// out, and one adder steps the address. Column-major batches go through the
+// tile transposer in gw_tile_col, which shares the adder.
 module gw_tile
   import gw_pkg::*;
 (
@@ -25,7 +25,6 @@ module gw_tile
   localparam int unsigned BeatAddrW = AddrW - BeatShift;
   localparam int unsigned StepW = HeightW + 6;
   localparam int unsigned TailRowW = $clog2(TailPadRows + 1);
-  localparam int unsigned HalfCells = GroupCells / 2;
   localparam int unsigned SetupSteps = 6;
   localparam int unsigned SetupW = $clog2(SetupSteps);
 
@@ -66,18 +65,23 @@ module gw_tile
   rows_t                       setup_rows;
 
   // Row-major emission and commands
-  logic                        row_open;
-  logic                        pad_load;
-  logic                        real_take;
+  logic       [           1:0] rows_commanded;
+  logic                        row_raise;
+  logic                        row_to_base;
+  logic                        row_first;
+  logic                        head_ended;
+  logic                        last_phase;
+  logic                        row_valid;
   logic                        row_emit;
+  logic                        row_end;
   logic                        row_cmd_valid;
-  logic                        row_cmd_jump;
   logic                        row_trace_done;
 
   // Command address, shared by both layouts
   beat_addr_t                  cmd_addr;
   beat_addr_t                  addr_base;
   step_t                       addr_step;
+  step_t                       addr_add;
   step_t                       row_step;
   logic                        addr_load;
   logic                        addr_chain;
@@ -87,9 +91,7 @@ module gw_tile
   // Column-major path
   logic                        col_in_ready;
   logic                        col_row_filled;
-  logic                        col_load_low;
-  logic                        col_load_high;
-  logic                        col_final;
+  logic                        col_valid;
   group_t                      col_cells;
   logic       [GroupCells-1:0] col_mask;
   logic                        col_row_end;
@@ -100,13 +102,6 @@ module gw_tile
   step_t                       col_addr_step;
   logic                        col_trace_done;
   logic                        col_empty;
-
-  // Output register
-  logic                        out_free;
-  logic                        load_low;
-  logic                        load_high;
-  group_t                      load_cells;
-  logic       [GroupCells-1:0] load_mask;
 
   assign col_layout = cfg.layout == LayoutColMajor;
   assign pad_rows   = cfg.height - cfg.real_rows;
@@ -126,12 +121,23 @@ module gw_tile
   assign phase_end  = rows_next == (state == RowHead ? rows_t'(tail_rows) : '0);
   assign last_group = group_count == LastGroup;
 
-  // A row starts only once the command of the row before has been taken
-  assign row_open  = group_count != '0 || !row_cmd_valid;
-  assign out_free  = !cells_out.valid || cells_out.ready;
-  assign pad_load  = (state == RowHead || state == RowTail) && out_free && row_open;
-  assign real_take = state == RowReal && rows_in.valid && out_free && row_open;
-  assign row_emit  = pad_load || real_take;
+  // Commands run at most one row ahead of the groups, so a row's command
+  // is taken before its first group reaches the writer. A row goes out only
+  // once its command has been raised. The next row's command is raised as
+  // soon as the one before has been taken, unless the current row is the
+  // batch's last.
+  assign last_phase = state == RowTail || state == RowReal && tail_rows == '0;
+  assign row_raise = (state == RowHead || state == RowReal || state == RowTail) && !row_cmd_valid
+                  && (rows_commanded == 2'd0
+                      || rows_commanded == 2'd1 && !(phase_end && last_phase));
+  assign row_valid = rows_commanded != 2'd0 && (state == RowHead || state == RowTail
+                                             || state == RowReal && rows_in.valid);
+  assign row_emit  = row_valid && cells_out.ready;
+  assign row_end   = row_emit && last_group;
+
+  // The first row after the head starts at the trace base, which is also
+  // the tail start when there are no real rows
+  assign row_to_base = rows_commanded == 2'd0 ? head_ended : state == RowHead && phase_end;
 
   // Sequencing
   always_ff @(posedge clk) begin
@@ -140,6 +146,9 @@ module gw_tile
       group_count    <= '0;
       setup_step     <= '0;
       row_cmd_valid  <= 1'b0;
+      rows_commanded <= '0;
+      row_first      <= 1'b0;
+      head_ended     <= 1'b0;
       row_trace_done <= 1'b0;
     end else begin
       if (cfg.start) begin
@@ -156,6 +165,7 @@ module gw_tile
 
         RowSetup: begin
           setup_step <= setup_step + 1'b1;
+          row_first  <= 1'b1;
           if (!has_head) begin
             state <= has_real ? RowReal : RowTail;
           end else if (setup_step == SetupW'(SetupSteps - 1)) begin
@@ -167,10 +177,16 @@ module gw_tile
           if (row_emit) begin
             group_count <= last_group ? '0 : group_count + 1'b1;
           end
-          if (row_emit && group_count == '0) begin
+          rows_commanded <= rows_commanded + 2'(row_raise) - 2'(row_end);
+          if (row_raise) begin
             row_cmd_valid <= 1'b1;
+            row_first     <= 1'b0;
+            head_ended    <= 1'b0;
           end
-          if (row_emit && last_group && phase_end) begin
+          if (row_end && phase_end && state == RowHead && !row_raise && rows_commanded == 2'd1) begin
+            head_ended <= 1'b1;
+          end
+          if (row_end && phase_end) begin
             case (state)
               RowHead: state <= has_real ? RowReal : RowTail;
               RowReal: state <= tail_rows != '0 ? RowTail : RowDone;
@@ -195,14 +211,6 @@ module gw_tile
     end
   end
 
-  // The last head row's command is followed by the first real row at the
-  // trace base
-  always_ff @(posedge clk) begin
-    if (row_emit && group_count == '0) begin
-      row_cmd_jump <= state == RowHead && phase_end;
-    end
-  end
-
   // Row counter. In column-major layout it counts the real rows still to
   // be filled.
   always_ff @(posedge clk) begin
@@ -214,7 +222,7 @@ module gw_tile
       end
     end else if (state == RowSetup && !has_head && has_real) begin
       rows_left <= cfg.real_rows;
-    end else if (row_emit && last_group) begin
+    end else if (row_end) begin
       if (!phase_end || state == RowHead && !has_real) begin
         rows_left <= rows_next;
       end else if (state == RowHead) begin
@@ -227,8 +235,8 @@ module gw_tile
 
   // Command address, in beats. The head rows start at the trace base plus
   // the real and tail rows, which takes six adds of the row counts shifted
-  // (49 = 32 + 16 + 1, doubled for Goldilocks). After that every row is a
-  // row on from the one before, except the first real row.
+  // (49 = 32 + 16 + 1, doubled for Goldilocks). After that each command
+  // raised is a row on from the one before, except the first real row.
   always_comb begin
     setup_rows = setup_step < SetupW'(3) ? cfg.real_rows : rows_t'(tail_rows);
     case (setup_step)
@@ -241,10 +249,10 @@ module gw_tile
     if (state == RowSetup && !has_head) begin
       row_step = '0;
     end
-    if (row_cmd_valid && cmd.cmd_ready) begin
+    if (row_raise && !row_first) begin
       row_addr_load  = 1'b1;
-      row_addr_chain = !row_cmd_jump;
-      row_step       = row_cmd_jump ? '0 : step_t'(wide ? 2 * RowGroups : RowGroups);
+      row_addr_chain = !row_to_base;
+      row_step       = row_to_base ? '0 : step_t'(wide ? 2 * RowGroups : RowGroups);
     end
   end
 
@@ -260,56 +268,39 @@ module gw_tile
     end
   end
 
-  assign addr_base = addr_chain ? cmd_addr : cfg.trace_base[AddrW-1:BeatShift];
+  // The register adds zero to itself when it holds, which is cheaper than
+  // a hold multiplexer.
+  assign addr_base = addr_chain || !addr_load ? cmd_addr : cfg.trace_base[AddrW-1:BeatShift];
+
+  assign addr_add = addr_load ? addr_step : '0;
 
   always_ff @(posedge clk) begin
-    if (addr_load) begin
-      cmd_addr <= addr_base + beat_addr_t'(addr_step);
-    end
+    cmd_addr <= addr_base + beat_addr_t'(addr_add);
   end
 
   assign cmd.cmd_valid = row_cmd_valid || col_cmd_valid;
   assign cmd.cmd_addr  = {cmd_addr, BeatShift'(0)};
   assign cmd.cmd_beats = col_layout ? col_cmd_beats : (wide ? RowBeatsWide : RowBeats);
 
-  // Output register. Zero rows come out of the AND-OR select with no source
-  // enabled. A Goldilocks unit of the column-major path fills one half.
+  // Outputs. Zero rows come out of the AND-OR select with no source enabled.
   assign rows_in.ready = cfg.stop || (col_layout ? col_in_ready
-                                                 : state == RowReal && out_free && row_open);
+                                                 : state == RowReal
+                                                   && rows_commanded != 2'd0
+                                                   && cells_out.ready);
 
-  assign load_low  = row_emit || col_load_low;
-  assign load_high = row_emit || col_load_high;
-  assign load_cells = (rows_in.cells & {$bits(group_t){real_take}})
-                    | (col_cells & {$bits(group_t){col_layout}});
+  assign cells_out.valid = !cfg.stop && (row_valid || col_valid);
+  assign cells_out.cells = (rows_in.cells & {$bits(group_t){state == RowReal}})
+                         | (col_cells & {$bits(group_t){col_layout}});
 
   always_comb begin
-    load_mask = '1;
-    if (real_take) begin
-      load_mask = rows_in.mask;
-    end else if (col_layout) begin
-      load_mask = col_mask;
+    cells_out.mask    = '1;
+    cells_out.row_end = last_group;
+    if (state == RowReal) begin
+      cells_out.mask = rows_in.mask;
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || cfg.stop) begin
-      cells_out.valid <= 1'b0;
-    end else if (load_low || load_high) begin
-      cells_out.valid <= row_emit || col_final;
-    end else if (cells_out.ready) begin
-      cells_out.valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (load_low) begin
-      cells_out.cells[HalfCells-1:0] <= load_cells[HalfCells-1:0];
-      cells_out.mask[HalfCells-1:0]  <= load_mask[HalfCells-1:0];
-    end
-    if (load_high) begin
-      cells_out.cells[GroupCells-1:HalfCells] <= load_cells[GroupCells-1:HalfCells];
-      cells_out.mask[GroupCells-1:HalfCells]  <= load_mask[GroupCells-1:HalfCells];
-      cells_out.row_end <= col_layout ? col_row_end : last_group;
+    if (col_layout) begin
+      cells_out.mask    = col_mask;
+      cells_out.row_end = col_row_end;
     end
   end
 
@@ -324,13 +315,11 @@ module gw_tile
       .in_ready     (col_in_ready),
       .row_filled   (col_row_filled),
       .last_row     (rows_left == rows_t'(1)),
-      .out_free     (out_free),
-      .out_load_low (col_load_low),
-      .out_load_high(col_load_high),
-      .out_final    (col_final),
+      .out_valid    (col_valid),
       .out_cells    (col_cells),
       .out_mask     (col_mask),
       .out_row_end  (col_row_end),
+      .out_ready    (cells_out.ready),
       .cmd_valid    (col_cmd_valid),
       .cmd_ready    (cmd.cmd_ready),
       .cmd_beats    (col_cmd_beats),
@@ -342,6 +331,6 @@ module gw_tile
   );
 
   assign trace_done = row_trace_done || col_trace_done;
-  assign empty = state == RowIdle && !cells_out.valid && !row_cmd_valid && col_empty;
+  assign empty = state == RowIdle && !row_cmd_valid && col_empty;
 
 endmodule

@@ -2,9 +2,10 @@
 // while the other drains column by column, and each column of a tile goes out
 // as one write command. A bank word is a whole row group and row r goes to
 // bank r mod 8, so a group is one write and a column segment of up to 8 rows
-// reads every bank at one address, lane j from bank j. The rows past the last
-// real tile are all padding and go out first, one command per column, while
-// the first tiles fill.
+// reads every bank at one address, lane j from bank j. The group goes to the
+// encoder straight from the bank words. The rows past the last real tile are
+// all padding and go out first, one command per column, while the first tiles
+// fill.
 module gw_tile_col
   import gw_pkg::*;
 #(
@@ -22,14 +23,12 @@ module gw_tile_col
     output logic   row_filled,
     input  logic   last_row,
 
-    // Units to the output register in gw_tile
-    input  logic                    out_free,
-    output logic                    out_load_low,
-    output logic                    out_load_high,
-    output logic                    out_final,
+    // Groups to gw_fenc
+    output logic                    out_valid,
     output group_t                  out_cells,
     output logic   [GroupCells-1:0] out_mask,
     output logic                    out_row_end,
+    input  logic                    out_ready,
 
     // Write commands, and address steps for the adder in gw_tile
     output logic             cmd_valid,
@@ -64,10 +63,12 @@ module gw_tile_col
 
   typedef logic [BankAddrW-1:0] bank_addr_t;
   typedef logic [UnitW-1:0] units_t;
+  typedef cell_t [HalfCells-1:0] half_t;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ColIdle,
     ColSize,
+    ColSpan,
     ColLaunch,
     ColRun
   } col_state_e;
@@ -79,8 +80,8 @@ module gw_tile_col
   logic                         wide;
   logic                         has_tiles;
   logic       [ TileCountW-1:0] real_tiles;
-  units_t                       height_units;
-  logic       [        UnitW:0] pad_units;
+  logic       [      HeightW:0] pad_span;
+  units_t                       pad_units;
   logic                         has_pad;
   logic       [     TileRowW:0] last_rows;
   logic       [     TileRowW:0] last_real;
@@ -109,6 +110,7 @@ module gw_tile_col
   logic                         cmd_last;
   logic       [    ColumnW-1:0] cmd_column;
   logic       [ TileCountW-1:0] cmd_tile;
+  logic       [ TileCountW-1:0] step_tiles;
   logic       [            1:0] tiles_ready;
   logic       [            1:0] tiles_commanded;
   logic                         tile_taken;
@@ -143,8 +145,6 @@ module gw_tile_col
 
   // Unit in flight: its bank words arrive in the next cycle
   logic                         unit_valid;
-  logic                         unit_low;
-  logic                         unit_high;
   logic                         unit_final;
   logic                         unit_read;
   logic                         unit_buffer;
@@ -164,6 +164,11 @@ module gw_tile_col
   bank_addr_t                   read_addr;
   group_t                       bank_rdata      [Buffers] [Banks];
   group_t                       lanes;
+  group_t                       placed;
+
+  // First unit of a Goldilocks group
+  half_t                        held_cells;
+  logic       [  HalfCells-1:0] held_mask;
 
   assign launch = state == ColLaunch;
 
@@ -178,45 +183,40 @@ module gw_tile_col
             state <= ColSize;
           end
         end
-        ColSize:   state <= ColLaunch;
+        ColSize:   state <= ColSpan;
+        ColSpan:   state <= ColLaunch;
         ColLaunch: state <= ColRun;
         ColRun: begin
           if (!fill_busy && !drain_busy && !cmd_busy && !unit_valid) begin
             state <= ColIdle;
           end
         end
-        default:   state <= ColIdle;
+        default: state <= ColIdle;
       endcase
     end
   end
 
-  // Geometry. The batch fields hold still from start on, so registers that
-  // depend only on them load every cycle. Units are beats of one column: 8
-  // rows, or 4 in Goldilocks. The padding-only rows start at the first tile
-  // boundary at or past the last real row, so their unit count is the height
-  // in units less the real tiles in units, and a short last tile holds
-  // H mod 16 rows.
-  assign real_tiles = TileCountW'(cfg.real_rows >> TileRowW) + TileCountW'(cfg.real_rows[TileRowW-1:0] != '0);
-
+  // Geometry, one add or subtract per stage, settled by launch. The batch
+  // fields hold still from start on, so these registers load every cycle. Units are beats of one column: 8 rows, or 4 in
+  // Goldilocks. The padding-only rows start at the first tile boundary at or
+  // past the last real row, and a short last tile holds H mod 16 rows.
   always_ff @(posedge clk) begin
-    wide      <= cfg.field == FieldGoldilocks;
-    has_tiles <= cfg.real_rows != '0;
-    height_units <= cfg.field == FieldGoldilocks
-        ? units_t'(cfg.height >> 2) + units_t'(cfg.height[1:0] != '0)
-        : units_t'(cfg.height >> 3) + units_t'(cfg.height[2:0] != '0);
-    last_real <= cfg.real_rows[TileRowW-1:0] == '0 ? FullTile
-                                                    : {1'b0, cfg.real_rows[TileRowW-1:0]};
-    last_rows <= has_pad || cfg.height[TileRowW-1:0] == '0 ? FullTile
-                                                           : {1'b0, cfg.height[TileRowW-1:0]};
-    pad_tail <= wide ? (cfg.height[1:0] == '0 ? 4'(WideRows) : {2'b00, cfg.height[1:0]})
-                     : (cfg.height[2:0] == '0 ? 4'(NarrowRows) : {1'b0, cfg.height[2:0]});
-    if (state == ColSize) begin
-      pad_units <= {1'b0, height_units} - (wide ? (UnitW + 1)'(cmd_tile) << 2
-                                                 : (UnitW + 1)'(cmd_tile) << 1);
-    end
+    wide       <= cfg.field == FieldGoldilocks;
+    has_tiles  <= cfg.real_rows != '0;
+    real_tiles <= TileCountW'(cfg.real_rows >> TileRowW)
+                + TileCountW'(cfg.real_rows[TileRowW-1:0] != '0);
+    pad_span   <= {1'b0, cfg.height} - {1'b0, real_tiles, TileRowW'(0)};
+    pad_units  <= wide ? units_t'(pad_span >> 2) + units_t'(pad_span[1:0] != '0)
+                       : units_t'(pad_span >> 3) + units_t'(pad_span[2:0] != '0);
+    last_real  <= cfg.real_rows[TileRowW-1:0] == '0 ? FullTile
+                                                     : {1'b0, cfg.real_rows[TileRowW-1:0]};
+    last_rows  <= has_pad || cfg.height[TileRowW-1:0] == '0 ? FullTile
+                                                            : {1'b0, cfg.height[TileRowW-1:0]};
+    pad_tail   <= wide ? (cfg.height[1:0] == '0 ? 4'(WideRows) : {2'b00, cfg.height[1:0]})
+                       : (cfg.height[2:0] == '0 ? 4'(NarrowRows) : {1'b0, cfg.height[2:0]});
   end
 
-  assign has_pad    = !pad_units[UnitW] && pad_units != '0;
+  assign has_pad    = !pad_span[HeightW] && pad_span != '0;
   assign full_units = wide ? units_t'(WideRows) : units_t'(2);
   assign last_units = wide ? (units_t'(last_rows) + units_t'(WideRows - 1)) >> 2
                             : (units_t'(last_rows) + units_t'(NarrowRows - 1)) >> 3;
@@ -321,12 +321,10 @@ module gw_tile_col
   end
 
   // Command address: the next column is a stride on, and a tile starts at
-  // the trace base plus its offset. The tile count holds the real tiles
-  // until launch, which puts the padding-only rows past them.
+  // the trace base plus its offset. The padding-only rows start past the
+  // real tiles.
   always_ff @(posedge clk) begin
-    if (state == ColIdle) begin
-      cmd_tile <= real_tiles;
-    end else if (launch) begin
+    if (launch) begin
       cmd_tile <= '0;
     end else if (tile_taken) begin
       cmd_tile <= cmd_tile + 1'b1;
@@ -334,12 +332,13 @@ module gw_tile_col
     end
   end
 
-  assign column_beats = cmd_pad ? units_t'(pad_units) : (cmd_last ? last_units : full_units);
+  assign step_tiles = launch ? real_tiles : cmd_tile;
+  assign column_beats = cmd_pad ? pad_units : (cmd_last ? last_units : full_units);
 
   assign addr_load  = launch || tile_taken || cmd_take;
   assign addr_chain = cmd_take;
   assign addr_step  = cmd_take ? StepW'(cfg.col_stride >> $clog2(BeatBytes))
-                               : (wide ? StepW'(cmd_tile) << 2 : StepW'(cmd_tile) << 1);
+                               : (wide ? StepW'(step_tiles) << 2 : StepW'(step_tiles) << 1);
 
   assign cmd_beats = 32'(column_beats);
 
@@ -347,15 +346,14 @@ module gw_tile_col
   // and two Goldilocks units make a group. Goldilocks units pair across a
   // column boundary when a column has an odd beat count, which keeps every
   // beat in command order.
-  assign column_units = drain_pad ? units_t'(pad_units) : (drain_last ? last_units : full_units);
-
+  assign column_units = drain_pad ? pad_units : (drain_last ? last_units : full_units);
   assign unit_next = drain_unit + 1'b1;
   assign unit_last = unit_next == column_units;
   assign unit_row = wide ? {drain_unit[1:0], 2'b00} : {drain_unit[0], 3'b000};
   assign tile_rows = drain_last ? last_rows : FullTile;
   assign tile_real = drain_last ? last_real : FullTile;
 
-  assign blocked = unit_valid && !out_free;
+  assign blocked = unit_valid && unit_final && !out_ready;
   assign issue = drain_on && !blocked;
   assign release_buffer = unit_valid && !blocked && unit_tile_end;
   assign drain_start = drain_busy && !drain_on && !drain_pad && full[drain_buffer]
@@ -437,8 +435,8 @@ module gw_tile_col
   // Every bank holds a row of the unit at one address: row half and group
   assign drain_addr = {unit_row[TileRowW-1], drain_column[ColumnW-1:BankSelW]};
 
-  // Unit in flight. A unit that the output register cannot take is read
-  // again.
+  // Unit in flight. A group that the encoder does not take is read again,
+  // so it stays on the output until it is taken.
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.stop) begin
       unit_valid <= 1'b0;
@@ -449,8 +447,6 @@ module gw_tile_col
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      unit_low      <= !wide || !drain_second;
-      unit_high     <= !wide || drain_second;
       unit_final    <= !wide || drain_second;
       unit_read     <= !drain_pad;
       unit_buffer   <= drain_buffer;
@@ -515,16 +511,26 @@ module gw_tile_col
 
   always_comb begin
     for (int j = 0; j < GroupCells; j++) begin
-      out_cells[j] = (lanes[j] & {CellW{unit_keep[j]}})
-                   | (lanes[j^HalfCells] & {CellW{unit_cross[j]}});
+      placed[j] = (lanes[j] & {CellW{unit_keep[j]}})
+                | (lanes[j^HalfCells] & {CellW{unit_cross[j]}});
     end
   end
 
-  assign out_load_low  = unit_valid && out_free && unit_low;
-  assign out_load_high = unit_valid && out_free && unit_high;
-  assign out_final     = unit_final;
-  assign out_mask      = unit_lanes_mask;
-  assign out_row_end   = unit_row_end;
+  // The first Goldilocks unit of a group waits here for the second. It is
+  // never blocked, since it does not go out on its own.
+  always_ff @(posedge clk) begin
+    if (unit_valid && !unit_final) begin
+      held_cells <= placed[HalfCells-1:0];
+      held_mask  <= unit_lanes_mask[HalfCells-1:0];
+    end
+  end
+
+  assign out_valid = unit_valid && unit_final;
+  assign out_cells = {placed[GroupCells-1:HalfCells], wide ? held_cells : placed[HalfCells-1:0]};
+  assign out_mask = {
+    unit_lanes_mask[GroupCells-1:HalfCells], wide ? held_mask : unit_lanes_mask[HalfCells-1:0]
+  };
+  assign out_row_end = unit_row_end;
 
   assign empty = state == ColIdle && !unit_valid;
 
