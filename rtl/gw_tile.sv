@@ -315,6 +315,7 @@ module gw_tile
       .in_ready     (col_in_ready),
       .row_filled   (col_row_filled),
       .last_row     (rows_left == rows_t'(1)),
+      .few_rows     (rows_left <= rows_t'(4)),
       .out_valid    (col_valid),
       .out_cells    (col_cells),
       .out_mask     (col_mask),

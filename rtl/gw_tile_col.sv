@@ -16,12 +16,14 @@ module gw_tile_col
 
     gw_cfg_if.dst cfg,
 
-    // Rows from gw_decomp, counted down in gw_tile
+    // Rows from gw_decomp, counted down in gw_tile: the last, and one of the
+    // last four
     input  logic   in_valid,
     input  group_t in_cells,
     output logic   in_ready,
     output logic   row_filled,
     input  logic   last_row,
+    input  logic   few_rows,
 
     // Groups to gw_fenc
     output logic                    out_valid,
@@ -63,7 +65,6 @@ module gw_tile_col
 
   typedef logic [BankAddrW-1:0] bank_addr_t;
   typedef logic [UnitW-1:0] units_t;
-  typedef cell_t [HalfCells-1:0] half_t;
 
   typedef enum logic [2:0] {
     ColIdle,
@@ -102,6 +103,7 @@ module gw_tile_col
   logic                         fill_write;
   logic                         fill_tile_end;
   bank_addr_t                   write_addr;
+  logic                         fill_copy;
 
   // Commands
   logic                         cmd_busy;
@@ -135,40 +137,37 @@ module gw_tile_col
   logic       [     TileRowW:0] tile_real;
   logic       [ GroupCells-1:0] unit_mask;
   logic       [ GroupCells-1:0] unit_real;
+  logic                         unit_source;
   logic       [ GroupCells-1:0] place_mask;
-  logic       [ GroupCells-1:0] place_real;
-  logic                         place_cross;
+  logic       [ GroupCells-1:0] place_keep;
+  logic       [ GroupCells-1:0] place_cross;
+  logic       [            1:0] write_half;
   bank_addr_t                   drain_addr;
   logic                         issue;
   logic                         blocked;
   logic                         release_buffer;
 
-  // Unit in flight: its bank words arrive in the next cycle
+  // Group in flight, with the read of each bank half
   logic                         unit_valid;
   logic                         unit_final;
   logic                         unit_read;
   logic                         unit_buffer;
   logic                         unit_row_end;
   logic                         unit_tile_end;
-  logic                         unit_half;
-  bank_addr_t                   unit_addr;
-  logic       [CellSources-1:0] unit_pick;
-  logic       [ GroupCells-1:0] unit_lanes_mask;
-  logic       [ GroupCells-1:0] unit_keep;
-  logic       [ GroupCells-1:0] unit_cross;
+  bank_addr_t                   half_addr       [      2];
+  logic       [            1:0] half_cell;
+  logic       [CellSources-1:0] half_pick       [      2];
+  logic       [ GroupCells-1:0] lane_mask;
+  logic       [ GroupCells-1:0] lane_keep;
+  logic       [ GroupCells-1:0] lane_cross;
 
   // Bank reads
   logic                         read_on;
   logic                         read_buffer;
-  logic                         read_half;
-  bank_addr_t                   read_addr;
+  bank_addr_t                   read_addr       [      2];
+  logic       [            1:0] read_cell;
   group_t                       bank_rdata      [Buffers] [Banks];
   group_t                       lanes;
-  group_t                       placed;
-
-  // First unit of a Goldilocks group
-  half_t                        held_cells;
-  logic       [  HalfCells-1:0] held_mask;
 
   assign launch = state == ColLaunch;
 
@@ -224,6 +223,12 @@ module gw_tile_col
   // Fill: row r goes to bank r mod 8 of the fill buffer, at the row half
   // and the group
   assign write_addr = {fill_row[TileRowW-1], fill_group};
+
+  // In Goldilocks each of the last four real rows in the lower bank half
+  // also goes to the upper bank, into the slot of the row four below, which
+  // is never a real row. A short last tile reads the copy when the two units
+  // of a group would both need the lower banks.
+  assign fill_copy = wide && few_rows && !fill_row[BankSelW-1];
 
   assign in_ready = fill_busy && !full[fill_buffer];
   assign fill_take = in_valid && in_ready;
@@ -353,7 +358,7 @@ module gw_tile_col
   assign tile_rows = drain_last ? last_rows : FullTile;
   assign tile_real = drain_last ? last_real : FullTile;
 
-  assign blocked = unit_valid && unit_final && !out_ready;
+  assign blocked = unit_valid && !out_ready;
   assign issue = drain_on && !blocked;
   assign release_buffer = unit_valid && !blocked && unit_tile_end;
   assign drain_start = drain_busy && !drain_on && !drain_pad && full[drain_buffer]
@@ -372,17 +377,32 @@ module gw_tile_col
     end
   end
 
-  // A Goldilocks unit reads the four banks from its first row mod 8 and
-  // goes to the lower half of the group, or to the upper half as the second
-  // unit. It crosses over when the two differ.
+  // Where a unit is read and where it goes. A narrow unit fills the group.
+  // A Goldilocks unit reads the bank half of its first row mod 8 and goes to
+  // the lower half of the group, or to the upper half as the second unit,
+  // crossing over when the two differ. The two units of a group are read
+  // together. When both would read the lower banks, which happens only for
+  // a unit that ends its column in a short last tile, the first unit reads
+  // the copy of its rows that the fill left in the upper banks.
   always_comb begin
+    unit_source = unit_row[BankSelW-1];
+    if (!drain_second && !unit_row[BankSelW-1] && unit_last) begin
+      unit_source = 1'b1;
+    end
     place_mask  = unit_mask;
-    place_real  = unit_real;
-    place_cross = 1'b0;
+    place_keep  = unit_real;
+    place_cross = '0;
     if (wide) begin
-      place_mask  = drain_second ? unit_mask << HalfCells : unit_mask;
-      place_real  = drain_second ? unit_real << HalfCells : unit_real;
-      place_cross = unit_row[BankSelW-1] != drain_second;
+      place_mask = drain_second ? unit_mask << HalfCells : unit_mask;
+      if (unit_source == drain_second) begin
+        place_keep = drain_second ? unit_real << HalfCells : unit_real;
+      end else begin
+        place_keep  = '0;
+        place_cross = drain_second ? unit_real << HalfCells : unit_real;
+      end
+    end
+    for (int h = 0; h < 2; h++) begin
+      write_half[h] = issue && (!wide || unit_source == 1'(h));
     end
   end
 
@@ -435,62 +455,78 @@ module gw_tile_col
   // Every bank holds a row of the unit at one address: row half and group
   assign drain_addr = {unit_row[TileRowW-1], drain_column[ColumnW-1:BankSelW]};
 
-  // Unit in flight. A group that the encoder does not take is read again,
-  // so it stays on the output until it is taken.
+  // Group in flight. Its bank words arrive in the next cycle, and a group
+  // that the encoder does not take is read again, so it stays on the output
+  // until it is taken.
+  assign unit_final = !wide || drain_second;
+
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.stop) begin
       unit_valid <= 1'b0;
     end else if (!blocked) begin
-      unit_valid <= issue;
+      unit_valid <= issue && unit_final;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue) begin
-      unit_final    <= !wide || drain_second;
+    if (issue && unit_final) begin
       unit_read     <= !drain_pad;
       unit_buffer   <= drain_buffer;
       unit_row_end  <= unit_last;
       unit_tile_end <= unit_last && drain_column == LastColumn && !drain_pad;
-      unit_half     <= drain_column[BankSelW-1];
-      unit_addr     <= drain_addr;
-      for (int k = 0; k < CellSources; k++) begin
-        unit_pick[k] <= 4'(k) == {drain_buffer, drain_column[BankSelW-1:0]};
+    end
+    for (int h = 0; h < 2; h++) begin
+      if (write_half[h]) begin
+        half_addr[h] <= drain_addr;
+        half_cell[h] <= drain_column[BankSelW-1];
+        for (int k = 0; k < CellSources; k++) begin
+          half_pick[h][k] <= 4'(k) == {drain_buffer, drain_column[BankSelW-1:0]};
+        end
       end
-      unit_lanes_mask <= place_mask;
-      unit_keep       <= place_cross ? '0 : place_real;
-      unit_cross      <= place_cross ? place_real : '0;
+    end
+    for (int j = 0; j < GroupCells; j++) begin
+      if (issue && (!wide || (j >= HalfCells) == drain_second)) begin
+        lane_mask[j]  <= place_mask[j];
+        lane_keep[j]  <= place_keep[j];
+        lane_cross[j] <= place_cross[j];
+      end
     end
   end
 
-  assign read_on = blocked ? unit_read : issue && !drain_pad;
+  assign read_on = blocked ? unit_read : issue && unit_final && !drain_pad;
   assign read_buffer = blocked ? unit_buffer : drain_buffer;
-  assign read_half = blocked ? unit_half : drain_column[BankSelW-1];
-  assign read_addr = blocked ? unit_addr : drain_addr;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      read_addr[h] = write_half[h] ? drain_addr : half_addr[h];
+      read_cell[h] = write_half[h] ? drain_column[BankSelW-1] : half_cell[h];
+    end
+  end
 
   // Banks
   for (genvar x = 0; x < Buffers; x++) begin : g_buffer
-    logic       fill_here;
-    logic       read_here;
-    bank_addr_t addr;
+    logic fill_here;
+    logic read_here;
 
     assign fill_here = fill_take && fill_buffer == 1'(x);
     assign read_here = read_on && read_buffer == 1'(x);
-    assign addr      = fill_here ? write_addr : read_addr;
 
     for (genvar b = 0; b < Banks; b++) begin : g_bank
+      localparam int unsigned Half = b / HalfCells;
+
       logic write;
-      assign write = fill_here && fill_row[BankSelW-1:0] == BankSelW'(b);
+      assign write = fill_here && (fill_row[BankSelW-1:0] == BankSelW'(b)
+                                || fill_copy && fill_row[BankSelW-1:0] == BankSelW'(b - HalfCells));
 
       gw_tile_bank #(
           .BankAddrW(BankAddrW),
           .WordW    ($bits(group_t))
       ) u_bank (
           .clk    (clk),
-          .ce_low (write || (read_here && !read_half)),
-          .ce_high(write || (read_here && read_half)),
+          .ce_low (write || (read_here && !read_cell[Half])),
+          .ce_high(write || (read_here && read_cell[Half])),
           .we     (write),
-          .addr   (addr),
+          .addr   (write ? write_addr : read_addr[Half]),
           .wdata  (in_cells),
           .rdata  (bank_rdata[x][b])
       );
@@ -504,32 +540,20 @@ module gw_tile_col
     for (int b = 0; b < Banks; b++) begin
       lanes[b] = '0;
       for (int k = 0; k < CellSources; k++) begin
-        lanes[b] |= bank_rdata[k/GroupCells][b][k%GroupCells] & {CellW{unit_pick[k]}};
+        lanes[b] |= bank_rdata[k/GroupCells][b][k%GroupCells] & {CellW{half_pick[b/HalfCells][k]}};
       end
     end
   end
 
   always_comb begin
     for (int j = 0; j < GroupCells; j++) begin
-      placed[j] = (lanes[j] & {CellW{unit_keep[j]}})
-                | (lanes[j^HalfCells] & {CellW{unit_cross[j]}});
+      out_cells[j] = (lanes[j] & {CellW{lane_keep[j]}})
+                   | (lanes[j^HalfCells] & {CellW{lane_cross[j]}});
     end
   end
 
-  // The first Goldilocks unit of a group waits here for the second. It is
-  // never blocked, since it does not go out on its own.
-  always_ff @(posedge clk) begin
-    if (unit_valid && !unit_final) begin
-      held_cells <= placed[HalfCells-1:0];
-      held_mask  <= unit_lanes_mask[HalfCells-1:0];
-    end
-  end
-
-  assign out_valid = unit_valid && unit_final;
-  assign out_cells = {placed[GroupCells-1:HalfCells], wide ? held_cells : placed[HalfCells-1:0]};
-  assign out_mask = {
-    unit_lanes_mask[GroupCells-1:HalfCells], wide ? held_mask : unit_lanes_mask[HalfCells-1:0]
-  };
+  assign out_valid   = unit_valid;
+  assign out_mask    = lane_mask;
   assign out_row_end = unit_row_end;
 
   assign empty = state == ColIdle && !unit_valid;

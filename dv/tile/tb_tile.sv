@@ -471,6 +471,12 @@ module tb_tile;
     plan.push_back(make(LayoutColMajor, FieldKoalaBear, 777, 0));
     plan.push_back(make(LayoutColMajor, FieldGoldilocks, 777, 0));
     plan.push_back(make(LayoutColMajor, FieldGoldilocks, 195, 195));
+    // Goldilocks short last tiles with 1 or 3 beats a column, so groups
+    // straddle columns, with all, most or few of their rows real
+    plan.push_back(make(LayoutColMajor, FieldGoldilocks, 75, 75));
+    plan.push_back(make(LayoutColMajor, FieldGoldilocks, 75, 66));
+    plan.push_back(make(LayoutColMajor, FieldGoldilocks, 73, 72));
+    plan.push_back(make(LayoutColMajor, FieldGoldilocks, 68, 68));
     plan.push_back(make(LayoutColMajor, FieldGoldilocks, 1301, 1300));
     plan.push_back(make(LayoutColMajor, FieldBabyBear, 1024, 975));
     plan.push_back(make(LayoutColMajor, FieldGoldilocks, 1105, 1040));
