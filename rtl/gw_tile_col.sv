@@ -505,11 +505,16 @@ module gw_tile_col
 
   // Banks
   for (genvar x = 0; x < Buffers; x++) begin : g_buffer
-    logic fill_here;
-    logic read_here;
+    logic       fill_here;
+    logic       read_here;
+    bank_addr_t addr      [2];
 
+    // A buffer that is filling is not read, so its banks all take the
+    // write address
     assign fill_here = fill_take && fill_buffer == 1'(x);
     assign read_here = read_on && read_buffer == 1'(x);
+    assign addr[0]   = fill_here ? write_addr : read_addr[0];
+    assign addr[1]   = fill_here ? write_addr : read_addr[1];
 
     for (genvar b = 0; b < Banks; b++) begin : g_bank
       localparam int unsigned Half = b / HalfCells;
@@ -526,7 +531,7 @@ module gw_tile_col
           .ce_low (write || (read_here && !read_cell[Half])),
           .ce_high(write || (read_here && read_cell[Half])),
           .we     (write),
-          .addr   (write ? write_addr : read_addr[Half]),
+          .addr   (addr[Half]),
           .wdata  (in_cells),
           .rdata  (bank_rdata[x][b])
       );
