@@ -3,9 +3,9 @@
 // as one write command. A bank word is a whole row group and row r goes to
 // bank r mod 8, so a group is one write and a column segment of up to 8 rows
 // reads every bank at one address, lane j from bank j. The group goes to the
-// encoder straight from the bank words. The rows past the last real tile are
-// all padding and go out first, one command per column, while the first tiles
-// fill.
+// encoder straight from the bank words. The tiles past the last real tile
+// hold only padding rows and go out first, without buffer reads, while the
+// first real tiles fill.
 module gw_tile_col
   import gw_pkg::*;
 #(
@@ -53,7 +53,8 @@ module gw_tile_col
   localparam int unsigned TileCountW = HeightW - TileRowW;
   localparam int unsigned ColumnW = $clog2(RowCells);
   localparam int unsigned BankAddrW = 1 + GroupIdxW;
-  localparam int unsigned UnitW = HeightW - 2;
+  localparam int unsigned UnitW = 3;
+  localparam int unsigned Queue = 2;
   localparam int unsigned NarrowRows = 8;
   localparam int unsigned WideRows = 4;
   localparam int unsigned CellSources = Buffers * GroupCells;
@@ -81,12 +82,10 @@ module gw_tile_col
   logic                         wide;
   logic                         has_tiles;
   logic       [ TileCountW-1:0] real_tiles;
-  logic       [      HeightW:0] pad_span;
-  units_t                       pad_units;
+  logic       [ TileCountW-1:0] all_tiles;
   logic                         has_pad;
   logic       [     TileRowW:0] last_rows;
   logic       [     TileRowW:0] last_real;
-  logic       [            3:0] pad_tail;
   units_t                       full_units;
   units_t                       last_units;
 
@@ -109,21 +108,29 @@ module gw_tile_col
   logic                         cmd_busy;
   logic                         cmd_pad;
   logic                         cmd_buffer;
+  logic                         cmd_short;
   logic                         cmd_last;
+  logic                         tile_ready;
   logic       [    ColumnW-1:0] cmd_column;
   logic       [ TileCountW-1:0] cmd_tile;
-  logic       [ TileCountW-1:0] step_tiles;
   logic       [            1:0] tiles_ready;
   logic       [            1:0] tiles_commanded;
   logic                         tile_taken;
   logic                         cmd_take;
   units_t                       column_beats;
 
+  // Flags of the commanded tiles the drain has not started
+  logic       [      Queue-1:0] queue_pad;
+  logic       [      Queue-1:0] queue_short;
+  logic                         queue_head;
+  logic                         queue_tail;
+
   // Drain sequencer
   logic                         drain_busy;
   logic                         drain_on;
   logic                         drain_pad;
   logic                         drain_buffer;
+  logic                         drain_short;
   logic                         drain_last;
   logic                         drain_second;
   logic       [    ColumnW-1:0] drain_column;
@@ -195,30 +202,26 @@ module gw_tile_col
     end
   end
 
-  // Geometry, one add or subtract per stage, settled by launch. The batch
-  // fields hold still from start on, so these registers load every cycle. Units are beats of one column: 8 rows, or 4 in
-  // Goldilocks. The padding-only rows start at the first tile boundary at or
-  // past the last real row, and a short last tile holds H mod 16 rows.
+  // Geometry. The batch fields hold still from start on, so these registers
+  // load every cycle, and they have settled by launch. Units are the beats
+  // of one column of a tile: 8 rows, or 4 in Goldilocks. The tile that holds
+  // the last row is short when the height is not a multiple of 16.
   always_ff @(posedge clk) begin
     wide       <= cfg.field == FieldGoldilocks;
     has_tiles  <= cfg.real_rows != '0;
     real_tiles <= TileCountW'(cfg.real_rows >> TileRowW)
                 + TileCountW'(cfg.real_rows[TileRowW-1:0] != '0);
-    pad_span   <= {1'b0, cfg.height} - {1'b0, real_tiles, TileRowW'(0)};
-    pad_units  <= wide ? units_t'(pad_span >> 2) + units_t'(pad_span[1:0] != '0)
-                       : units_t'(pad_span >> 3) + units_t'(pad_span[2:0] != '0);
+    all_tiles  <= TileCountW'(cfg.height >> TileRowW)
+                + TileCountW'(cfg.height[TileRowW-1:0] != '0);
+    has_pad    <= all_tiles != real_tiles;
     last_real  <= cfg.real_rows[TileRowW-1:0] == '0 ? FullTile
                                                      : {1'b0, cfg.real_rows[TileRowW-1:0]};
-    last_rows  <= has_pad || cfg.height[TileRowW-1:0] == '0 ? FullTile
-                                                            : {1'b0, cfg.height[TileRowW-1:0]};
-    pad_tail   <= wide ? (cfg.height[1:0] == '0 ? 4'(WideRows) : {2'b00, cfg.height[1:0]})
-                       : (cfg.height[2:0] == '0 ? 4'(NarrowRows) : {1'b0, cfg.height[2:0]});
+    last_rows  <= cfg.height[TileRowW-1:0] == '0 ? FullTile : {1'b0, cfg.height[TileRowW-1:0]};
   end
 
-  assign has_pad    = !pad_span[HeightW] && pad_span != '0;
   assign full_units = wide ? units_t'(WideRows) : units_t'(2);
-  assign last_units = wide ? (units_t'(last_rows) + units_t'(WideRows - 1)) >> 2
-                            : (units_t'(last_rows) + units_t'(NarrowRows - 1)) >> 3;
+  assign last_units = wide ? units_t'((last_rows + (TileRowW + 1)'(WideRows - 1)) >> 2)
+                            : units_t'((last_rows + (TileRowW + 1)'(NarrowRows - 1)) >> 3);
 
   // Fill: row r goes to bank r mod 8 of the fill buffer, at the row half
   // and the group
@@ -270,11 +273,13 @@ module gw_tile_col
     end
   end
 
-  // Commands: the padding-only rows of each column first, then each tile
-  // once it is filled, column by column. A tile drains only after its
-  // commands have started, so the buffer a command reads its tile flag from
-  // still holds that tile and the beats never run ahead of their commands.
-  assign tile_taken = cmd_busy && !cmd_valid && !cmd_pad && tiles_ready != '0;
+  // Commands: the padding-only tiles first, then each real tile once it is
+  // filled, column by column. A tile drains only after its commands have
+  // started, so the buffer a command reads its tile flag from still holds
+  // that tile and the beats never run ahead of their commands. The last tile
+  // of the padding is the short one, if any.
+  assign tile_ready = cmd_pad || tiles_ready != '0;
+  assign tile_taken = cmd_busy && !cmd_valid && tile_ready && tiles_commanded != 2'(Queue);
   assign cmd_take   = cmd_valid && cmd_ready;
 
   always_ff @(posedge clk) begin
@@ -292,13 +297,12 @@ module gw_tile_col
         trace_done <= 1'b0;
       end
 
-      tiles_ready <= tiles_ready + 2'(fill_tile_end) - 2'(tile_taken);
+      tiles_ready <= tiles_ready + 2'(fill_tile_end) - 2'(tile_taken && !cmd_pad);
       tiles_commanded <= tiles_commanded + 2'(tile_taken) - 2'(drain_start);
 
       if (launch) begin
-        cmd_busy  <= has_pad || has_tiles;
-        cmd_valid <= has_pad;
-        cmd_pad   <= has_pad;
+        cmd_busy <= has_pad || has_tiles;
+        cmd_pad  <= has_pad;
         if (!has_pad && !has_tiles) begin
           trace_done <= 1'b1;
         end
@@ -312,11 +316,12 @@ module gw_tile_col
         cmd_column <= cmd_column == LastColumn ? '0 : cmd_column + 1'b1;
         if (cmd_column == LastColumn) begin
           cmd_valid <= 1'b0;
-          cmd_pad   <= 1'b0;
-          if (!cmd_pad) begin
+          if (cmd_pad) begin
+            cmd_pad <= !cmd_short;
+          end else begin
             cmd_buffer <= !cmd_buffer;
           end
-          if (cmd_pad ? !has_tiles : cmd_last) begin
+          if (cmd_pad ? cmd_short && !has_tiles : cmd_last) begin
             cmd_busy   <= 1'b0;
             trace_done <= 1'b1;
           end
@@ -325,54 +330,74 @@ module gw_tile_col
     end
   end
 
-  // Command address: the next column is a stride on, and a tile starts at
-  // the trace base plus its offset. The padding-only rows start past the
-  // real tiles.
+  // Tile offsets: the padding-only tiles follow the real ones
   always_ff @(posedge clk) begin
     if (launch) begin
+      cmd_tile <= has_pad ? real_tiles : '0;
+    end else if (cmd_take && cmd_column == LastColumn && cmd_pad && cmd_short) begin
       cmd_tile <= '0;
     end else if (tile_taken) begin
-      cmd_tile <= cmd_tile + 1'b1;
-      cmd_last <= holds_last[cmd_buffer];
+      cmd_tile  <= cmd_tile + 1'b1;
+      cmd_short <= cmd_tile + 1'b1 == all_tiles;
+      cmd_last  <= holds_last[cmd_buffer];
     end
   end
 
-  assign step_tiles = launch ? real_tiles : cmd_tile;
-  assign column_beats = cmd_pad ? pad_units : (cmd_last ? last_units : full_units);
+  // Command address: the next column is a stride on, and a tile starts at
+  // the trace base plus its offset
+  assign column_beats = cmd_short ? last_units : full_units;
 
-  assign addr_load  = launch || tile_taken || cmd_take;
+  assign addr_load  = tile_taken || cmd_take;
   assign addr_chain = cmd_take;
   assign addr_step  = cmd_take ? StepW'(cfg.col_stride >> $clog2(BeatBytes))
-                               : (wide ? StepW'(step_tiles) << 2 : StepW'(step_tiles) << 1);
+                               : (wide ? StepW'(cmd_tile) << 2 : StepW'(cmd_tile) << 1);
 
   assign cmd_beats = 32'(column_beats);
+
+  // Tile flags, in command order
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.stop) begin
+      queue_head <= 1'b0;
+      queue_tail <= 1'b0;
+    end else begin
+      if (tile_taken) begin
+        queue_tail <= !queue_tail;
+      end
+      if (drain_start) begin
+        queue_head <= !queue_head;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tile_taken) begin
+      queue_pad[queue_tail]   <= cmd_pad;
+      queue_short[queue_tail] <= cmd_tile + 1'b1 == all_tiles;
+    end
+  end
 
   // Drain sequencer. A unit is the rows of one column that make one beat,
   // and two Goldilocks units make a group. Goldilocks units pair across a
   // column boundary when a column has an odd beat count, which keeps every
   // beat in command order.
-  assign column_units = drain_pad ? pad_units : (drain_last ? last_units : full_units);
+  assign column_units = drain_short ? last_units : full_units;
   assign unit_next = drain_unit + 1'b1;
   assign unit_last = unit_next == column_units;
   assign unit_row = wide ? {drain_unit[1:0], 2'b00} : {drain_unit[0], 3'b000};
-  assign tile_rows = drain_last ? last_rows : FullTile;
+  assign tile_rows = drain_short ? last_rows : FullTile;
   assign tile_real = drain_last ? last_real : FullTile;
 
   assign blocked = unit_valid && !out_ready;
   assign issue = drain_on && !blocked;
   assign release_buffer = unit_valid && !blocked && unit_tile_end;
-  assign drain_start = drain_busy && !drain_on && !drain_pad && full[drain_buffer]
-                    && tiles_commanded != '0;
+  assign drain_start = drain_busy && !drain_on && tiles_commanded != '0
+                    && (queue_pad[queue_head] || full[drain_buffer]);
 
   always_comb begin
     for (int j = 0; j < GroupCells; j++) begin
       logic [TileRowW:0] row;
-      row = {1'b0, unit_row} + (TileRowW + 1)'(j);
-      if (drain_pad) begin
-        unit_mask[j] = !unit_last || 4'(j) < pad_tail;
-      end else begin
-        unit_mask[j] = row < tile_rows;
-      end
+      row          = {1'b0, unit_row} + (TileRowW + 1)'(j);
+      unit_mask[j] = row < tile_rows;
       unit_real[j] = !drain_pad && row < tile_real;
     end
   end
@@ -418,12 +443,11 @@ module gw_tile_col
     end else begin
       if (launch) begin
         drain_busy <= has_pad || has_tiles;
-        drain_on   <= has_pad;
-        drain_pad  <= has_pad;
       end
 
       if (drain_start) begin
-        drain_on <= 1'b1;
+        drain_on  <= 1'b1;
+        drain_pad <= queue_pad[queue_head];
       end
 
       if (issue) begin
@@ -432,12 +456,11 @@ module gw_tile_col
         if (unit_last) begin
           drain_column <= drain_column == LastColumn ? '0 : drain_column + 1'b1;
           if (drain_column == LastColumn) begin
-            drain_on  <= 1'b0;
-            drain_pad <= 1'b0;
+            drain_on <= 1'b0;
             if (!drain_pad) begin
               drain_buffer <= !drain_buffer;
             end
-            if (drain_pad ? !has_tiles : drain_last) begin
+            if (drain_pad ? drain_short && !has_tiles : drain_last) begin
               drain_busy <= 1'b0;
             end
           end
@@ -448,7 +471,8 @@ module gw_tile_col
 
   always_ff @(posedge clk) begin
     if (drain_start) begin
-      drain_last <= holds_last[drain_buffer];
+      drain_short <= queue_short[queue_head];
+      drain_last  <= !queue_pad[queue_head] && holds_last[drain_buffer];
     end
   end
 

@@ -10,7 +10,6 @@ module gw_tile_chk
     input logic col_layout,
     input logic wide,
     input rows_t height,
-    input rows_t real_rows,
     input logic [31:0] col_stride,
 
     input logic                    in_valid,
@@ -37,7 +36,9 @@ module gw_tile_chk
     input logic                  read_on,
     input logic                  read_buffer,
     input logic [           1:0] tiles_ready,
-    input logic [           1:0] tiles_commanded
+    input logic [           1:0] tiles_commanded,
+    input logic [           1:0] queue_pad,
+    input logic                  queue_head
 );
 
   localparam int unsigned Columns = RowCells;
@@ -55,15 +56,14 @@ module gw_tile_chk
   longint unsigned        cmd_total;
   longint unsigned        out_total;
   longint unsigned        phases;
-  longint unsigned        tiles;
+  logic            [ 2:0] real_commanded;
 
   assign cmd_take = cmd_valid && cmd_ready;
   assign out_take = out_valid && out_ready;
 
-  // Model of the phase count: the padding-only rows, then one phase a tile
+  // Model of the phase count: one phase a tile, padding-only tiles included
   always_comb begin
-    tiles  = (longint'(real_rows) + TileRows - 1) >> TileRowLog;
-    phases = tiles + ((longint'(height) > tiles << TileRowLog) ? 1 : 0);
+    phases = (longint'(height) + TileRows - 1) >> TileRowLog;
   end
 
   // Beats and commands since start
@@ -165,11 +165,18 @@ module gw_tile_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     !(fill_write && read_on && fill_buffer == read_buffer));
 
-  // Filled tiles wait for their commands, and commanded tiles for the drain,
-  // in the two buffers between them
+  // Filled tiles wait for their commands, and commanded real tiles for the
+  // drain, in the two buffers between them. Padding-only tiles hold no
+  // buffer.
+  assign real_commanded = 3'(tiles_commanded != '0 && !queue_pad[queue_head])
+                        + 3'(tiles_commanded == 2'd2 && !queue_pad[!queue_head]);
+
   a_tiles_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    3'(tiles_ready) + 3'(tiles_commanded) <= 3'(full[0]) + 3'(full[1]));
+    3'(tiles_ready) + real_commanded <= 3'(full[0]) + 3'(full[1]));
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) tiles_commanded <= 2'd2);
 
   // Row groups
   a_row_groups :
@@ -193,7 +200,6 @@ bind gw_tile gw_tile_chk u_gw_tile_chk (
     .col_layout     (cfg.layout == LayoutColMajor),
     .wide           (cfg.field == FieldGoldilocks),
     .height         (cfg.height),
-    .real_rows      (cfg.real_rows),
     .col_stride     (cfg.col_stride),
     .in_valid       (rows_in.valid),
     .in_ready       (rows_in.ready),
@@ -217,5 +223,7 @@ bind gw_tile gw_tile_chk u_gw_tile_chk (
     .read_on        (u_col.read_on),
     .read_buffer    (u_col.read_buffer),
     .tiles_ready    (u_col.tiles_ready),
-    .tiles_commanded(u_col.tiles_commanded)
+    .tiles_commanded(u_col.tiles_commanded),
+    .queue_pad      (u_col.queue_pad),
+    .queue_head     (u_col.queue_head)
 );
