@@ -4,8 +4,8 @@
 // bank r mod 8, so a group is one write and a column segment of up to 8 rows
 // reads every bank at one address, lane j from bank j. The group goes to the
 // encoder straight from the bank words. The tiles past the last real tile
-// hold only padding rows and go out first, without buffer reads, while the
-// first real tiles fill.
+// hold only padding rows and go out first, two at a time and without buffer
+// reads, while the first real tiles fill.
 module gw_tile_col
   import gw_pkg::*;
 #(
@@ -53,7 +53,8 @@ module gw_tile_col
   localparam int unsigned TileCountW = HeightW - TileRowW;
   localparam int unsigned ColumnW = $clog2(RowCells);
   localparam int unsigned BankAddrW = 1 + GroupIdxW;
-  localparam int unsigned UnitW = 3;
+  localparam int unsigned ChunkRowW = TileRowW + 2;
+  localparam int unsigned UnitW = 4;
   localparam int unsigned Queue = 2;
   localparam int unsigned NarrowRows = 8;
   localparam int unsigned WideRows = 4;
@@ -62,10 +63,12 @@ module gw_tile_col
   localparam logic [ColumnW-1:0] LastColumn = ColumnW'(RowCells - 1);
   localparam logic [GroupIdxW-1:0] LastGroup = GroupIdxW'(RowGroups - 1);
   localparam logic [TileRowW-1:0] LastTileRow = TileRowW'(TileRows - 1);
-  localparam logic [TileRowW:0] FullTile = (TileRowW + 1)'(TileRows);
+  localparam logic [ChunkRowW-1:0] FullTile = ChunkRowW'(TileRows);
+  localparam logic [ChunkRowW-1:0] FullChunk = ChunkRowW'(2 * TileRows);
 
   typedef logic [BankAddrW-1:0] bank_addr_t;
   typedef logic [UnitW-1:0] units_t;
+  typedef logic [ChunkRowW-1:0] chunk_rows_t;
 
   typedef enum logic [2:0] {
     ColIdle,
@@ -84,10 +87,7 @@ module gw_tile_col
   logic       [ TileCountW-1:0] real_tiles;
   logic       [ TileCountW-1:0] all_tiles;
   logic                         has_pad;
-  logic       [     TileRowW:0] last_rows;
   logic       [     TileRowW:0] last_real;
-  units_t                       full_units;
-  units_t                       last_units;
 
   // Buffer ownership
   logic       [    Buffers-1:0] full;
@@ -109,6 +109,10 @@ module gw_tile_col
   logic                         cmd_pad;
   logic                         cmd_buffer;
   logic                         cmd_short;
+  logic       [ TileCountW-1:0] next_tile;
+  logic                         chunk_last;
+  chunk_rows_t                  chunk_rows;
+  chunk_rows_t                  cmd_rows;
   logic                         cmd_last;
   logic                         tile_ready;
   logic       [    ColumnW-1:0] cmd_column;
@@ -122,6 +126,7 @@ module gw_tile_col
   // Flags of the commanded tiles the drain has not started
   logic       [      Queue-1:0] queue_pad;
   logic       [      Queue-1:0] queue_short;
+  chunk_rows_t                  queue_rows      [  Queue];
   logic                         queue_head;
   logic                         queue_tail;
 
@@ -131,16 +136,15 @@ module gw_tile_col
   logic                         drain_pad;
   logic                         drain_buffer;
   logic                         drain_short;
+  chunk_rows_t                  drain_rows;
   logic                         drain_last;
   logic                         drain_second;
   logic       [    ColumnW-1:0] drain_column;
   units_t                       drain_unit;
   units_t                       unit_next;
-  units_t                       column_units;
   logic                         drain_start;
   logic                         unit_last;
-  logic       [   TileRowW-1:0] unit_row;
-  logic       [     TileRowW:0] tile_rows;
+  chunk_rows_t                  unit_row;
   logic       [     TileRowW:0] tile_real;
   logic       [ GroupCells-1:0] unit_mask;
   logic       [ GroupCells-1:0] unit_real;
@@ -203,9 +207,7 @@ module gw_tile_col
   end
 
   // Geometry. The batch fields hold still from start on, so these registers
-  // load every cycle, and they have settled by launch. Units are the beats
-  // of one column of a tile: 8 rows, or 4 in Goldilocks. The tile that holds
-  // the last row is short when the height is not a multiple of 16.
+  // load every cycle, and they have settled by launch.
   always_ff @(posedge clk) begin
     wide       <= cfg.field == FieldGoldilocks;
     has_tiles  <= cfg.real_rows != '0;
@@ -214,14 +216,15 @@ module gw_tile_col
     all_tiles  <= TileCountW'(cfg.height >> TileRowW)
                 + TileCountW'(cfg.height[TileRowW-1:0] != '0);
     has_pad    <= all_tiles != real_tiles;
-    last_real  <= cfg.real_rows[TileRowW-1:0] == '0 ? FullTile
+    last_real  <= cfg.real_rows[TileRowW-1:0] == '0 ? (TileRowW + 1)'(TileRows)
                                                      : {1'b0, cfg.real_rows[TileRowW-1:0]};
-    last_rows  <= cfg.height[TileRowW-1:0] == '0 ? FullTile : {1'b0, cfg.height[TileRowW-1:0]};
   end
 
-  assign full_units = wide ? units_t'(WideRows) : units_t'(2);
-  assign last_units = wide ? units_t'((last_rows + (TileRowW + 1)'(WideRows - 1)) >> 2)
-                            : units_t'((last_rows + (TileRowW + 1)'(NarrowRows - 1)) >> 3);
+  // Beats in one column of rows
+  function automatic units_t column_units(input chunk_rows_t rows, input logic wide_cells);
+    return wide_cells ? units_t'((rows + ChunkRowW'(WideRows - 1)) >> 2)
+                      : units_t'((rows + ChunkRowW'(NarrowRows - 1)) >> 3);
+  endfunction
 
   // Fill: row r goes to bank r mod 8 of the fill buffer, at the row half
   // and the group
@@ -273,11 +276,12 @@ module gw_tile_col
     end
   end
 
-  // Commands: the padding-only tiles first, then each real tile once it is
-  // filled, column by column. A tile drains only after its commands have
-  // started, so the buffer a command reads its tile flag from still holds
-  // that tile and the beats never run ahead of their commands. The last tile
-  // of the padding is the short one, if any.
+  // Commands: the padding-only tiles first, two at a time so their bursts
+  // are long enough to keep W busy, then each real tile once it is filled,
+  // column by column. A tile drains only after its commands have started,
+  // so the buffer a command reads its tile flag from still holds that tile
+  // and the beats never run ahead of their commands. A chunk of tiles holds
+  // 32 or 16 rows, except the last, which holds the rows up to the height.
   assign tile_ready = cmd_pad || tiles_ready != '0;
   assign tile_taken = cmd_busy && !cmd_valid && tile_ready && tiles_commanded != 2'(Queue);
   assign cmd_take   = cmd_valid && cmd_ready;
@@ -331,21 +335,27 @@ module gw_tile_col
   end
 
   // Tile offsets: the padding-only tiles follow the real ones
+  assign next_tile  = cmd_tile + (cmd_pad ? TileCountW'(2) : TileCountW'(1));
+  assign chunk_last = next_tile >= all_tiles;
+  assign chunk_rows = chunk_last ? cfg.height[ChunkRowW-1:0] - {cmd_tile[1:0], TileRowW'(0)}
+                                 : (cmd_pad ? FullChunk : FullTile);
+
   always_ff @(posedge clk) begin
     if (launch) begin
       cmd_tile <= has_pad ? real_tiles : '0;
     end else if (cmd_take && cmd_column == LastColumn && cmd_pad && cmd_short) begin
       cmd_tile <= '0;
     end else if (tile_taken) begin
-      cmd_tile  <= cmd_tile + 1'b1;
-      cmd_short <= cmd_tile + 1'b1 == all_tiles;
+      cmd_tile  <= next_tile;
+      cmd_short <= chunk_last;
+      cmd_rows  <= chunk_rows;
       cmd_last  <= holds_last[cmd_buffer];
     end
   end
 
   // Command address: the next column is a stride on, and a tile starts at
   // the trace base plus its offset
-  assign column_beats = cmd_short ? last_units : full_units;
+  assign column_beats = column_units(cmd_rows, wide);
 
   assign addr_load  = tile_taken || cmd_take;
   assign addr_chain = cmd_take;
@@ -372,20 +382,19 @@ module gw_tile_col
   always_ff @(posedge clk) begin
     if (tile_taken) begin
       queue_pad[queue_tail]   <= cmd_pad;
-      queue_short[queue_tail] <= cmd_tile + 1'b1 == all_tiles;
+      queue_short[queue_tail] <= chunk_last;
+      queue_rows[queue_tail]  <= chunk_rows;
     end
   end
 
-  // Drain sequencer. A unit is the rows of one column that make one beat,
-  // and two Goldilocks units make a group. Goldilocks units pair across a
-  // column boundary when a column has an odd beat count, which keeps every
-  // beat in command order.
-  assign column_units = drain_short ? last_units : full_units;
+  // Drain sequencer. A unit is the rows of one column that make one beat:
+  // 8 rows, or 4 in Goldilocks, where two units make a group. Goldilocks
+  // units pair across a column boundary when a column has an odd beat
+  // count, which keeps every beat in command order.
   assign unit_next = drain_unit + 1'b1;
-  assign unit_last = unit_next == column_units;
-  assign unit_row = wide ? {drain_unit[1:0], 2'b00} : {drain_unit[0], 3'b000};
-  assign tile_rows = drain_short ? last_rows : FullTile;
-  assign tile_real = drain_last ? last_real : FullTile;
+  assign unit_last = unit_next == column_units(drain_rows, wide);
+  assign unit_row = wide ? ChunkRowW'(drain_unit) << 2 : ChunkRowW'(drain_unit) << 3;
+  assign tile_real = drain_last ? last_real : (TileRowW + 1)'(TileRows);
 
   assign blocked = unit_valid && !out_ready;
   assign issue = drain_on && !blocked;
@@ -395,10 +404,10 @@ module gw_tile_col
 
   always_comb begin
     for (int j = 0; j < GroupCells; j++) begin
-      logic [TileRowW:0] row;
-      row          = {1'b0, unit_row} + (TileRowW + 1)'(j);
-      unit_mask[j] = row < tile_rows;
-      unit_real[j] = !drain_pad && row < tile_real;
+      chunk_rows_t row;
+      row          = unit_row + ChunkRowW'(j);
+      unit_mask[j] = row < drain_rows;
+      unit_real[j] = !drain_pad && row < ChunkRowW'(tile_real);
     end
   end
 
@@ -472,6 +481,7 @@ module gw_tile_col
   always_ff @(posedge clk) begin
     if (drain_start) begin
       drain_short <= queue_short[queue_head];
+      drain_rows  <= queue_rows[queue_head];
       drain_last  <= !queue_pad[queue_head] && holds_last[drain_buffer];
     end
   end

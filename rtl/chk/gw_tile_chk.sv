@@ -10,6 +10,7 @@ module gw_tile_chk
     input logic col_layout,
     input logic wide,
     input rows_t height,
+    input rows_t real_rows,
     input logic [31:0] col_stride,
 
     input logic                    in_valid,
@@ -56,14 +57,19 @@ module gw_tile_chk
   longint unsigned        cmd_total;
   longint unsigned        out_total;
   longint unsigned        phases;
+  longint unsigned        tiles;
+  longint unsigned        all_tiles;
   logic            [ 2:0] real_commanded;
 
   assign cmd_take = cmd_valid && cmd_ready;
   assign out_take = out_valid && out_ready;
 
-  // Model of the phase count: one phase a tile, padding-only tiles included
+  // Model of the phase count: one phase a real tile, and one for every two
+  // padding-only tiles
   always_comb begin
-    phases = (longint'(height) + TileRows - 1) >> TileRowLog;
+    tiles     = (longint'(real_rows) + TileRows - 1) >> TileRowLog;
+    all_tiles = (longint'(height) + TileRows - 1) >> TileRowLog;
+    phases    = tiles + (all_tiles - tiles + 1) / 2;
   end
 
   // Beats and commands since start
@@ -200,6 +206,7 @@ bind gw_tile gw_tile_chk u_gw_tile_chk (
     .col_layout     (cfg.layout == LayoutColMajor),
     .wide           (cfg.field == FieldGoldilocks),
     .height         (cfg.height),
+    .real_rows      (cfg.real_rows),
     .col_stride     (cfg.col_stride),
     .in_valid       (rows_in.valid),
     .in_ready       (rows_in.ready),
