@@ -80,7 +80,6 @@ module gw_tile
   // Command address, shared by both layouts
   beat_addr_t                  cmd_addr;
   beat_addr_t                  addr_base;
-  step_t                       addr_step;
   step_t                       addr_add;
   step_t                       row_step;
   logic                        addr_load;
@@ -256,23 +255,13 @@ module gw_tile
     end
   end
 
-  always_comb begin
-    if (col_layout) begin
-      addr_load  = col_addr_load;
-      addr_chain = col_addr_chain;
-      addr_step  = col_addr_step;
-    end else begin
-      addr_load  = row_addr_load;
-      addr_chain = row_addr_chain;
-      addr_step  = row_step;
-    end
-  end
-
-  // The register adds zero to itself when it holds, which is cheaper than
-  // a hold multiplexer.
+  // Only one layout's sequencer runs, so the two requests are ORed. The
+  // register adds zero to itself when it holds, which is cheaper than a
+  // hold multiplexer.
+  assign addr_load = row_addr_load || col_addr_load;
+  assign addr_chain = row_addr_load && row_addr_chain || col_addr_load && col_addr_chain;
   assign addr_base = addr_chain || !addr_load ? cmd_addr : cfg.trace_base[AddrW-1:BeatShift];
-
-  assign addr_add = addr_load ? addr_step : '0;
+  assign addr_add = (row_addr_load ? row_step : '0) | (col_addr_load ? col_addr_step : '0);
 
   always_ff @(posedge clk) begin
     cmd_addr <= addr_base + beat_addr_t'(addr_add);
@@ -289,8 +278,7 @@ module gw_tile
                                                    && cells_out.ready);
 
   assign cells_out.valid = !cfg.stop && (row_valid || col_valid);
-  assign cells_out.cells = (rows_in.cells & {$bits(group_t){state == RowReal}})
-                         | (col_cells & {$bits(group_t){col_layout}});
+  assign cells_out.cells = (rows_in.cells & {$bits(group_t){state == RowReal}}) | col_cells;
 
   always_comb begin
     cells_out.mask    = '1;

@@ -520,7 +520,19 @@ module gw_tile_col
     end
     for (int j = 0; j < GroupCells; j++) begin
       if (issue && (!wide || (j >= HalfCells) == drain_second)) begin
-        lane_mask[j]  <= place_mask[j];
+        lane_mask[j] <= place_mask[j];
+      end
+    end
+  end
+
+  // The lane selects are clear while the path is idle, so its cells are
+  // zero in row-major layout and gw_tile can OR them in
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < GroupCells; j++) begin
+      if (state == ColIdle) begin
+        lane_keep[j]  <= 1'b0;
+        lane_cross[j] <= 1'b0;
+      end else if (issue && (!wide || (j >= HalfCells) == drain_second)) begin
         lane_keep[j]  <= place_keep[j];
         lane_cross[j] <= place_cross[j];
       end
