@@ -3,9 +3,9 @@
 // padding rows are generated here: most of them go out first while the first
 // message is still being read and hashed, and up to TailPadRows are held back
 // until after the last real row so the end-of-batch count encoding runs behind
-// them. Every row gets its own write command, issued as its first group goes
-// out, and one adder steps the address. Column-major batches go through the
-// tile transposer in gw_tile_col, which shares the adder.
+// them. Every row gets its own write command, raised up to one row ahead of
+// its groups, and one adder steps the address. Column-major batches go
+// through the tile transposer in gw_tile_col, which shares the adder.
 module gw_tile
   import gw_pkg::*;
 (
@@ -51,7 +51,7 @@ module gw_tile
 
   // Batch geometry
   rows_t                       pad_rows;
-  logic       [TailRowW-1:0]   tail_rows;
+  logic       [  TailRowW-1:0] tail_rows;
   logic                        has_head;
   logic                        has_real;
 
@@ -59,9 +59,9 @@ module gw_tile
   rows_t                       rows_left;
   rows_t                       rows_next;
   logic                        phase_end;
-  logic       [GroupIdxW-1:0]  group_count;
+  logic       [ GroupIdxW-1:0] group_count;
   logic                        last_group;
-  logic       [  SetupW-1:0]   setup_step;
+  logic       [    SetupW-1:0] setup_step;
   rows_t                       setup_rows;
 
   // Row-major emission and commands
@@ -116,8 +116,8 @@ module gw_tile
 
   // Rows of the current range. The head range ends where the tail rows
   // are left, and the real and tail ranges end at zero.
-  assign rows_next  = rows_left - 1'b1;
-  assign phase_end  = rows_next == (state == RowHead ? rows_t'(tail_rows) : '0);
+  assign rows_next = rows_left - 1'b1;
+  assign phase_end = rows_next == (state == RowHead ? rows_t'(tail_rows) : '0);
   assign last_group = group_count == LastGroup;
 
   // Commands run at most one row ahead of the groups, so a row's command
@@ -131,8 +131,8 @@ module gw_tile
                       || rows_commanded == 2'd1 && !(phase_end && last_phase));
   assign row_valid = rows_commanded != 2'd0 && (state == RowHead || state == RowTail
                                              || state == RowReal && rows_in.valid);
-  assign row_emit  = row_valid && cells_out.ready;
-  assign row_end   = row_emit && last_group;
+  assign row_emit = row_valid && cells_out.ready;
+  assign row_end = row_emit && last_group;
 
   // The first row after the head starts at the trace base, which is also
   // the tail start when there are no real rows
@@ -258,17 +258,17 @@ module gw_tile
   // Only one layout's sequencer runs, so the two requests are ORed. The
   // register adds zero to itself when it holds, which is cheaper than a
   // hold multiplexer.
-  assign addr_load = row_addr_load || col_addr_load;
+  assign addr_load  = row_addr_load || col_addr_load;
   assign addr_chain = row_addr_load && row_addr_chain || col_addr_load && col_addr_chain;
-  assign addr_base = addr_chain || !addr_load ? cmd_addr : cfg.trace_base[AddrW-1:BeatShift];
-  assign addr_add = (row_addr_load ? row_step : '0) | (col_addr_load ? col_addr_step : '0);
+  assign addr_base  = addr_chain || !addr_load ? cmd_addr : cfg.trace_base[AddrW-1:BeatShift];
+  assign addr_add   = (row_addr_load ? row_step : '0) | (col_addr_load ? col_addr_step : '0);
 
   always_ff @(posedge clk) begin
     cmd_addr <= addr_base + beat_addr_t'(addr_add);
   end
 
   assign cmd.cmd_valid = row_cmd_valid || col_cmd_valid;
-  assign cmd.cmd_addr  = {cmd_addr, BeatShift'(0)};
+  assign cmd.cmd_addr = {cmd_addr, BeatShift'(0)};
   assign cmd.cmd_beats = col_layout ? col_cmd_beats : (wide ? RowBeatsWide : RowBeats);
 
   // Outputs. Zero rows come out of the AND-OR select with no source enabled.
@@ -278,7 +278,7 @@ module gw_tile
                                                    && cells_out.ready);
 
   assign cells_out.valid = !cfg.stop && (row_valid || col_valid);
-  assign cells_out.cells = (rows_in.cells & {$bits(group_t){state == RowReal}}) | col_cells;
+  assign cells_out.cells = (rows_in.cells & {$bits(group_t) {state == RowReal}}) | col_cells;
 
   always_comb begin
     cells_out.mask    = '1;
@@ -295,28 +295,28 @@ module gw_tile
   gw_tile_col #(
       .StepW(StepW)
   ) u_col (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .cfg          (cfg),
-      .in_valid     (rows_in.valid),
-      .in_cells     (rows_in.cells),
-      .in_ready     (col_in_ready),
-      .row_filled   (col_row_filled),
-      .last_row     (rows_left == rows_t'(1)),
-      .few_rows     (rows_left <= rows_t'(4)),
-      .out_valid    (col_valid),
-      .out_cells    (col_cells),
-      .out_mask     (col_mask),
-      .out_row_end  (col_row_end),
-      .out_ready    (cells_out.ready),
-      .cmd_valid    (col_cmd_valid),
-      .cmd_ready    (cmd.cmd_ready),
-      .cmd_beats    (col_cmd_beats),
-      .addr_load    (col_addr_load),
-      .addr_chain   (col_addr_chain),
-      .addr_step    (col_addr_step),
-      .trace_done   (col_trace_done),
-      .empty        (col_empty)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg),
+      .in_valid   (rows_in.valid),
+      .in_cells   (rows_in.cells),
+      .in_ready   (col_in_ready),
+      .row_filled (col_row_filled),
+      .last_row   (rows_left == rows_t'(1)),
+      .few_rows   (rows_left <= rows_t'(4)),
+      .out_valid  (col_valid),
+      .out_cells  (col_cells),
+      .out_mask   (col_mask),
+      .out_row_end(col_row_end),
+      .out_ready  (cells_out.ready),
+      .cmd_valid  (col_cmd_valid),
+      .cmd_ready  (cmd.cmd_ready),
+      .cmd_beats  (col_cmd_beats),
+      .addr_load  (col_addr_load),
+      .addr_chain (col_addr_chain),
+      .addr_step  (col_addr_step),
+      .trace_done (col_trace_done),
+      .empty      (col_empty)
   );
 
   assign trace_done = row_trace_done || col_trace_done;

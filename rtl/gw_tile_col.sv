@@ -78,107 +78,107 @@ module gw_tile_col
     ColRun
   } col_state_e;
 
-  col_state_e                   state;
-  logic                         launch;
+  col_state_e                    state;
+  logic                          launch;
 
   // Batch geometry
-  logic                         wide;
-  logic                         has_tiles;
-  logic       [ TileCountW-1:0] real_tiles;
-  logic       [ TileCountW-1:0] all_tiles;
-  logic                         has_pad;
-  logic       [     TileRowW:0] last_real;
+  logic                          wide;
+  logic                          has_tiles;
+  logic        [ TileCountW-1:0] real_tiles;
+  logic        [ TileCountW-1:0] all_tiles;
+  logic                          has_pad;
+  logic        [     TileRowW:0] last_real;
 
   // Buffer ownership
-  logic       [    Buffers-1:0] full;
-  logic       [    Buffers-1:0] holds_last;
+  logic        [    Buffers-1:0] full;
+  logic        [    Buffers-1:0] holds_last;
 
   // Fill
-  logic                         fill_busy;
-  logic                         fill_buffer;
-  logic       [   TileRowW-1:0] fill_row;
-  logic       [  GroupIdxW-1:0] fill_group;
-  logic                         fill_take;
-  logic                         fill_write;
-  logic                         fill_tile_end;
-  bank_addr_t                   write_addr;
-  logic                         fill_copy;
+  logic                          fill_busy;
+  logic                          fill_buffer;
+  logic        [   TileRowW-1:0] fill_row;
+  logic        [  GroupIdxW-1:0] fill_group;
+  logic                          fill_take;
+  logic                          fill_write;
+  logic                          fill_tile_end;
+  bank_addr_t                    write_addr;
+  logic                          fill_copy;
 
   // Commands
-  logic                         cmd_busy;
-  logic                         cmd_pad;
-  logic                         cmd_buffer;
-  logic                         cmd_short;
-  logic       [ TileCountW-1:0] next_tile;
-  logic                         chunk_last;
-  chunk_rows_t                  chunk_rows;
-  chunk_rows_t                  cmd_rows;
-  logic                         cmd_last;
-  logic                         tile_ready;
-  logic       [    ColumnW-1:0] cmd_column;
-  logic       [ TileCountW-1:0] cmd_tile;
-  logic       [            1:0] tiles_ready;
-  logic       [            1:0] tiles_commanded;
-  logic                         tile_taken;
-  logic                         cmd_take;
-  units_t                       column_beats;
+  logic                          cmd_busy;
+  logic                          cmd_pad;
+  logic                          cmd_buffer;
+  logic                          cmd_short;
+  logic        [ TileCountW-1:0] next_tile;
+  logic                          chunk_last;
+  chunk_rows_t                   chunk_rows;
+  chunk_rows_t                   cmd_rows;
+  logic                          cmd_last;
+  logic                          tile_ready;
+  logic        [    ColumnW-1:0] cmd_column;
+  logic        [ TileCountW-1:0] cmd_tile;
+  logic        [            1:0] tiles_ready;
+  logic        [            1:0] tiles_commanded;
+  logic                          tile_taken;
+  logic                          cmd_take;
+  units_t                        column_beats;
 
   // Flags of the commanded tiles the drain has not started
-  logic       [      Queue-1:0] queue_pad;
-  logic       [      Queue-1:0] queue_short;
-  chunk_rows_t                  queue_rows      [  Queue];
-  logic                         queue_head;
-  logic                         queue_tail;
+  logic        [      Queue-1:0] queue_pad;
+  logic        [      Queue-1:0] queue_short;
+  chunk_rows_t                   queue_rows      [  Queue];
+  logic                          queue_head;
+  logic                          queue_tail;
 
   // Drain sequencer
-  logic                         drain_busy;
-  logic                         drain_on;
-  logic                         drain_pad;
-  logic                         drain_buffer;
-  logic                         drain_short;
-  chunk_rows_t                  drain_rows;
-  logic                         drain_last;
-  logic                         drain_second;
-  logic       [    ColumnW-1:0] drain_column;
-  units_t                       drain_unit;
-  units_t                       unit_next;
-  logic                         drain_start;
-  logic                         unit_last;
-  chunk_rows_t                  unit_row;
-  logic       [     TileRowW:0] tile_real;
-  logic       [ GroupCells-1:0] unit_mask;
-  logic       [ GroupCells-1:0] unit_real;
-  logic                         unit_source;
-  logic       [ GroupCells-1:0] place_mask;
-  logic       [ GroupCells-1:0] place_keep;
-  logic       [ GroupCells-1:0] place_cross;
-  logic       [            1:0] write_half;
-  bank_addr_t                   drain_addr;
-  logic                         issue;
-  logic                         blocked;
-  logic                         release_buffer;
+  logic                          drain_busy;
+  logic                          drain_on;
+  logic                          drain_pad;
+  logic                          drain_buffer;
+  logic                          drain_short;
+  chunk_rows_t                   drain_rows;
+  logic                          drain_last;
+  logic                          drain_second;
+  logic        [    ColumnW-1:0] drain_column;
+  units_t                        drain_unit;
+  units_t                        unit_next;
+  logic                          drain_start;
+  logic                          unit_last;
+  chunk_rows_t                   unit_row;
+  logic        [     TileRowW:0] tile_real;
+  logic        [ GroupCells-1:0] unit_mask;
+  logic        [ GroupCells-1:0] unit_real;
+  logic                          unit_source;
+  logic        [ GroupCells-1:0] place_mask;
+  logic        [ GroupCells-1:0] place_keep;
+  logic        [ GroupCells-1:0] place_cross;
+  logic        [            1:0] write_half;
+  bank_addr_t                    drain_addr;
+  logic                          issue;
+  logic                          blocked;
+  logic                          release_buffer;
 
   // Group in flight, with the read of each bank half
-  logic                         unit_valid;
-  logic                         unit_final;
-  logic                         unit_read;
-  logic                         unit_buffer;
-  logic                         unit_row_end;
-  logic                         unit_tile_end;
-  bank_addr_t                   half_addr       [      2];
-  logic       [            1:0] half_cell;
-  logic       [CellSources-1:0] half_pick       [      2];
-  logic       [ GroupCells-1:0] lane_mask;
-  logic       [ GroupCells-1:0] lane_keep;
-  logic       [ GroupCells-1:0] lane_cross;
+  logic                          unit_valid;
+  logic                          unit_final;
+  logic                          unit_read;
+  logic                          unit_buffer;
+  logic                          unit_row_end;
+  logic                          unit_tile_end;
+  bank_addr_t                    half_addr       [      2];
+  logic        [            1:0] half_cell;
+  logic        [CellSources-1:0] half_pick       [      2];
+  logic        [ GroupCells-1:0] lane_mask;
+  logic        [ GroupCells-1:0] lane_keep;
+  logic        [ GroupCells-1:0] lane_cross;
 
   // Bank reads
-  logic                         read_on;
-  logic                         read_buffer;
-  bank_addr_t                   read_addr       [      2];
-  logic       [            1:0] read_cell;
-  group_t                       bank_rdata      [Buffers] [Banks];
-  group_t                       lanes;
+  logic                          read_on;
+  logic                          read_buffer;
+  bank_addr_t                    read_addr       [      2];
+  logic        [            1:0] read_cell;
+  group_t                        bank_rdata      [Buffers] [Banks];
+  group_t                        lanes;
 
   assign launch = state == ColLaunch;
 
@@ -201,7 +201,7 @@ module gw_tile_col
             state <= ColIdle;
           end
         end
-        default: state <= ColIdle;
+        default:   state <= ColIdle;
       endcase
     end
   end
@@ -209,13 +209,12 @@ module gw_tile_col
   // Geometry. The batch fields hold still from start on, so these registers
   // load every cycle, and they have settled by launch.
   always_ff @(posedge clk) begin
-    wide       <= cfg.field == FieldGoldilocks;
-    has_tiles  <= cfg.real_rows != '0;
+    wide <= cfg.field == FieldGoldilocks;
+    has_tiles <= cfg.real_rows != '0;
     real_tiles <= TileCountW'(cfg.real_rows >> TileRowW)
                 + TileCountW'(cfg.real_rows[TileRowW-1:0] != '0);
-    all_tiles  <= TileCountW'(cfg.height >> TileRowW)
-                + TileCountW'(cfg.height[TileRowW-1:0] != '0);
-    has_pad    <= all_tiles != real_tiles;
+    all_tiles <= TileCountW'(cfg.height >> TileRowW) + TileCountW'(cfg.height[TileRowW-1:0] != '0);
+    has_pad <= all_tiles != real_tiles;
     last_real  <= cfg.real_rows[TileRowW-1:0] == '0 ? (TileRowW + 1)'(TileRows)
                                                      : {1'b0, cfg.real_rows[TileRowW-1:0]};
   end
@@ -335,7 +334,7 @@ module gw_tile_col
   end
 
   // Tile offsets: the padding-only tiles follow the real ones
-  assign next_tile  = cmd_tile + (cmd_pad ? TileCountW'(2) : TileCountW'(1));
+  assign next_tile = cmd_tile + (cmd_pad ? TileCountW'(2) : TileCountW'(1));
   assign chunk_last = next_tile >= all_tiles;
   assign chunk_rows = chunk_last ? cfg.height[ChunkRowW-1:0] - {cmd_tile[1:0], TileRowW'(0)}
                                  : (cmd_pad ? FullChunk : FullTile);
@@ -357,10 +356,11 @@ module gw_tile_col
   // the trace base plus its offset
   assign column_beats = column_units(cmd_rows, wide);
 
-  assign addr_load  = tile_taken || cmd_take;
+  assign addr_load = tile_taken || cmd_take;
   assign addr_chain = cmd_take;
-  assign addr_step  = cmd_take ? StepW'(cfg.col_stride >> $clog2(BeatBytes))
-                               : (wide ? StepW'(cmd_tile) << 2 : StepW'(cmd_tile) << 1);
+  assign addr_step = cmd_take ? StepW'(cfg.col_stride >> $clog2(
+      BeatBytes
+  )) : (wide ? StepW'(cmd_tile) << 2 : StepW'(cmd_tile) << 1);
 
   assign cmd_beats = 32'(column_beats);
 

@@ -29,17 +29,17 @@ module gw_tile_chk
     input logic                    empty,
 
     // Column-major internals
-    input logic [           1:0] full,
-    input logic                  fill_take,
-    input logic                  fill_write,
-    input logic                  fill_buffer,
-    input logic [ GroupIdxW-1:0] fill_group,
-    input logic                  read_on,
-    input logic                  read_buffer,
-    input logic [           1:0] tiles_ready,
-    input logic [           1:0] tiles_commanded,
-    input logic [           1:0] queue_pad,
-    input logic                  queue_head
+    input logic [          1:0] full,
+    input logic                 fill_take,
+    input logic                 fill_write,
+    input logic                 fill_buffer,
+    input logic [GroupIdxW-1:0] fill_group,
+    input logic                 read_on,
+    input logic                 read_buffer,
+    input logic [          1:0] tiles_ready,
+    input logic [          1:0] tiles_commanded,
+    input logic [          1:0] queue_pad,
+    input logic                 queue_head
 );
 
   localparam int unsigned Columns = RowCells;
