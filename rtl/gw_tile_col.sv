@@ -44,6 +44,7 @@ module gw_tile_col
     output logic empty
 );
 
+  localparam int unsigned BeatShift = $clog2(BeatBytes);
   localparam int unsigned Buffers = 2;
   localparam int unsigned Banks = GroupCells;
   localparam int unsigned BankSelW = $clog2(Banks);
@@ -122,6 +123,8 @@ module gw_tile_col
   logic                          tile_taken;
   logic                          cmd_take;
   units_t                        column_beats;
+  logic        [      StepW-1:0] stride_beats;
+  logic        [      StepW-1:0] tile_offset;
 
   // Flags of the commanded tiles the drain has not started
   logic        [      Queue-1:0] queue_pad;
@@ -229,10 +232,10 @@ module gw_tile_col
   // and the group
   assign write_addr = {fill_row[TileRowW-1], fill_group};
 
-  // In Goldilocks each of the last four real rows in the lower bank half
-  // also goes to the upper bank, into the slot of the row four below, which
-  // is never a real row. A short last tile reads the copy when the two units
-  // of a group would both need the lower banks.
+  // In Goldilocks each of the last four real rows that sits in the lower
+  // bank half is also written to the upper half, into the slot of row r + 4,
+  // which is never a real row. A short last tile reads that copy when the
+  // two units of a group would both need the lower banks.
   assign fill_copy = wide && few_rows && !fill_row[BankSelW-1];
 
   assign in_ready = fill_busy && !full[fill_buffer];
@@ -333,7 +336,8 @@ module gw_tile_col
     end
   end
 
-  // Tile offsets: the padding-only tiles follow the real ones
+  // Tile offsets. The padding-only tiles follow the real ones and go two
+  // at a time.
   assign next_tile = cmd_tile + (cmd_pad ? TileCountW'(2) : TileCountW'(1));
   assign chunk_last = next_tile >= all_tiles;
   assign chunk_rows = chunk_last ? cfg.height[ChunkRowW-1:0] - {cmd_tile[1:0], TileRowW'(0)}
@@ -358,9 +362,9 @@ module gw_tile_col
 
   assign addr_load = tile_taken || cmd_take;
   assign addr_chain = cmd_take;
-  assign addr_step = cmd_take ? StepW'(cfg.col_stride >> $clog2(
-      BeatBytes
-  )) : (wide ? StepW'(cmd_tile) << 2 : StepW'(cmd_tile) << 1);
+  assign stride_beats = StepW'(cfg.col_stride >> BeatShift);
+  assign tile_offset = wide ? StepW'(cmd_tile) << 2 : StepW'(cmd_tile) << 1;
+  assign addr_step = cmd_take ? stride_beats : tile_offset;
 
   assign cmd_beats = 32'(column_beats);
 
