@@ -159,6 +159,11 @@ module gw_tile_chk
   assert property (@(posedge clk) disable iff (!rst_n || stop)
     col_layout && trace_done && !done_prev |-> cmd_count == phases * Columns && cmd_column == 0);
 
+  // One command per row in row-major layout
+  a_row_cmd_count :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    !col_layout && trace_done && !done_prev |-> cmd_count == longint'(height));
+
   // Buffer ownership: the fill writes only a free buffer and the drain reads
   // only a full one, so the one-port banks never see both in a cycle
   a_fill_owns :
