@@ -10,7 +10,7 @@ TILE_SIM_FLAGS = $(or $(SIM_FLAGS),--binary --timing --assert --x-assign unique 
   --x-initial unique rtl/lint/verilator.vlt)
 TILE_RUN_FLAGS = $(or $(SIM_RUN_FLAGS),+verilator+rand+reset+2 +verilator+seed+1)
 TILE_FILES := rtl/gw_pkg.sv rtl/if/gw_cfg_if.sv rtl/if/gw_cell_if.sv rtl/if/gw_wsrc_if.sv \
-  rtl/ram/gw_ram_sp.sv dv/macros/fakeram7_128x64.sv rtl/gw_skid.sv rtl/gw_tile_bank.sv \
+  rtl/ram/gw_ram_sp.sv dv/macros/fakeram7_128x64.sv rtl/gw_tile_bank.sv \
   rtl/gw_tile_col.sv rtl/gw_tile.sv rtl/chk/gw_tile_chk.sv dv/tile/tb_tile.sv
 TILE_SEEDS := 1 2 3
 
