@@ -173,12 +173,15 @@ memory          shape                                     unit       size
 ==============  ========================================  =========  ===============
 read buffer     64 x 256 bit, one port                    gw_rdma    2 KiB
 counter banks   8 banks of 128 x 64 bit, 1R1W             gw_mult    8 KiB
-tile buffers    2 buffers of 8 skewed banks of 16-bit     gw_tile    32 KiB at most
-                cells, one-port macros
+tile buffers    2 buffers of 8 banks, each 2 one-port     gw_tile    32 KiB
+                macros of 128 x 64 bit
 ==============  ========================================  =========  ===============
 
 A tile buffer holds 16 rows of 392 cells, so the two need 24.5 KiB of cells.
-The one-port macros have no write mask, so every write covers a whole word.
+A bank word is one row group of 8 cells across its two macros, and row r
+goes to bank r mod 8, so a group is one write and 8 rows of a column are one
+read of every bank. The one-port macros have no write mask, so every write
+covers a whole word.
 A 1R1W read of the address being written in the same cycle returns undefined
 data, and gw_mult bypasses that case.
 
