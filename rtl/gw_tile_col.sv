@@ -112,8 +112,6 @@ module gw_tile_col
   logic                          cmd_short;
   logic        [ TileCountW-1:0] next_tile;
   logic                          chunk_last;
-  chunk_rows_t                   chunk_rows;
-  chunk_rows_t                   cmd_rows;
   logic                          cmd_last;
   logic                          tile_ready;
   logic        [    ColumnW-1:0] cmd_column;
@@ -129,7 +127,6 @@ module gw_tile_col
   // Flags of the commanded tiles the drain has not started
   logic        [      Queue-1:0] queue_pad;
   logic        [      Queue-1:0] queue_short;
-  chunk_rows_t                   queue_rows      [  Queue];
   logic                          queue_head;
   logic                          queue_tail;
 
@@ -140,6 +137,9 @@ module gw_tile_col
   logic                          drain_buffer;
   logic                          drain_short;
   chunk_rows_t                   drain_rows;
+  chunk_rows_t                   cmd_rows;
+  chunk_rows_t                   last_rows;
+  chunk_rows_t                   last_chunk;
   logic                          drain_last;
   logic                          drain_second;
   logic        [    ColumnW-1:0] drain_column;
@@ -220,7 +220,20 @@ module gw_tile_col
     has_pad <= all_tiles != real_tiles;
     last_real  <= cfg.real_rows[TileRowW-1:0] == '0 ? (TileRowW + 1)'(TileRows)
                                                      : {1'b0, cfg.real_rows[TileRowW-1:0]};
+    last_rows <= cfg.height[TileRowW-1:0] == '0 ? FullTile : ChunkRowW'(cfg.height[TileRowW-1:0]);
+    last_chunk <= all_tiles[0] == real_tiles[0] ? last_rows + FullTile : last_rows;
   end
+
+  // Rows of a chunk. The last chunk of the padding holds two tiles when the
+  // padding has an even tile count.
+  function automatic chunk_rows_t rows_of(input logic pad, input logic short,
+                                          input chunk_rows_t last_pad,
+                                          input chunk_rows_t last_tile);
+    if (short) begin
+      return pad ? last_pad : last_tile;
+    end
+    return pad ? FullChunk : FullTile;
+  endfunction
 
   // Beats in one column of rows
   function automatic units_t column_units(input chunk_rows_t rows, input logic wide_cells);
@@ -338,10 +351,8 @@ module gw_tile_col
 
   // Tile offsets. The padding-only tiles follow the real ones and go two
   // at a time.
-  assign next_tile = cmd_tile + (cmd_pad ? TileCountW'(2) : TileCountW'(1));
+  assign next_tile  = cmd_tile + (cmd_pad ? TileCountW'(2) : TileCountW'(1));
   assign chunk_last = next_tile >= all_tiles;
-  assign chunk_rows = chunk_last ? cfg.height[ChunkRowW-1:0] - {cmd_tile[1:0], TileRowW'(0)}
-                                 : (cmd_pad ? FullChunk : FullTile);
 
   always_ff @(posedge clk) begin
     if (launch) begin
@@ -351,13 +362,13 @@ module gw_tile_col
     end else if (tile_taken) begin
       cmd_tile  <= next_tile;
       cmd_short <= chunk_last;
-      cmd_rows  <= chunk_rows;
       cmd_last  <= holds_last[cmd_buffer];
     end
   end
 
   // Command address: the next column is a stride on, and a tile starts at
   // the trace base plus its offset
+  assign cmd_rows = rows_of(cmd_pad, cmd_short, last_chunk, last_rows);
   assign column_beats = column_units(cmd_rows, wide);
 
   assign addr_load = tile_taken || cmd_take;
@@ -387,7 +398,6 @@ module gw_tile_col
     if (tile_taken) begin
       queue_pad[queue_tail]   <= cmd_pad;
       queue_short[queue_tail] <= chunk_last;
-      queue_rows[queue_tail]  <= chunk_rows;
     end
   end
 
@@ -395,6 +405,7 @@ module gw_tile_col
   // 8 rows, or 4 in Goldilocks, where two units make a group. Goldilocks
   // units pair across a column boundary when a column has an odd beat
   // count, which keeps every beat in command order.
+  assign drain_rows = rows_of(drain_pad, drain_short, last_chunk, last_rows);
   assign unit_next = drain_unit + 1'b1;
   assign unit_last = unit_next == column_units(drain_rows, wide);
   assign unit_row = wide ? ChunkRowW'(drain_unit) << 2 : ChunkRowW'(drain_unit) << 3;
@@ -485,7 +496,6 @@ module gw_tile_col
   always_ff @(posedge clk) begin
     if (drain_start) begin
       drain_short <= queue_short[queue_head];
-      drain_rows  <= queue_rows[queue_head];
       drain_last  <= !queue_pad[queue_head] && holds_last[drain_buffer];
     end
   end
