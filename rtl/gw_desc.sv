@@ -2,12 +2,13 @@
 //
 // A batch is handled in two passes. The check pass reads its descriptors from
 // the batch-start to the batch-end through gw_desc_check, and only a clean
-// batch raises cfg.start. The run pass reads the entries again and turns each
-// into its read requests and a job for gw_pad, one descriptor beat at a time,
-// so the next message is read while the current one is hashed. When the back
-// end has written everything, or after an error when every unit is empty, the
+// batch raises cfg.start, after which the run pass reads the entries again and
+// turns each into its read requests and a job for gw_pad. When the back end
+// has written everything, or after an error when every unit is empty, the
 // completion record is written, and a failed batch is followed by the search
-// for the next batch-start.
+// for the next batch-start. Beat data is used only in the cycle its beat is
+// taken, because gw_rdma withdraws a waiting beat whenever another access
+// needs its read buffer port.
 module gw_desc
   import gw_pkg::*;
 #(
@@ -90,12 +91,18 @@ module gw_desc
   // Ring pointers owned here
   ring_ptr_t head;
   ring_ptr_t cring_tail;
-  ring_ptr_t cring_used;
+  logic      cring_wrap;
+  logic      cring_borrow;
   logic      cring_room;
   logic      can_start;
 
-  assign cring_used = (cring_tail - ctl.cring_head) & cring_full;
-  assign cring_room = (cring_used & ~cring_index) == '0;
+  // The ring has room when tail - head over the index bits and the wrap bit
+  // is below the ring size, that is when the wrap bit of the difference is
+  // clear. We form that bit from the wrap bits and the borrow of the index
+  // bits rather than subtracting.
+  assign cring_wrap = ((cring_tail ^ ctl.cring_head) & cring_full & ~cring_index) != '0;
+  assign cring_borrow = (cring_tail & cring_index) < (ctl.cring_head & cring_index);
+  assign cring_room = cring_wrap == cring_borrow;
   assign can_start = state == StIdle && ctl.enable && !dring_head_write && ring_on(
       ctl.dring_log2
   ) && ring_on(
@@ -122,6 +129,8 @@ module gw_desc
   logic              fetch_starved;
   logic              stop_q;
   logic              drain_settled;
+  ring_ptr_t         fetch_ptr;
+  addr_t             slot_addr;
 
   // Check pass
   logic              check_clear;
@@ -130,26 +139,35 @@ module gw_desc
   logic              header_ok;
   logic              check_idle;
   logic              check_fault;
+  logic              check_fault_set;
   status_e           check_status;
   malformed_e        check_reason;
   logic       [15:0] check_offset;
   logic       [ 1:0] check_resp;
   logic              start_err;
   logic              start_valid;
+  logic              end_seen;
   logic              end_found;
   logic              end_irq;
   logic       [31:0] entries;
   rows_t             real_rows;
   logic       [15:0] count;
+  logic       [15:0] last_offset;
   logic       [15:0] tag;
-  logic       [15:0] offset;
+  ring_ptr_t         offset;
 
-  assign check_beat = beat_fire && (state == StHead || (state == StBody && offset < count));
+  // The body starts at offset 1 and a count below 2 never reaches it, so the
+  // offset meets the count exactly at the end of the body
+  logic              body_open;
+
+  assign body_open  = offset != RingPtrW'(count);
+  assign check_beat = beat_fire && (state == StHead || (state == StBody && body_open));
 
   gw_desc_fetch u_fetch (
       .clk       (clk),
       .rst_n     (rst_n),
-      .ring_base (ctl.dring_base[AddrW-1:5]),
+      .line_addr (slot_addr),
+      .line_ptr  (fetch_ptr),
       .ring_index(dring_index),
       .ring_tail (ctl.dring_tail),
       .go        (fetch_go),
@@ -175,22 +193,24 @@ module gw_desc
       .beat_data   (desc_data.data),
       .beat_err    (desc_data.err),
       .beat_resp   (desc_resp),
-      .beat_offset (offset),
+      .beat_offset (offset[15:0]),
       .header_done (header_done),
       .header_ok   (header_ok),
       .idle        (check_idle),
       .fault       (check_fault),
+      .fault_set   (check_fault_set),
       .fault_status(check_status),
       .fault_reason(check_reason),
       .fault_offset(check_offset),
       .fault_resp  (check_resp),
       .start_err   (start_err),
       .start_valid (start_valid),
-      .end_found   (end_found),
+      .end_seen    (end_seen),
       .end_irq     (end_irq),
       .entries     (entries),
       .real_rows   (real_rows),
       .count       (count),
+      .last_offset (last_offset),
       .layout      (cfg.layout),
       .field       (cfg.field),
       .encoding    (cfg.encoding),
@@ -203,45 +223,45 @@ module gw_desc
   );
 
   // Batch registers
-  ring_ptr_t         start_ptr;
-  ring_ptr_t         start_next;
-  ring_ptr_t         search_ptr;
-  logic              search_halt;
-  logic              abort_seen;
-  logic              active_q;
-  logic       [15:0] results;
+  ring_ptr_t        start_ptr;
+  ring_ptr_t        start_next;
+  ring_ptr_t        ptr_base;
+  ring_ptr_t        ptr_step;
+  ring_ptr_t        ptr_sum;
+  logic             search_halt;
+  logic             abort_seen;
+  logic             active_q;
+  logic      [15:0] results;
 
-  logic              err_set;
-  status_e           err_status;
-  malformed_e        err_reason;
-  logic       [15:0] err_offset;
-  logic       [ 1:0] err_resp;
-  addr_t             err_addr;
-  logic              err_from_desc;
-  ring_ptr_t         err_index;
-  addr_t             cpl_addr;
-  logic              cmd_valid;
-  logic              data_valid;
+  logic             err_set;
+  logic      [ 2:0] err_status;
+  logic      [ 3:0] err_reason;
+  logic      [15:0] err_offset;
+  logic      [ 1:0] err_resp;
+  addr_t            err_addr;
+  logic             err_from_desc;
+  ring_ptr_t        err_index;
+  addr_t            cpl_addr;
+  logic             cmd_valid;
+  logic             data_valid;
 
   // Run pass signals
-  logic              run_ready;
-  logic              run_first_step;
-  logic       [15:0] run_slot;
-  logic              dispatch_done;
-  logic              run_busy;
+  logic             run_ready;
+  logic             dispatch_done;
+  logic             run_busy;
 
   // Errors of a running batch, where a read or write error beats an abort
-  logic              run_phase;
-  logic              desc_fault;
-  logic              run_fault;
-  logic              run_abort;
-  logic              finish;
-  logic              all_empty;
-  logic              ends_armed;
+  logic             run_phase;
+  logic             desc_fault;
+  logic             run_fault;
+  logic             run_abort;
+  logic             finish;
+  logic             all_empty;
+  logic             ends_armed;
 
   assign all_empty = &unit_empty;
   assign run_phase = state == StStart || state == StRun;
-  assign desc_fault = state == StRun && run_first_step && desc_data.valid && desc_data.err;
+  assign desc_fault = state == StRun && beat_fire && desc_data.err;
   assign run_fault = (run_phase && rd_err) || desc_fault || (state == StRun && wr_err);
   assign run_abort = run_phase && ctl.abort;
   assign finish = state == StRun && ends_armed && dispatch_done && trace_done && table_done
@@ -251,15 +271,14 @@ module gw_desc
   gw_desc_run u_run (
       .clk       (clk),
       .rst_n     (rst_n),
-      .start     (state == StStart),
       .run       (state == StRun),
       .hold      (run_fault || run_abort),
-      .entries   (entries[15:0]),
+      .offset    (offset[15:0]),
+      .last      (last_offset),
       .beat_valid(desc_data.valid),
       .beat_data (desc_data.data),
+      .beat_err  (desc_data.err),
       .beat_ready(run_ready),
-      .first_step(run_first_step),
-      .slot      (run_slot),
       .done      (dispatch_done),
       .busy      (run_busy),
       .msg_req   (msg_req),
@@ -275,14 +294,15 @@ module gw_desc
   assign posted = state == StPost && cpl.done && !cpl.err;
   assign post_failed = state == StPost && cpl.done && cpl.err;
   assign search_halted = state == StSearchEnd && fetch_idle && search_halt;
+  // The batch-end at count - 1 counts only if no earlier descriptor failed
+  assign end_found = end_seen && (!check_fault || err_offset == last_offset);
   assign skip_by_count = !err_set || end_found;
 
   always_comb begin
     case (state)
       StSetup: beat_ready = 1'b0;
       StRun:   beat_ready = run_ready;
-      // A request read from the held beat is still out
-      default: beat_ready = !run_busy;
+      default: beat_ready = 1'b1;
     endcase
   end
 
@@ -316,7 +336,8 @@ module gw_desc
 
   assign fetch_set_limit = state == StSetup && header_done && header_ok && !abort_seen;
   assign fetch_halt = state == StCheckEnd || state == StDrain || state == StSearchEnd
-                      || (state == StRun && (run_fault || run_abort));
+                      || (state == StRun && (run_fault || run_abort)) || state == StPrep
+                      || state == StAddr || state == StPost;
   assign check_clear = can_start;
 
   // Batch state machine
@@ -373,7 +394,7 @@ module gw_desc
         end
 
         StBody: begin
-          if (check_fault || ctl.abort || offset == count) begin
+          if (check_fault || ctl.abort || !body_open) begin
             state <= StCheckEnd;
           end
         end
@@ -431,7 +452,7 @@ module gw_desc
               cring_tail <= (cring_tail + ring_ptr_t'(1)) & cring_full;
               if (skip_by_count) begin
                 state <= StIdle;
-                head  <= (start_ptr + ring_ptr_t'(count)) & dring_full;
+                head  <= ptr_sum;
               end else if (start_err) begin
                 state <= StReread;
               end else begin
@@ -458,17 +479,14 @@ module gw_desc
             if (desc_data.err) begin
               state <= StSearchEnd;
               search_halt <= 1'b1;
-            end else if (beat_type == DescBatchStart) begin
+            end else if (beat_type == DescBatchStart || beat_type == DescBatchEnd) begin
               state <= StSearchEnd;
-              head  <= search_ptr;
-            end else if (beat_type == DescBatchEnd) begin
-              state <= StSearchEnd;
-              head  <= (search_ptr + ring_ptr_t'(1)) & dring_full;
+              head  <= ptr_sum;
             end
           end else if (fetch_starved && fetch_idle) begin
             state <= StSearchEnd;
             search_halt <= 1'b1;
-            head <= search_ptr;
+            head <= ptr_sum;
           end
         end
 
@@ -495,72 +513,105 @@ module gw_desc
     end
   end
 
-  // The slot of the faulting descriptor is needed in StAddr only, after
-  // start_ptr and err_offset have settled in StPrep
-  always_ff @(posedge clk) begin
-    err_index <= (start_ptr + ring_ptr_t'(err_offset)) & dring_index;
-  end
-
   // The head only moves off the batch-start once start_ptr is no longer read
   assign start_ptr  = head;
   assign start_next = (start_ptr + ring_ptr_t'(1)) & dring_full;
 
-  // Offset of the next check pass beat from the batch-start
+  // Offset from the batch-start of the next beat in the check pass, the run
+  // pass and the search. The run pass and the search start at 1.
+  logic offset_step;
+
+  assign offset_step = check_beat || (beat_fire && (state == StRun || state == StSearch));
+
   always_ff @(posedge clk) begin
     if (!rst_n || can_start) begin
       offset <= '0;
+    end else if (state == StStart || state == StPost) begin
+      offset <= ring_ptr_t'(1);
     end else begin
-      offset <= offset + 16'(check_beat);
+      offset <= offset + ring_ptr_t'(offset_step);
     end
   end
 
-  // One adder for both ring slots. The faulting descriptor's address is taken
-  // in StAddr, and the record address is used from StPost on.
+  // One adder moves ring pointers by an offset: the skip by count, the end
+  // of the search (one further past a batch-end) and the slot of the faulting
+  // descriptor, which is taken in StPrep for StAddr
+  always_comb begin
+    ptr_base = start_ptr;
+    ptr_step = ring_ptr_t'(err_offset);
+    if (state == StPost) begin
+      ptr_step = ring_ptr_t'(count);
+    end else if (state == StSearch) begin
+      ptr_step = offset;
+      if (beat_fire && beat_type == DescBatchEnd) begin
+        ptr_base = start_next;
+      end
+    end
+  end
+
+  assign ptr_sum = (ptr_base + ptr_step) & dring_full;
+
+  always_ff @(posedge clk) begin
+    err_index <= ptr_sum & dring_index;
+  end
+
+  // One adder for every ring slot address: the line reader's request, the
+  // faulting descriptor in StAddr and the record from StPost on. The line
+  // reader has no request out from StPrep to the posting.
   logic      [AddrW-1:5] slot_base;
   ring_ptr_t             slot_index;
-  addr_t                 slot_addr;
 
-  assign slot_base  = state == StAddr ? ctl.dring_base[AddrW-1:5] : ctl.cring_base[AddrW-1:5];
-  assign slot_index = state == StAddr ? err_index : cring_tail & cring_index;
-  assign slot_addr  = {slot_base + (AddrW - 5)'(slot_index), 5'd0};
+  always_comb begin
+    slot_base  = ctl.dring_base[AddrW-1:5];
+    slot_index = fetch_ptr & dring_index;
+    if (state == StAddr) begin
+      slot_index = err_index;
+    end else if (state == StPost) begin
+      slot_base  = ctl.cring_base[AddrW-1:5];
+      slot_index = cring_tail & cring_index;
+    end
+  end
+
+  assign slot_addr = {slot_base + (AddrW - 5)'(slot_index), 5'd0};
 
   // Pointers and the error record
   always_ff @(posedge clk) begin
     if (can_start) begin
-      err_status <= StatusOk;
-      err_reason <= MalNone;
+      err_status <= 3'(StatusOk);
+      err_reason <= 4'(MalNone);
       err_offset <= '0;
       err_resp <= '0;
       err_addr <= '0;
       err_from_desc <= 1'b0;
     end
 
-    if (state == StCheckEnd && fetch_idle && check_idle && check_fault) begin
-      err_status <= check_status;
-      err_reason <= check_reason;
+    if (check_fault_set) begin
+      err_status <= 3'(check_status);
+      err_reason <= 4'(check_reason);
       err_offset <= check_offset;
       err_resp <= check_resp;
       err_from_desc <= 1'b1;
-    end else if (state == StCheckEnd && fetch_idle && check_idle && (abort_seen || ctl.abort)) begin
-      err_status <= StatusAborted;
+    end else if (state == StCheckEnd && fetch_idle && check_idle && !check_fault
+                 && (abort_seen || ctl.abort)) begin
+      err_status <= 3'(StatusAborted);
     end
 
     if (run_phase && !finish) begin
       if (rd_err) begin
-        err_status <= StatusReadErr;
+        err_status <= 3'(StatusReadErr);
         err_resp   <= rd_err_resp;
         err_addr   <= rd_err_addr;
       end else if (desc_fault) begin
-        err_status <= StatusReadErr;
-        err_offset <= run_slot + 16'd1;
+        err_status <= 3'(StatusReadErr);
+        err_offset <= offset[15:0];
         err_resp <= desc_resp;
         err_from_desc <= 1'b1;
       end else if (state == StRun && wr_err) begin
-        err_status <= StatusWriteErr;
+        err_status <= 3'(StatusWriteErr);
         err_resp   <= wr_err_resp;
         err_addr   <= wr_err_addr;
       end else if (run_abort) begin
-        err_status <= StatusAborted;
+        err_status <= 3'(StatusAborted);
       end
     end
 
@@ -568,11 +619,6 @@ module gw_desc
       err_addr <= slot_addr;
     end
 
-    if (state == StPost) begin
-      search_ptr <= start_next;
-    end else if (state == StSearch && beat_fire) begin
-      search_ptr <= (search_ptr + ring_ptr_t'(1)) & dring_full;
-    end
   end
 
   // Results counted on the result source. The done levels of the previous
@@ -594,14 +640,14 @@ module gw_desc
 
   always_comb begin
     record = '0;
-    record.status = err_set ? err_status : StatusOk;
+    record.status = err_set ? 8'(err_status) : StatusOk;
     record.instance_id = 3'(INSTANCE_ID);
     record.tag = start_valid ? tag : '0;
     record.start_index = 16'(start_ptr & dring_index);
     record.real_rows = err_set ? '0 : real_rows;
     record.entries = entries;
     record.err_offset = err_offset;
-    record.err_reason = err_reason;
+    record.err_reason = 8'(err_reason);
     record.err_resp = err_resp;
     record.err_addr_lo = err_addr[31:0];
     record.err_addr_hi = err_addr[47:32];
@@ -644,8 +690,8 @@ module gw_desc
   assign ctl.ev_error = (posted && err_set) || post_failed;
   assign ctl.ev_halt = post_failed || search_halted;
   assign ctl.err_valid = (posted && err_set) || post_failed;
-  assign ctl.err_code = post_failed ? StatusCplWriteErr : err_status;
-  assign ctl.err_reason = post_failed ? MalNone : err_reason;
+  assign ctl.err_code = post_failed ? StatusCplWriteErr : status_e'(8'(err_status));
+  assign ctl.err_reason = post_failed ? MalNone : malformed_e'(8'(err_reason));
   assign ctl.err_index = post_failed ? '0 : err_offset;
   assign ctl.err_addr = post_failed ? cpl_addr : err_addr;
   assign ctl.cnt_batch = posted;

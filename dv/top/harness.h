@@ -87,10 +87,13 @@ struct Port {
 struct Timing {
   bool fixed = false;
   unsigned latency = 64;
-  unsigned min_latency = 1;
+  unsigned min_latency = 1;  // AR to first R beat
   unsigned max_latency = 120;
-  double ready = 0.75;  // chance that a slave ready is high in a cycle
-  double gap = 0.2;     // chance of an idle cycle before an R beat or a B
+  unsigned b_min_latency = 1;  // AW to B
+  unsigned b_max_latency = 120;
+  double ready = 0.75;    // chance that ARREADY is high in a cycle
+  double w_ready = 0.75;  // the same for AWREADY and WREADY
+  double gap = 0.2;       // chance of an idle cycle before an R beat or a B
 };
 
 struct Burst {
@@ -116,6 +119,8 @@ class ReadSlave {
   size_t outstanding() const { return bursts_.size(); }
   size_t max_outstanding = 0;
   uint64_t beats = 0;
+  // Observer of every AR handshake
+  std::function<void(const Burst&, uint64_t cycle)> watch_ar;
 
  private:
   Port& port_;
