@@ -3,9 +3,10 @@
 // padding rows are generated here: most of them go out first while the first
 // message is still being read and hashed, and up to TailPadRows are held back
 // until after the last real row so the end-of-batch count encoding runs behind
-// them. Every row gets its own write command, raised up to one row ahead of
-// its groups, and one adder steps the address. Column-major batches go
-// through the tile transposer in gw_tile_col, which shares the adder.
+// them. Every row gets its own write command, raised up to RowsAhead rows
+// ahead of its groups by a second row counter, and one adder steps the
+// address. Column-major batches go through the tile transposer in
+// gw_tile_col, which shares the adder.
 module gw_tile
   import gw_pkg::*;
 (
@@ -27,6 +28,8 @@ module gw_tile
   localparam int unsigned TailRowW = $clog2(TailPadRows + 1);
   localparam int unsigned SetupSteps = 6;
   localparam int unsigned SetupW = $clog2(SetupSteps);
+  localparam int unsigned RowsAhead = 15;
+  localparam int unsigned AheadW = $clog2(RowsAhead + 1);
 
   localparam logic [GroupIdxW-1:0] LastGroup = GroupIdxW'(RowGroups - 1);
   localparam logic [31:0] RowBeats = RowGroups;
@@ -64,13 +67,17 @@ module gw_tile
   logic       [    SetupW-1:0] setup_step;
   rows_t                       setup_rows;
 
-  // Row-major emission and commands
-  logic       [           1:0] rows_commanded;
+  // Row-major commands
+  row_state_e                  cmd_state;
+  rows_t                       cmd_rows_left;
+  rows_t                       cmd_rows_next;
+  logic                        cmd_phase_end;
+  logic       [    AheadW-1:0] rows_ahead;
   logic                        row_raise;
   logic                        row_to_base;
   logic                        row_first;
-  logic                        head_ended;
-  logic                        last_phase;
+
+  // Row-major emission
   logic                        row_valid;
   logic                        row_emit;
   logic                        row_end;
@@ -120,23 +127,18 @@ module gw_tile
   assign phase_end = rows_next == (state == RowHead ? rows_t'(tail_rows) : '0);
   assign last_group = group_count == LastGroup;
 
-  // Commands run at most one row ahead of the groups, so a row's command
-  // is taken before its first group reaches the writer. A row goes out only
-  // once its command has been raised. The next row's command is raised as
-  // soon as the one before has been taken, unless the current row is the
-  // batch's last.
-  assign last_phase = state == RowTail || state == RowReal && tail_rows == '0;
-  assign row_raise = (state == RowHead || state == RowReal || state == RowTail) && !row_cmd_valid
-                  && (rows_commanded == 2'd0
-                      || rows_commanded == 2'd1 && !(phase_end && last_phase));
-  assign row_valid = rows_commanded != 2'd0 && (state == RowHead || state == RowTail
-                                             || state == RowReal && rows_in.valid);
+  // Commands walk the same ranges as the rows, on their own counter, and
+  // run up to RowsAhead rows ahead of the groups. That is more rows than
+  // 32 bursts cover, so the writer's outstanding limit is what holds the
+  // trace AWs back. A row goes out only once its command has been raised.
+  assign cmd_rows_next = cmd_rows_left - 1'b1;
+  assign cmd_phase_end = cmd_rows_next == (cmd_state == RowHead ? rows_t'(tail_rows) : '0);
+  assign row_raise = (cmd_state == RowHead || cmd_state == RowReal || cmd_state == RowTail)
+                  && !row_cmd_valid && rows_ahead != AheadW'(RowsAhead);
+  assign row_valid = rows_ahead != '0 && (state == RowHead || state == RowTail
+                                       || state == RowReal && rows_in.valid);
   assign row_emit = row_valid && cells_out.ready;
   assign row_end = row_emit && last_group;
-
-  // The first row after the head starts at the trace base, which is also
-  // the tail start when there are no real rows
-  assign row_to_base = rows_commanded == 2'd0 ? head_ended : state == RowHead && phase_end;
 
   // Sequencing
   always_ff @(posedge clk) begin
@@ -145,9 +147,8 @@ module gw_tile
       group_count    <= '0;
       setup_step     <= '0;
       row_cmd_valid  <= 1'b0;
-      rows_commanded <= '0;
+      rows_ahead     <= '0;
       row_first      <= 1'b0;
-      head_ended     <= 1'b0;
       row_trace_done <= 1'b0;
     end else begin
       if (cfg.start) begin
@@ -176,14 +177,10 @@ module gw_tile
           if (row_emit) begin
             group_count <= last_group ? '0 : group_count + 1'b1;
           end
-          rows_commanded <= rows_commanded + 2'(row_raise) - 2'(row_end);
+          rows_ahead <= rows_ahead + AheadW'(row_raise) - AheadW'(row_end);
           if (row_raise) begin
             row_cmd_valid <= 1'b1;
             row_first     <= 1'b0;
-            head_ended    <= 1'b0;
-          end
-          if (row_end && phase_end && state == RowHead && !row_raise && rows_commanded == 2'd1) begin
-            head_ended <= 1'b1;
           end
           if (row_end && phase_end) begin
             case (state)
@@ -206,6 +203,48 @@ module gw_tile
 
       if (row_cmd_valid && cmd.cmd_ready) begin
         row_cmd_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Command ranges. They start with the row ranges and stop after the last
+  // tail row. The first command after the head goes to the trace base,
+  // which is also the tail start when there are no real rows.
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.stop) begin
+      cmd_state   <= RowIdle;
+      row_to_base <= 1'b0;
+    end else if (state == RowSetup) begin
+      row_to_base <= 1'b0;
+      if (!has_head) begin
+        cmd_state <= has_real ? RowReal : RowTail;
+      end else if (setup_step == SetupW'(SetupSteps - 1)) begin
+        cmd_state <= RowHead;
+      end
+    end else if (row_raise) begin
+      row_to_base <= cmd_state == RowHead && cmd_phase_end;
+      if (cmd_phase_end) begin
+        case (cmd_state)
+          RowHead: cmd_state <= has_real ? RowReal : RowTail;
+          RowReal: cmd_state <= tail_rows != '0 ? RowTail : RowIdle;
+          default: cmd_state <= RowIdle;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == RowIdle && cfg.start) begin
+      cmd_rows_left <= pad_rows;
+    end else if (state == RowSetup && !has_head && has_real) begin
+      cmd_rows_left <= cfg.real_rows;
+    end else if (row_raise) begin
+      if (!cmd_phase_end || cmd_state == RowHead && !has_real) begin
+        cmd_rows_left <= cmd_rows_next;
+      end else if (cmd_state == RowHead) begin
+        cmd_rows_left <= cfg.real_rows;
+      end else begin
+        cmd_rows_left <= rows_t'(tail_rows);
       end
     end
   end
@@ -274,7 +313,7 @@ module gw_tile
   // Outputs. Zero rows come out of the AND-OR select with no source enabled.
   assign rows_in.ready = cfg.stop || (col_layout ? col_in_ready
                                                  : state == RowReal
-                                                   && rows_commanded != 2'd0
+                                                   && rows_ahead != '0
                                                    && cells_out.ready);
 
   assign cells_out.valid = !cfg.stop && (row_valid || col_valid);

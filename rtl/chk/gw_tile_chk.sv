@@ -1,5 +1,6 @@
-// Assertions on gw_tile: handshakes, batch stop, tile buffer ownership, and the
-// group and command counts of the column-major path
+// Assertions on gw_tile: handshakes, batch stop, tile buffer ownership, the
+// group and command counts of the column-major path, and the row command
+// order and lookahead of the row-major path
 module gw_tile_chk
   import gw_pkg::*;
 (
@@ -12,6 +13,7 @@ module gw_tile_chk
     input rows_t height,
     input rows_t real_rows,
     input logic [31:0] col_stride,
+    input addr_t trace_base,
 
     input logic                    in_valid,
     input logic                    in_ready,
@@ -27,6 +29,9 @@ module gw_tile_chk
     input logic   [          31:0] cmd_beats,
     input logic                    trace_done,
     input logic                    empty,
+
+    // Row-major internals
+    input logic [3:0] rows_ahead,
 
     // Column-major internals
     input logic [          1:0] full,
@@ -60,6 +65,11 @@ module gw_tile_chk
   longint unsigned        tiles;
   longint unsigned        all_tiles;
   logic            [ 2:0] real_commanded;
+  longint unsigned        out_rows;
+  longint unsigned        head_rows;
+  longint unsigned        tail_rows;
+  longint unsigned        row_position;
+  addr_t                  row_addr;
 
   assign cmd_take = cmd_valid && cmd_ready;
   assign out_take = out_valid && out_ready;
@@ -79,6 +89,7 @@ module gw_tile_chk
       cmd_count  <= 0;
       cmd_total  <= 0;
       out_total  <= 0;
+      out_rows   <= 0;
       done_prev  <= 1'b0;
     end else begin
       done_prev <= trace_done;
@@ -89,6 +100,7 @@ module gw_tile_chk
       end
       if (out_take) begin
         out_total <= out_total + (wide ? 2 : 1);
+        out_rows  <= out_rows + longint'(out_row_end);
       end
     end
   end
@@ -100,6 +112,19 @@ module gw_tile_chk
         phase_beats <= cmd_beats;
       end
     end
+  end
+
+  // Model of the row-major command order: head padding rows at the top of
+  // the trace, then the real rows from the base, then the tail padding rows
+  always_comb begin
+    tail_rows = longint'(height) - longint'(real_rows);
+    if (tail_rows > longint'(TailPadRows)) begin
+      tail_rows = longint'(TailPadRows);
+    end
+    head_rows = longint'(height) - longint'(real_rows) - tail_rows;
+    row_position = cmd_count < head_rows ? longint'(real_rows) + tail_rows + cmd_count
+                                         : cmd_count - head_rows;
+    row_addr = trace_base + addr_t'(row_position * longint'(RowGroups) * (wide ? 64 : 32));
   end
 
   // Handshakes
@@ -164,6 +189,21 @@ module gw_tile_chk
   assert property (@(posedge clk) disable iff (!rst_n || stop)
     !col_layout && trace_done && !done_prev |-> cmd_count == longint'(height));
 
+  a_row_cmd_addr :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    !col_layout && cmd_take |-> cmd_addr == row_addr
+                                && cmd_beats == (wide ? 2 : 1) * RowGroups);
+
+  // Rows raised ahead are exactly the commands raised less the rows sent,
+  // and a row goes out only once its command is raised
+  a_rows_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n || stop || start)
+    !col_layout |-> longint'(rows_ahead) == cmd_count + longint'(cmd_valid) - out_rows);
+
+  a_row_commanded :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    !col_layout && out_valid |-> rows_ahead != '0);
+
   // Buffer ownership: the fill writes only a free buffer and the drain reads
   // only a full one, so the one-port banks never see both in a cycle
   a_fill_owns :
@@ -213,6 +253,7 @@ bind gw_tile gw_tile_chk u_gw_tile_chk (
     .height         (cfg.height),
     .real_rows      (cfg.real_rows),
     .col_stride     (cfg.col_stride),
+    .trace_base     (cfg.trace_base),
     .in_valid       (rows_in.valid),
     .in_ready       (rows_in.ready),
     .in_row_end     (rows_in.row_end),
@@ -227,6 +268,7 @@ bind gw_tile gw_tile_chk u_gw_tile_chk (
     .cmd_beats      (cmd.cmd_beats),
     .trace_done     (trace_done),
     .empty          (empty),
+    .rows_ahead     (rows_ahead),
     .full           (u_col.full),
     .fill_take      (u_col.fill_take),
     .fill_write     (u_col.fill_write),
