@@ -157,6 +157,13 @@ void test_accept(Harness& h) {
     fail("test setup: reads outstanding never reached the target", g_args.get("batch"), g_args.get("reads"),
          std::to_string(reads));
   }
+  // +writes=N: the same for write bursts
+  const size_t writes = h.writer(0).max_outstanding;
+  std::printf("at most %zu write bursts outstanding\n", writes);
+  if (g_args.has("writes") && writes < g_args.num("writes", 0)) {
+    fail("test setup: write bursts outstanding never reached the target", g_args.get("batch"),
+         g_args.get("writes"), std::to_string(writes));
+  }
   h.pass(std::to_string(batches.size()) + " batches, " + std::to_string(messages) + " messages");
 }
 
