@@ -213,6 +213,11 @@ test                                   case
                                        backs up while the run pass reads descriptor lines. The test
                                        fails unless descriptor lines are read between the message reads
                                        of a batch.
+``top_write_outstanding``,             Two messages of up to 1,800 bytes in row-major BabyBear and
+``top_write_outstanding_goldilocks``   Goldilocks, with B 100 to 120 cycles after AW. That is too soon
+                                       for B latency alone to keep 32 bursts outstanding, so the test
+                                       fails unless the trace AWs run ahead of their data up to the
+                                       writer's limit. The test prints the most bursts outstanding.
 =====================================  ===============================================================
 
 Error injection

@@ -273,6 +273,24 @@ struct EntryJoins {
     }
     return joins;
   }
+  // Entries whose row 0 AW went out ahead of the AW of the previous entry's
+  // result slot
+  unsigned rows_ahead_of_digest(const Batch& b) const {
+    const uint64_t row_bytes = uint64_t{kCells} * cell_bytes(b.config.field);
+    auto find = [this](uint64_t addr) {
+      for (size_t k = 0; k < bursts.size(); k++) {
+        if (bursts[k].first == addr) return k;
+      }
+      return bursts.size();
+    };
+    unsigned ahead = 0;
+    for (size_t m = 1; m < b.entries.size(); m++) {
+      const size_t row = find(b.config.trace_base + b.entries[m].first_block * kBlockRows * row_bytes);
+      const size_t slot = find(b.config.result_base + 32ull * (m - 1));
+      ahead += row < slot && slot < bursts.size();
+    }
+    return ahead;
+  }
 };
 
 // Back-to-back short messages and continuations right after messages, in
@@ -316,6 +334,8 @@ void test_digest_wait(Harness& h) {
     if (b.status != kStatusOk) fail("batch ended with an error", host.done[k].stimulus, "status 0", b.describe());
     const unsigned n = joins.count(b);
     std::printf("batch %zu: %u bursts carry the end of one entry and row 0 of the next\n", k, n);
+    std::printf("batch %zu: %u entries have their row 0 AW ahead of the previous digest AW\n", k,
+                joins.rows_ahead_of_digest(b));
     total += n;
   }
   const size_t outstanding = h.writer(0).max_outstanding;
