@@ -130,7 +130,10 @@ module gw_tile
   // Commands walk the same ranges as the rows, on their own counter, and
   // run up to RowsAhead rows ahead of the groups. That is more rows than
   // 32 bursts cover, so the writer's outstanding limit is what holds the
-  // trace AWs back. A row goes out only once its command has been raised.
+  // trace AWs back. Only an issued AW takes a place in the W order, and
+  // those stay within 32 bursts (under 11 rows) of the data, far short of
+  // the 65 rows after which gw_round waits for a digest to leave its buffer.
+  // A row goes out only once its command has been raised.
   assign cmd_rows_next = cmd_rows_left - 1'b1;
   assign cmd_phase_end = cmd_rows_next == (cmd_state == RowHead ? rows_t'(tail_rows) : '0);
   assign row_raise = (cmd_state == RowHead || cmd_state == RowReal || cmd_state == RowTail)
