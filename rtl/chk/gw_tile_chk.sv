@@ -1,5 +1,6 @@
-// Assertions on gw_tile: handshakes, batch stop, tile buffer ownership, and the
-// group and command counts of the column-major path
+// Assertions on gw_tile: handshakes, batch stop, tile buffer ownership, the
+// group and command counts of the column-major path, and the row command
+// order and lookahead of the row-major path
 module gw_tile_chk
   import gw_pkg::*;
 (
@@ -12,6 +13,7 @@ module gw_tile_chk
     input rows_t height,
     input rows_t real_rows,
     input logic [31:0] col_stride,
+    input addr_t trace_base,
 
     input logic                    in_valid,
     input logic                    in_ready,
@@ -28,16 +30,21 @@ module gw_tile_chk
     input logic                    trace_done,
     input logic                    empty,
 
+    // Row-major internals
+    input logic [3:0] rows_ahead,
+
     // Column-major internals
-    input logic [           1:0] full,
-    input logic                  fill_take,
-    input logic                  fill_write,
-    input logic                  fill_buffer,
-    input logic [ GroupIdxW-1:0] fill_group,
-    input logic [GroupCells-1:0] read_ce,
-    input logic                  read_buffer,
-    input logic [           1:0] tiles_ready,
-    input logic [           1:0] tiles_commanded
+    input logic [          1:0] full,
+    input logic                 fill_take,
+    input logic                 fill_write,
+    input logic                 fill_buffer,
+    input logic [GroupIdxW-1:0] fill_group,
+    input logic                 read_on,
+    input logic                 read_buffer,
+    input logic [          1:0] tiles_ready,
+    input logic [          1:0] tiles_commanded,
+    input logic [          1:0] queue_pad,
+    input logic                 queue_head
 );
 
   localparam int unsigned Columns = RowCells;
@@ -56,14 +63,23 @@ module gw_tile_chk
   longint unsigned        out_total;
   longint unsigned        phases;
   longint unsigned        tiles;
+  longint unsigned        all_tiles;
+  logic            [ 2:0] real_commanded;
+  longint unsigned        out_rows;
+  longint unsigned        head_rows;
+  longint unsigned        tail_rows;
+  longint unsigned        row_position;
+  addr_t                  row_addr;
 
   assign cmd_take = cmd_valid && cmd_ready;
   assign out_take = out_valid && out_ready;
 
-  // Model of the phase count: the padding-only rows, then one phase a tile
+  // Model of the phase count: one phase a real tile, and one for every two
+  // padding-only tiles
   always_comb begin
-    tiles  = (longint'(real_rows) + TileRows - 1) >> TileRowLog;
-    phases = tiles + ((longint'(height) > tiles << TileRowLog) ? 1 : 0);
+    tiles     = (longint'(real_rows) + TileRows - 1) >> TileRowLog;
+    all_tiles = (longint'(height) + TileRows - 1) >> TileRowLog;
+    phases    = tiles + (all_tiles - tiles + 1) / 2;
   end
 
   // Beats and commands since start
@@ -73,6 +89,7 @@ module gw_tile_chk
       cmd_count  <= 0;
       cmd_total  <= 0;
       out_total  <= 0;
+      out_rows   <= 0;
       done_prev  <= 1'b0;
     end else begin
       done_prev <= trace_done;
@@ -83,6 +100,7 @@ module gw_tile_chk
       end
       if (out_take) begin
         out_total <= out_total + (wide ? 2 : 1);
+        out_rows  <= out_rows + longint'(out_row_end);
       end
     end
   end
@@ -94,6 +112,19 @@ module gw_tile_chk
         phase_beats <= cmd_beats;
       end
     end
+  end
+
+  // Model of the row-major command order: head padding rows at the top of
+  // the trace, then the real rows from the base, then the tail padding rows
+  always_comb begin
+    tail_rows = longint'(height) - longint'(real_rows);
+    if (tail_rows > longint'(TailPadRows)) begin
+      tail_rows = longint'(TailPadRows);
+    end
+    head_rows = longint'(height) - longint'(real_rows) - tail_rows;
+    row_position = cmd_count < head_rows ? longint'(real_rows) + tail_rows + cmd_count
+                                         : cmd_count - head_rows;
+    row_addr = trace_base + addr_t'(row_position * longint'(RowGroups) * (wide ? 64 : 32));
   end
 
   // Handshakes
@@ -129,7 +160,7 @@ module gw_tile_chk
   a_stop_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) stop && $past(
       stop
-  ) |-> !out_valid && !cmd_valid && !fill_write && read_ce == '0);
+  ) |-> !out_valid && !cmd_valid && !fill_write && !read_on);
 
   a_empty :
   assert property (@(posedge clk) disable iff (!rst_n) empty |-> !out_valid && !cmd_valid);
@@ -153,23 +184,50 @@ module gw_tile_chk
   assert property (@(posedge clk) disable iff (!rst_n || stop)
     col_layout && trace_done && !done_prev |-> cmd_count == phases * Columns && cmd_column == 0);
 
+  // One command per row in row-major layout
+  a_row_cmd_count :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    !col_layout && trace_done && !done_prev |-> cmd_count == longint'(height));
+
+  a_row_cmd_addr :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    !col_layout && cmd_take |-> cmd_addr == row_addr
+                                && cmd_beats == (wide ? 2 : 1) * RowGroups);
+
+  // Rows raised ahead are exactly the commands raised less the rows sent,
+  // and a row goes out only once its command is raised
+  a_rows_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n || stop || start)
+    !col_layout |-> longint'(rows_ahead) == cmd_count + longint'(cmd_valid) - out_rows);
+
+  a_row_commanded :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    !col_layout && out_valid |-> rows_ahead != '0);
+
   // Buffer ownership: the fill writes only a free buffer and the drain reads
   // only a full one, so the one-port banks never see both in a cycle
   a_fill_owns :
   assert property (@(posedge clk) disable iff (!rst_n) fill_write |-> !full[fill_buffer]);
 
   a_drain_owns :
-  assert property (@(posedge clk) disable iff (!rst_n) read_ce != '0 |-> full[read_buffer]);
+  assert property (@(posedge clk) disable iff (!rst_n) read_on |-> full[read_buffer]);
 
   a_one_port :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(fill_write && read_ce != '0 && fill_buffer == read_buffer));
+    !(fill_write && read_on && fill_buffer == read_buffer));
 
-  // Filled tiles wait for their commands, and commanded tiles for the drain,
-  // in the two buffers between them
+  // Filled tiles wait for their commands, and commanded real tiles for the
+  // drain, in the two buffers between them. Padding-only tiles hold no
+  // buffer.
+  assign real_commanded = 3'(tiles_commanded != '0 && !queue_pad[queue_head])
+                        + 3'(tiles_commanded == 2'd2 && !queue_pad[!queue_head]);
+
   a_tiles_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    3'(tiles_ready) + 3'(tiles_commanded) <= 3'(full[0]) + 3'(full[1]));
+    3'(tiles_ready) + real_commanded <= 3'(full[0]) + 3'(full[1]));
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) tiles_commanded <= 2'd2);
 
   // Row groups
   a_row_groups :
@@ -195,6 +253,7 @@ bind gw_tile gw_tile_chk u_gw_tile_chk (
     .height         (cfg.height),
     .real_rows      (cfg.real_rows),
     .col_stride     (cfg.col_stride),
+    .trace_base     (cfg.trace_base),
     .in_valid       (rows_in.valid),
     .in_ready       (rows_in.ready),
     .in_row_end     (rows_in.row_end),
@@ -209,13 +268,16 @@ bind gw_tile gw_tile_chk u_gw_tile_chk (
     .cmd_beats      (cmd.cmd_beats),
     .trace_done     (trace_done),
     .empty          (empty),
+    .rows_ahead     (rows_ahead),
     .full           (u_col.full),
     .fill_take      (u_col.fill_take),
     .fill_write     (u_col.fill_write),
     .fill_buffer    (u_col.fill_buffer),
     .fill_group     (u_col.fill_group),
-    .read_ce        (u_col.read_ce),
+    .read_on        (u_col.read_on),
     .read_buffer    (u_col.read_buffer),
     .tiles_ready    (u_col.tiles_ready),
-    .tiles_commanded(u_col.tiles_commanded)
+    .tiles_commanded(u_col.tiles_commanded),
+    .queue_pad      (u_col.queue_pad),
+    .queue_head     (u_col.queue_head)
 );
