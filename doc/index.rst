@@ -167,8 +167,11 @@ Memories
 
 All memories are built through the project's RAM wrappers (``gw_ram_sp``,
 ``gw_ram_1r1w``), which place one of the ASAP7 platform macros for any array
-above 4,096 bits. A smaller array can ask for a macro too, which gw_wdma does
-for its two burst queues to save flops. No memory is reset.
+above 4,096 bits. A smaller array can ask for a macro too, to save the
+flops and the enable multiplexers that the library would otherwise need.
+gw_wdma does so for its two burst queues, and the hash core for its state,
+its schedule window and its two one-entry 256-bit buffers. No memory is
+reset.
 
 ==============  ========================================  =========  ===============
 memory          shape                                     unit       size
@@ -178,6 +181,12 @@ counter banks   8 banks of 128 x 64 bit, 1R1W             gw_mult    8 KiB
 tile buffers    2 buffers of 8 banks, each 2 one-port     gw_tile    32 KiB
                 macros of 128 x 64 bit
 burst queues    2 queues of 32 x 46 bit, 1R1W             gw_wdma    368 bytes
+state slices    8 register files of 32 x 46 bit, 1R1W,    gw_round   1,472 bytes
+                one state word each
+H_out and       2 one-entry buffers of 64 x 256 bit, one  gw_round   4 KiB
+result          port
+schedule        32 x 46 bit, 1R1W                         gw_sched   184 bytes
+window
 ==============  ========================================  =========  ===============
 
 A tile buffer holds 16 rows of 392 cells, so the two need 24.5 KiB of cells.
@@ -199,16 +208,18 @@ given in Performance.
 ========================  ================================================
 budget                    plan
 ========================  ================================================
-standard cells            Under 50,000 per instance: regs 2.5k, desc 3k,
-                          rdma 3.5k, pad 1.5k, sched 1.6k, round 3k,
-                          decomp 4.3k, mult 7.5k, fenc 12k, tile 3k,
-                          wdma 4k, top 1k. About 47k in all. We count a
-                          full adder as 3 cells, a 32-bit carry-propagate
-                          adder as about 250 and a register bit loaded
-                          under an enable as 2, since the library has no
-                          enable flop.
-SRAM macros               At most 64 KiB: tile buffers 32 KiB at most,
-                          counters 8 KiB, read buffer 2 KiB.
+standard cells            Under 50,000 per instance in the flat
+                          synthesis. Unit targets: regs 2k, desc 4k,
+                          rdma 3k, pad 1.3k, sched 1.8k, round 4k,
+                          decomp 4.3k, mult 8.5k, fenc 9.9k, tile 4.5k,
+                          wdma 4k. About 47k in all. We count a full adder
+                          as 3 cells, a 32-bit carry-propagate adder as
+                          about 250 and a register bit loaded under an
+                          enable as 3, since the library has no enable
+                          flop.
+SRAM macros               At most 64 KiB: tile buffers 32 KiB, counters
+                          8 KiB, hash core about 5.6 KiB, read buffer
+                          2 KiB, burst queues 368 bytes.
 row-major W occupancy     One beat a cycle from the producer, 16-beat
                           bursts, 32 bursts in flight against a 64-cycle B.
 column-major W occupancy  Two-beat bursts, 32 in flight against about 66
@@ -247,6 +258,26 @@ A row is 49 groups.                The plan left the width open (up to 64
 One table entry takes at most 72   The plan bounded it at 480. The trace
 hits in one row.                   layout gives 72, so every count fits in
                                    29 bits and the plan's bound still holds.
+The tile banks are not skewed.     A bank word holds a whole row group (two
+Row r of a tile goes to bank       128 x 64 macros), so a row group is one
+r mod 8.                           write and 8 rows of one column are one
+                                   read of every bank. Neither side rotates
+                                   lanes, which saves the plan's rotators.
+The hash core keeps its state in   A loaded register bit costs three cells
+register-file macros, one word     here. A round writes the whole new state
+per macro, where the plan had      at the other of two addresses, so the
+flops.                             working and chaining registers are gone.
+                                   The macros take more silicon than the
+                                   flops they replace, and the cell count
+                                   is the binding figure.
+Message read bursts are at most    Every R beat is written into the read
+7 beats. Descriptor bursts stay    buffer, and the 56 message slots must hold
+at 8.                              8 reserved bursts so that 8 reads can be
+                                   outstanding.
+Row-major trace commands cover     Row commands are counted in rows and run
+one row each, raised up to 15      ahead of the data, so no beat product is
+rows ahead of the data.            formed. A 49-beat row is cut into bursts
+                                   of mostly 16, 16, 16 and 1 beats.
 =================================  ==========================================
 
 The DR numbers refer to Design review.
