@@ -194,8 +194,8 @@ module gw_rdma
   assign msg_fits  = ({1'b0, msg_reserved} + 7'(msg_burst_beats)) <= 7'(MsgSlots);
 
   // AR arbitration, one burst at a time, turns alternate when both can go.
-  // A granted burst is shown on AR straight from its source, which holds it
-  // until the handshake.
+  // The granted burst is registered for AR, so the descriptor address adder
+  // and the page step behind it never reach the port.
   logic desc_turn;
   logic can_issue;
   logic desc_ok;
@@ -231,16 +231,21 @@ module gw_rdma
     end
   end
 
+  logic [BeatAddrW-1:0] ar_beat_addr;
+  logic [     LenW-1:0] ar_len;
+
   always_ff @(posedge clk) begin
     if (issue) begin
-      ar_dest <= msg_take ? RdDestPad : RdDestDesc;
+      ar_dest      <= msg_take ? RdDestPad : RdDestDesc;
+      ar_beat_addr <= msg_take ? msg_burst_addr : desc_burst_addr;
+      ar_len       <= msg_take ? msg_burst_len : desc_burst_len;
     end
   end
 
   // Outputs are held low while in reset, since the reset is synchronous.
   assign m_axi_arvalid = ar_pending && rst_n;
-  assign m_axi_araddr  = (ar_dest == RdDestDesc) ? {desc_burst_addr, 5'b0} : {msg_burst_addr, 5'b0};
-  assign m_axi_arlen   = {5'b0, (ar_dest == RdDestDesc) ? desc_burst_len : msg_burst_len};
+  assign m_axi_araddr  = {ar_beat_addr, 5'b0};
+  assign m_axi_arlen   = {5'b0, ar_len};
   assign m_axi_arsize  = 3'b101;
   assign m_axi_arburst = 2'b01;
   assign m_axi_arcache = 4'b0011;
@@ -480,23 +485,31 @@ module gw_rdma
 
   // Read errors of message beats, reported as they arrive. The beat address
   // follows the written beats, and the response and address are only valid
-  // while rd_err is high.
+  // while rd_err is high. RVALID only sets the step flop, and the address
+  // takes the step a cycle later, in the cycle rd_err reports the beat, so
+  // no carry chain hangs off the input port.
   logic [BeatAddrW-1:0] r_beat_addr;
+  logic [BeatAddrW-1:0] r_beat_now;
+  logic                 r_step;
   logic                 r_fresh;
+
+  assign r_beat_now = r_beat_addr + BeatAddrW'(r_step);
 
   always_ff @(posedge clk) begin
     if (msg_load) begin
       r_beat_addr <= msg_req.addr[AddrW-1:5];
-    end else if (msg_write && !r_fresh) begin
-      r_beat_addr <= r_beat_addr + 1'b1;
+    end else begin
+      r_beat_addr <= r_beat_now;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      r_step  <= 1'b0;
       r_fresh <= 1'b0;
       rd_err  <= 1'b0;
     end else begin
+      r_step <= msg_write && !r_fresh;
       if (msg_load) begin
         r_fresh <= 1'b1;
       end else if (msg_write) begin
@@ -510,7 +523,7 @@ module gw_rdma
     rd_err_resp <= m_axi_rresp;
   end
 
-  assign rd_err_addr = {r_beat_addr, 5'b0};
+  assign rd_err_addr = {r_beat_now, 5'b0};
 
   assign empty = msg_idle && !desc_second && desc_info_count == '0 && !ar_pending
                  && outstanding == '0 && desc_stored == '0 && msg_stored == '0 && align_idle;
