@@ -248,6 +248,30 @@ void test_back_to_back(Harness& h) {
   h.pass("2 batches");
 }
 
+// A second doorbell lands while the first batch's descriptor line is still
+// being read: the fetch must finish its line and the second batch must run
+// after the first, both checked in full.
+void test_doorbell_in_fetch(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  const uint64_t start = h.cycle;
+  host.post(s.build(spec_of({message(55), message(200)})));
+  host.doorbell();
+  h.run(4);
+  host.post(s.build(spec_of({message(64), message(3)})));
+  const uint64_t limit = budget(host);
+  h.watchdog = h.cycle + limit + 10000;
+  host.doorbell();
+  if (host.doorbell_cycle - start > 40) {
+    fail("test setup: second doorbell too late for the first fetch", "", "within 40 cycles",
+         std::to_string(host.doorbell_cycle - start));
+  }
+  host.drain(limit);
+  check_counters(h);
+  h.pass("2 batches");
+}
+
 // Moves a batch's trace to a fresh 4 KiB aligned region, so that 16-beat
 // bursts fall on 512-byte boundaries of the trace
 void trace_on_page(Stimulus& s, std::vector<Desc>& descs, BatchConfig& config) {
@@ -2056,6 +2080,7 @@ const std::map<std::string, Test> kTests = {
     {"continuation", {test_continuation, 1}},
     {"empty", {test_empty, 1}},
     {"back_to_back", {test_back_to_back, 1}},
+    {"doorbell_in_fetch", {test_doorbell_in_fetch, 1}},
     {"latency", {test_latency, 1}},
     {"first_cycle", {test_first_cycle, 1}},
     {"reset_mid", {test_reset_mid, 1}},
