@@ -194,6 +194,8 @@ test                                   case
                                        in other fields (also ``top_abort_outstanding_field``).
 ``top_empty``                          A batch with no entries.
 ``top_back_to_back``                   Two batches posted with one doorbell.
+``top_doorbell_in_fetch``              A second doorbell four cycles after the first, while the
+                                       first batch's descriptor line is still being read.
 ``top_first_cycle``                    A register access in the first cycle after reset.
 ``top_reset_mid``                      A reset in mid-traffic, with the memory model's port reset
                                        alongside, then a good batch.
