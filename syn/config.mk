@@ -41,6 +41,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.50
+# Hold is repaired to 20 ps above zero. The macros demand 50 ps of hold and
+# their clock pins see extra tree latency, and a repair that stops at zero
+# can tip negative once detailed-route parasitics are extracted.
+export HOLD_SLACK_MARGIN = 20
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 

@@ -16,7 +16,7 @@ The specification is in `doc/` (reStructuredText), starting at
  s_axil ──► gw_regs ◄──► gw_desc ──────────── completion record ──────────┐
  irq ◄────┘               │ ▲  │ jobs                                      │
                  requests │ │  ▼                                           │
- m_axi_ar/r ◄──────────► gw_rdma ──bytes──► gw_pad ──words──► gw_sched    │
+ m_axi_ar/r ◄──────────► gw_rdma ──words──► gw_pad ──words──► gw_sched    │
                                                                  │        │
                                                                  ▼        │
                                                              gw_round ────┤ digests
@@ -77,6 +77,9 @@ make lint elab test coverage mutants formal
   lookup count in gw_mult, and in gw_wdma done never before the last B and
   exactly the announced W beats for each accepted AW. Both close by
   k-induction, not as bounded runs.
+- `make test-top_long` runs the acceptance test over its full range (1 to
+  200 messages of 0 to 4 KiB, ten fixed seeds across the encodings,
+  layouts and fields). It takes well over an hour and stays outside CI.
 - `make synth`, `make sta`, `make pnr` and `make gate` run the OpenROAD flow
   on ASAP7 and the gate-level checks. They are not part of CI (see below).
 
@@ -129,61 +132,101 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| latency, 55-byte message, 128-row batch, row-major BabyBear canonical | write beats + 300 = 6,677 cycles | 6,475 | `make test` (`top_latency`) |
-| the same, BabyBear Montgomery | 6,677 | 6,475 | `make test` (`top_latency_mont`) |
-| the same, KoalaBear Montgomery | 6,677 | 6,475 | `make test` (`top_latency_koalabear`) |
-| the same, column-major BabyBear | 6,677 | 6,551 | `make test` (`top_latency_col`) |
-| the same, Goldilocks | 13,052 | 12,850 | `make test` (`top_latency_goldilocks`) |
-| W occupancy, 64 KiB message, row-major | at least 90% | 99.99% | `make test` (`top_occupancy_row`) |
+| latency, 55-byte message, 128-row batch, row-major BabyBear canonical | write beats + 300 = 6,677 cycles | 6,493 | `make test` (`top_latency`) |
+| the same, BabyBear Montgomery | 6,677 | 6,495 | `make test` (`top_latency_mont`) |
+| the same, KoalaBear Montgomery | 6,677 | 6,496 | `make test` (`top_latency_koalabear`) |
+| the same, column-major BabyBear | 6,677 | 6,560 | `make test` (`top_latency_col`) |
+| the same, Goldilocks | 13,052 | 12,853 | `make test` (`top_latency_goldilocks`) |
+| W occupancy, 64 KiB message, row-major | at least 90% | 99.54% | `make test` (`top_occupancy_row`) |
 | W occupancy, 64 KiB message, column-major BabyBear | at least 80% | 96.96% | `make test` (`top_occupancy_col`) |
-| standard cells per instance | under 50,000 | 71,812 (missed) | `make synth` |
-| SRAM macros | at most 64 KiB | 44,032 bytes | `make synth` |
-| worst setup slack before placement, slow corner, 2,083 ps | at least 0 | +685 ps | `make sta` |
-| RTL line and branch coverage | at least 90% | 99.4% lines, 98.9% branches, 64 of 64 cover points | `make coverage` |
-| formal proofs | pass | 2 of 2, by k-induction | `make formal` |
-| mutants killed | every one, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
+| write bursts outstanding, row-major, B 100 to 120 cycles | 32 | 32, BabyBear and Goldilocks | `make test` (`top_write_outstanding`, `top_write_outstanding_goldilocks`) |
+| standard cells per instance, flat synthesis | under 50,000 | 44,366 | `make synth` |
+| SRAM macros | at most 64 KiB | 49,128 bytes in 54 macros | `make synth` |
+| worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | +535.6 ps | `make sta` |
+| RTL line and branch coverage | at least 90% | @COV@ | `make coverage` |
+| formal proofs | pass | 2 of 2, by k-induction (gw_mult all eight banks, gw_wdma) | `make formal` |
+| mutants killed | every one, at most two waived | 29 of 30 killed, 1 waived as equivalent (m09) | `make mutants` |
+| acceptance, 1 to 200 messages of 0 to 4 KiB | pass | 10 of 10 runs pass, 2,688 messages: seeds 1 to 4 canonical with continuations and in Montgomery form, seed 5 column-major, seed 6 Goldilocks. 6,336 s of run time in all, three runs at a time. Run on the design before the last gw_rdma timing change | `make test-top_long` |
+| gate level | one batch passes, controls known after reset from X | pass: a row-major BabyBear batch of two messages on the flat netlist in Verilator (23,578 cycles), and 11 control outputs known for 200 cycles after reset from X in Icarus | `make gate` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | 8 of 11 units laid out each as its own top, all pass, gw_sched with the 20 ps hold repair margin that is now in the configuration; the whole instance not run | `make pnr PNR_TOPS=<unit>` |
 
 The latency tests use the fixed-latency memory model (64 cycles from AR to R
 and from AW to B, no stalls) and run the batch first after reset with the
-doorbell in the first cycles. Cells per unit from `make synth`:
+doorbell in the first cycles.
 
-| unit | cells | budget |
-|---|---|---|
-| gw_regs | 2,172 | 2,500 |
-| gw_desc | 7,207 | 3,000 |
-| gw_rdma | 11,107 | 3,500 |
-| gw_pad | 1,438 | 1,500 |
-| gw_sched | 2,506 | 1,600 |
-| gw_round | 6,780 | 3,000 |
-| gw_decomp | 4,791 | 4,300 |
-| gw_mult | 10,905 | 7,500 |
-| gw_fenc | 10,870 | 12,000 |
-| gw_tile | 8,861 | 3,000 |
-| gw_wdma | 5,126 | 4,000 |
+The flat synthesis is the figure that counts. `make synth` also runs a
+synthesis with every unit kept and no pass-through buffers, which gives
+the breakdown below. It is a guide only, and the same RTL moves by 100 to
+300 cells between runs of either kind.
+
+| unit | cells | flops | target |
+|---|---|---|---|
+| gw_regs | 2,145 | 407 | 2,000 |
+| gw_desc | 6,023 | 750 | 4,000 |
+| gw_rdma | 3,044 | 356 | 3,000 |
+| gw_pad | 852 | 159 | 1,300 |
+| gw_sched | 1,294 | 199 | 1,800 |
+| gw_round | 4,154 | 317 | 4,000 |
+| gw_decomp | 4,642 | 563 | 4,300 |
+| gw_mult | 8,305 | 887 | 8,500 |
+| gw_fenc | 8,461 | 514 | 9,900 |
+| gw_tile | 4,766 | 340 | 4,500 |
+| gw_wdma | 3,639 | 673 | 4,000 |
+| total | 47,327 | 5,165 | 47,300 |
 
 ## Known issues
 
-- Area: `make synth` gives 71,812 standard cells per instance against the
-  requirement of under 50,000. One reduction pass took the design from
-  87,006 cells; the remaining excess is mostly wide multiplexers and 256-bit
-  registers in gw_rdma, gw_tile, gw_mult and gw_desc, and three 256-bit
-  state sets in gw_round. The unit budgets of the plan assume about two cells
-  per loaded flop, and an enabled flop maps to three cells here.
-- The whole instance has not been laid out, so routing, hold timing and the
-  fast corner of gw_top are not checked yet. `make pnr` has run end to end on
-  gw_pad as its own top only.
+- Layout: the whole instance has not been laid out. Eight units were laid
+  out each as its own top from the same configuration and SDC, on the
+  design before the last gw_rdma timing change (AR registered at the grant):
+  every net routed, no router DRC violation and no negative setup or hold
+  slack at WC and BC, except gw_sched, which missed hold at BC by 1.1 ps
+  (a flop driving a register-file write address) until the hold repair
+  margin of 20 ps went into the configuration. gw_tile, gw_desc and gw_wdma
+  were not laid out. Setup slack at WC was thinnest in gw_rdma (74 ps) and
+  gw_mult (100 ps), and hold slack under 10 ps in gw_round, gw_regs and
+  gw_sched before the margin. The unit runs give each port the generic 30%
+  and 5% budgets, not budgets derived from gw_top, and do not time the wires
+  between units.
+- Unit targets: the flat total is under the limit, but gw_desc stays at
+  about 6,000 cells against its guide of 4,000, and gw_regs, gw_round,
+  gw_decomp and gw_tile are a few percent over theirs (breakdown above).
+- The hash core keeps its eight state words in eight 32 x 46 register-file
+  macros and its H_out and result in two one-entry 64 x 256 macros. That
+  takes more silicon than the flops it replaces, and how the eleven macros
+  place is not known until the instance is laid out.
+- gw_round now delivers the finalization record 21 cycles after round 63,
+  where gw_decomp allows 28 in BabyBear. The core testbench's decomposer
+  model is looser than that, so only the top-level latency and occupancy
+  tests would see a regression there.
+- gw_mult no longer buffers whole groups ahead of its queues, so gw_decomp
+  waits while a lane finds room, and `lkp.ready` depends on the offered
+  group. Row-major occupancy went from 99.99% to 99.54%.
+- Since the tile skid went, the ready path from gw_wdma through gw_fenc and
+  gw_tile to gw_decomp and the tile macro address pins is combinational.
+  It meets timing before placement with the slack above.
+- Message read bursts are at most 7 beats (descriptor bursts 8), and a
+  continuation's block read starts only once its chaining state has
+  arrived. No test measures that cost.
+- Row-major trace commands cover one row each, so a 49-beat row mostly
+  leaves as bursts of 16, 16, 16 and 1 beats, and a Goldilocks row as six
+  of 16 and one of 2.
 - The formal proofs name internal signals of gw_mult and gw_wdma in their
   induction invariants, so a rework of either unit needs the invariants
-  updated. They do not cover a reset in mid-run or the W data values, and
-  the gw_mult proof takes about six minutes per counter bank.
+  updated. They do not cover a reset in mid-run, the W data values, the AW
+  address values beyond page bounds, or gw_wdma's one-bit owed counts,
+  which only the simulation checker watches.
+- `top_dr17_desc_interleave` never issues a descriptor read while a message
+  read burst is still outstanding, so that part of DR-17 is covered only by
+  the unit test `rdma_stall`. No test puts an abort in the check pass, an
+  abort and an error in the same cycle, or two faults in one batch.
 - Lookup content that sends every lookup of many groups to one counter bank
   slows the row stream (gw_mult stalls gw_decomp), though no count is lost.
   Throughput figures assume random message bytes.
 - In column-major layout, a padding-only region of eight rows or fewer per
-  column gives one-beat commands, and gw_wdma takes a command every two
-  cycles, so the W channel runs at about half rate over that region.
+  column gave one-beat commands at about half the W rate over that region.
+  That was measured before the gw_tile rework and has not been measured
+  since.
 - `ERR_LOG` keeps the first error until cleared, so a completion write error
   that follows an uncleared error is visible only through `IRQ_STATUS`
   (ERROR and HALT) and `STATUS.HALTED`.
-- The reference model does not compare the entry count of a failed batch's
-  completion record, nor the offset field of a read error.
