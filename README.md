@@ -143,7 +143,7 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | standard cells per instance, flat synthesis | under 50,000 | 44,366 | `make synth` |
 | SRAM macros | at most 64 KiB | 49,128 bytes in 54 macros | `make synth` |
 | worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | +535.6 ps | `make sta` |
-| RTL line and branch coverage | at least 90% | @COV@ | `make coverage` |
+| RTL line and branch coverage | at least 90% | 99.7% lines, 98.8% branches, 64 of 64 cover points | `make coverage` |
 | formal proofs | pass | 2 of 2, by k-induction (gw_mult all eight banks, gw_wdma) | `make formal` |
 | mutants killed | every one, at most two waived | 29 of 30 killed, 1 waived as equivalent (m09) | `make mutants` |
 | acceptance, 1 to 200 messages of 0 to 4 KiB | pass | 10 of 10 runs pass, 2,688 messages: seeds 1 to 4 canonical with continuations and in Montgomery form, seed 5 column-major, seed 6 Goldilocks. 6,336 s of run time in all, three runs at a time. Run on the design before the last gw_rdma timing change | `make test-top_long` |
