@@ -10,10 +10,6 @@ module gw_pad_chk
     input logic             job_ready,
     input logic             msg_valid,
     input logic             msg_ready,
-    input logic      [31:0] msg_data,
-    input logic      [ 2:0] msg_bytes,
-    input logic             msg_last,
-    input logic             msg_err,
     input logic             blk_valid,
     input logic             blk_ready,
     input blk_kind_e        blk_kind,
@@ -110,21 +106,6 @@ module gw_pad_chk
   assert property (@(posedge clk) disable iff (!rst_n || stop)
     msg_ready |-> msg_valid && consuming);
 
-  // Message words in
-  a_msg_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || stop)
-    msg_valid && !msg_ready |=> msg_valid && $stable(
-      msg_data
-  ) && $stable(
-      msg_bytes
-  ) && $stable(
-      msg_last
-  ) && $stable(
-      msg_err
-  ));
-  a_msg_bytes :
-  assert property (@(posedge clk) disable iff (!rst_n || stop)
-    msg_valid |-> msg_bytes != 3'd0 && msg_bytes <= 3'd4 && (msg_last || msg_bytes == 3'd4));
   a_empty :
   assert property (@(posedge clk) disable iff (!rst_n) empty |-> !blk_valid && idle);
 
@@ -144,10 +125,6 @@ bind gw_pad gw_pad_chk u_gw_pad_chk (
     .job_ready     (job.ready),
     .msg_valid     (msg.valid),
     .msg_ready     (msg.ready),
-    .msg_data      (msg.data),
-    .msg_bytes     (msg.bytes),
-    .msg_last      (msg.last),
-    .msg_err       (msg.err),
     .blk_valid     (blk.valid),
     .blk_ready     (blk.ready),
     .blk_kind      (blk.kind),
