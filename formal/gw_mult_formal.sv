@@ -313,8 +313,8 @@ module gw_mult_formal
   line_t  [LkpLanes-1:0]           bank_queue_line;
   logic   [LkpLanes-1:0][IncW-1:0] bank_queue_count;
 
-  assign track_word       = u_dut.g_bank[TrackBank].u_bank.u_ram.g_128x64.u_macro.word[CountW-1:0];
-  assign bank_rdata       = u_dut.g_bank[TrackBank].u_bank.u_ram.g_128x64.u_macro.rdata_out[CountW-1:0];
+  assign track_word       = u_dut.g_bank[TrackBank].u_bank.u_ram.g_macro.g_128x64.u_macro.word[CountW-1:0];
+  assign bank_rdata       = u_dut.g_bank[TrackBank].u_bank.u_ram.g_macro.g_128x64.u_macro.rdata_out[CountW-1:0];
   assign bank_queued      = u_dut.g_bank[TrackBank].u_bank.queued;
   assign bank_queue_line  = u_dut.g_bank[TrackBank].u_bank.queue_line;
   assign bank_queue_count = u_dut.g_bank[TrackBank].u_bank.queue_count;

@@ -426,9 +426,9 @@ module gw_wdma_formal
   assign skid_last        = u_dut.skid_valid && u_dut.skid_last;
   assign w_base           = w_seq + SeqW'(skid_last);
   assign track_ahead      = track_aw - w_base;
-  assign head_entry       = u_dut.u_w_queue.g_32x46.u_macro.mem[u_dut.w_head][WEntryW-1:0];
+  assign head_entry       = u_dut.u_w_queue.g_macro.g_32x46.u_macro.mem[u_dut.w_head][WEntryW-1:0];
   assign head_len         = u_dut.w_front.len;
-  assign track_queued_len = u_dut.u_w_queue.g_32x46.u_macro.mem[track_aw[QueueW-1:0]][3:0];
+  assign track_queued_len = u_dut.u_w_queue.g_macro.g_32x46.u_macro.mem[track_aw[QueueW-1:0]][3:0];
 
   // Burst cutters that split commands into bursts
   logic [Sources-1:0] cut_ok;
@@ -494,7 +494,7 @@ module gw_wdma_formal
   logic [EntryW-1:0] track_entry;
   logic              track_queued;
 
-  assign track_entry  = u_dut.u_b_queue.g_32x46.u_macro.mem[track_aw[QueueW-1:0]][EntryW-1:0];
+  assign track_entry  = u_dut.u_b_queue.g_macro.g_32x46.u_macro.mem[track_aw[QueueW-1:0]][EntryW-1:0];
   assign track_queued = OutW'(track_aw - b_seq) < outstanding;
 
   logic [Sources-1:0] source_ok;

@@ -41,8 +41,8 @@ module gw_ram_1r1w #(
 `endif
     end
 
-  end else if (DEPTH == 32 && WIDTH <= 46) begin : g_32x46
-    localparam int unsigned MacroWidth = 46;
+  end else if ((DEPTH == 32 && WIDTH <= 46) || (DEPTH == 128 && WIDTH <= 64)) begin : g_macro
+    localparam int unsigned MacroWidth = DEPTH == 32 ? 46 : 64;
 
     logic [MacroWidth-1:0] macro_wdata;
     logic [MacroWidth-1:0] macro_rdata;
@@ -53,41 +53,31 @@ module gw_ram_1r1w #(
     end
     assign rdata = macro_rdata[WIDTH-1:0];
 
-    fakeregfile_32x46 u_macro (
-        .wclk     (clk),
-        .wen_in   (we),
-        .waddr_in (waddr),
-        .wdata_in (macro_wdata),
-        .wmask_in ({MacroWidth{1'b1}}),
-        .rclk     (clk),
-        .ren_in   (re),
-        .raddr_in (raddr),
-        .rdata_out(macro_rdata)
-    );
-
-  end else if (DEPTH == 128 && WIDTH <= 64) begin : g_128x64
-    localparam int unsigned MacroWidth = 64;
-
-    logic [MacroWidth-1:0] macro_wdata;
-    logic [MacroWidth-1:0] macro_rdata;
-
-    always_comb begin
-      macro_wdata = '0;
-      macro_wdata[WIDTH-1:0] = wdata;
+    if (DEPTH == 32) begin : g_32x46
+      fakeregfile_32x46 u_macro (
+          .wclk     (clk),
+          .wen_in   (we),
+          .waddr_in (waddr),
+          .wdata_in (macro_wdata),
+          .wmask_in ({MacroWidth{1'b1}}),
+          .rclk     (clk),
+          .ren_in   (re),
+          .raddr_in (raddr),
+          .rdata_out(macro_rdata)
+      );
+    end else begin : g_128x64
+      fakeregfile_128x64 u_macro (
+          .wclk     (clk),
+          .wen_in   (we),
+          .waddr_in (waddr),
+          .wdata_in (macro_wdata),
+          .wmask_in ({MacroWidth{1'b1}}),
+          .rclk     (clk),
+          .ren_in   (re),
+          .raddr_in (raddr),
+          .rdata_out(macro_rdata)
+      );
     end
-    assign rdata       = macro_rdata[WIDTH-1:0];
-
-    fakeregfile_128x64 u_macro (
-        .wclk     (clk),
-        .wen_in   (we),
-        .waddr_in (waddr),
-        .wdata_in (macro_wdata),
-        .wmask_in ({MacroWidth{1'b1}}),
-        .rclk     (clk),
-        .ren_in   (re),
-        .raddr_in (raddr),
-        .rdata_out(macro_rdata)
-    );
 
   end else begin : g_unsupported
     $error("gw_ram_1r1w: no register-file macro for %0d x %0d bits", DEPTH, WIDTH);
