@@ -1274,6 +1274,503 @@ void test_occupancy(Harness& h) {
   h.pass(summary);
 }
 
+// Rate measurements
+
+// W handshakes between the first and last handshake of a chosen set of
+// beats, counted the way the occupancy targets count them
+struct WWindow {
+  uint64_t beats = 0, first = 0, last = 0, before_first = 0, through_last = 0;
+
+  void see(bool chosen, uint64_t handshakes, uint64_t cycle) {
+    if (!chosen) return;
+    if (beats++ == 0) {
+      first = cycle;
+      before_first = handshakes - 1;
+    }
+    last = cycle;
+    through_last = handshakes;
+  }
+  uint64_t cycles() const { return beats ? last - first + 1 : 0; }
+  uint64_t busy() const { return through_last - before_first; }
+  double percent() const { return beats ? 100.0 * static_cast<double>(busy()) / static_cast<double>(cycles()) : 0.0; }
+};
+
+// What one batch of a rate test showed on the two masters
+struct RateRun {
+  WWindow trace;
+  std::vector<WWindow> chosen;
+  uint64_t latency = 0, write_beats = 0, r_beats = 0;
+  uint64_t ar_message = 0, ar_desc = 0, ar_chain = 0;
+  unsigned max_message = 0, max_desc = 0, max_chain = 0;  // beats per burst
+};
+
+// Runs the posted batch with the fixed memory and watches both masters.
+// Each of chosen picks the trace beats of one more window.
+RateRun run_measured(Harness& h, const std::vector<std::function<bool(uint64_t addr)>>& chosen = {}) {
+  Host& host = h.host(0);
+  if (host.expected.size() != 1) fail("test setup: one batch expected per run");
+  const Batch& batch = host.expected.front().batch;
+  const Region trace = batch.regions().front();
+  const uint64_t dring = host.rings.dring_base;
+  const uint64_t dring_bytes = 32ull * host.rings.dring_size();
+  std::vector<uint64_t> chains;
+  for (const Entry& e : batch.entries) {
+    if (e.cont) chains.push_back(e.chain_addr);
+  }
+  std::sort(chains.begin(), chains.end());
+
+  RateRun run;
+  run.chosen.resize(chosen.size());
+  uint64_t handshakes = 0;
+  h.writer(0).watch_w = [&](uint64_t addr, const uint32_t*, uint32_t, uint64_t cycle) {
+    handshakes++;
+    const bool in_trace = trace.contains(addr, 1);
+    run.trace.see(in_trace, handshakes, cycle);
+    for (size_t i = 0; i < chosen.size(); i++) run.chosen[i].see(in_trace && chosen[i](addr), handshakes, cycle);
+  };
+  h.reader(0).watch_ar = [&](const Burst& b, uint64_t) {
+    const unsigned beats = b.len + 1;
+    if (b.addr >= dring && b.addr < dring + dring_bytes) {
+      run.ar_desc++;
+      run.max_desc = std::max(run.max_desc, beats);
+    } else if (std::binary_search(chains.begin(), chains.end(), b.addr / 32 * 32) ||
+               std::binary_search(chains.begin(), chains.end(), b.addr)) {
+      run.ar_chain++;
+      run.max_chain = std::max(run.max_chain, beats);
+    } else {
+      run.ar_message++;
+      run.max_message = std::max(run.max_message, beats);
+    }
+  };
+  const uint64_t r_before = h.reader(0).beats;
+  run_posted(h);
+  h.writer(0).watch_w = nullptr;
+  h.reader(0).watch_ar = nullptr;
+
+  const Expected& x = host.done.back();
+  if (run.trace.beats == 0) fail("no trace beat seen", x.stimulus);
+  run.latency = x.record_cycle - host.doorbell_cycle;
+  run.write_beats = x.beats;
+  run.r_beats = h.reader(0).beats - r_before;
+  return run;
+}
+
+std::string percent_text(double p) {
+  char buf[32];
+  std::snprintf(buf, sizeof buf, "%.2f%%", p);
+  return buf;
+}
+
+// Column-major batches whose padding-only tiles end in a short tile of 1 to
+// 8 rows, where every column burst of that tile is one beat, and larger
+// padding regions for comparison. The padding-only region is every row from
+// the first tile boundary past the real rows. A last 64 KiB batch with an
+// 8-row region is held to the column-major target over the whole batch.
+void test_rate_col_pad(Harness& h) {
+  if (!g_args.has("fixed")) fail("the rate tests are defined on the fixed-latency memory only (+fixed)");
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  const uint64_t target = g_args.num("target", 80);
+
+  struct Case {
+    uint64_t length;
+    unsigned pad_rows;
+  };
+  std::vector<Case> cases;
+  for (unsigned k = 1; k <= 8; k++) cases.push_back({55, k});
+  for (unsigned k : {9u, 12u, 16u, 17u, 24u, 40u, 100u}) cases.push_back({55, k});
+  cases.push_back({65536, 8});
+
+  double region_worst = 100, one_beat_worst = 100, whole = 0;
+  for (const Case& c : cases) {
+    BatchSpec spec = spec_of({message(c.length)}, kColMajor, kBabyBear);
+    const uint64_t real_rows = (c.length + 72) / 64 * kBlockRows;
+    const uint64_t pad_start = (real_rows + 15) / 16 * 16;
+    spec.height = static_cast<int64_t>(pad_start + c.pad_rows);
+    host.post(s.build(spec));
+    const BatchConfig config = host.expected.front().batch.config;
+    const std::string stimulus_text = host.expected.front().stimulus;
+
+    // Padding-only rows, and the short tile that ends them
+    const unsigned cb = cell_bytes(config.field);
+    const uint64_t short_start = pad_start + c.pad_rows / 16 * 16;
+    const auto row_of = [&](uint64_t addr) { return (addr - config.trace_base) % config.stride / cb; };
+    const RateRun run = run_measured(h, {[&](uint64_t addr) { return row_of(addr) >= pad_start; },
+                                         [&](uint64_t addr) { return row_of(addr) >= short_start; }});
+    const WWindow& region = run.chosen[0];
+    const WWindow& short_tile = run.chosen[1];
+
+    // A column beat covers 8 BabyBear rows
+    const uint64_t region_beats = uint64_t{kCells} * ((c.pad_rows + 7) / 8);
+    if (region.beats != region_beats) {
+      fail("padding-only region beat count", stimulus_text, std::to_string(region_beats),
+           std::to_string(region.beats));
+    }
+    std::string short_text = "no short tile";
+    if (short_tile.beats) {
+      short_text = "short tile of " + std::to_string(c.pad_rows % 16) + " rows " + percent_text(short_tile.percent()) +
+                   " (" + std::to_string(short_tile.busy()) + " in " + std::to_string(short_tile.cycles()) + ")";
+    }
+    std::printf("rate_col_pad: %llu-byte message, height %u, %u padding-only rows per column: region %s "
+                "(%llu W handshakes in %llu cycles, %llu region beats), %s, batch %s (%llu in %llu), "
+                "latency %llu cycles for %llu write beats\n",
+                static_cast<unsigned long long>(c.length), config.height, c.pad_rows,
+                percent_text(region.percent()).c_str(), static_cast<unsigned long long>(region.busy()),
+                static_cast<unsigned long long>(region.cycles()), static_cast<unsigned long long>(region.beats),
+                short_text.c_str(), percent_text(run.trace.percent()).c_str(),
+                static_cast<unsigned long long>(run.trace.busy()), static_cast<unsigned long long>(run.trace.cycles()),
+                static_cast<unsigned long long>(run.latency), static_cast<unsigned long long>(run.write_beats));
+
+    if (c.pad_rows % 16 && c.pad_rows % 16 <= 8) one_beat_worst = std::min(one_beat_worst, short_tile.percent());
+    if (c.pad_rows <= 8) region_worst = std::min(region_worst, region.percent());
+    if (c.length == 65536) whole = run.trace.percent();
+
+    // The requirement's column-major figure is defined on a 64 KiB message
+    if (c.length == 65536 && run.trace.busy() * 100 < target * run.trace.cycles()) {
+      fail("column-major W occupancy under the target", stimulus_text, "at least " + std::to_string(target) + "%",
+           percent_text(run.trace.percent()));
+    }
+  }
+  std::printf("figure: padding-only region of 1 to 8 rows %s at worst, one-beat short tiles %s at worst, "
+              "64 KiB batch %s (target %llu%%)\n",
+              percent_text(region_worst).c_str(), percent_text(one_beat_worst).c_str(), percent_text(whole).c_str(),
+              static_cast<unsigned long long>(target));
+  check_counters(h);
+  h.pass(std::to_string(cases.size()) + " column-major batches");
+}
+
+uint64_t desc_addr48(const Desc& d, int low) { return d[low] | uint64_t{d[low + 1] & 0xffff} << 32; }
+
+void write_words(Memory& memory, uint64_t addr, const uint32_t* words, int n) {
+  for (int i = 0; i < n; i++) {
+    const uint8_t bytes[4] = {static_cast<uint8_t>(words[i] >> 24), static_cast<uint8_t>(words[i] >> 16),
+                              static_cast<uint8_t>(words[i] >> 8), static_cast<uint8_t>(words[i])};
+    memory.write(addr + 4 * i, bytes, 4);
+  }
+}
+
+// Chaining state after each block of a run of blocks, from the model
+std::vector<State> chain_states(const std::vector<std::array<uint32_t, 16>>& words, const State& start) {
+  std::vector<State> states{start};
+  std::vector<Row> rows(kBlockRows);
+  for (const auto& m : words) {
+    Block block;
+    block.h_in = states.back();
+    block.m = m;
+    states.push_back(block_rows(block, rows.data(), nullptr));
+  }
+  return states;
+}
+
+void print_read_run(const char* name, uint64_t entries, const RateRun& run) {
+  const uint64_t overhead = run.latency > run.write_beats ? run.latency - run.write_beats : 0;
+  std::printf("rate_read: %s, %llu entries: doorbell to completion %llu cycles for %llu write beats (%llu over, "
+              "%.1f per entry), W %s, R busy %s (%llu R beats), AR message %llu of at most %u beats, chaining "
+              "state %llu of at most %u, descriptor %llu of at most %u\n",
+              name, static_cast<unsigned long long>(entries), static_cast<unsigned long long>(run.latency),
+              static_cast<unsigned long long>(run.write_beats), static_cast<unsigned long long>(overhead),
+              static_cast<double>(overhead) / static_cast<double>(entries), percent_text(run.trace.percent()).c_str(),
+              percent_text(100.0 * static_cast<double>(run.r_beats) / static_cast<double>(run.latency)).c_str(),
+              static_cast<unsigned long long>(run.r_beats), static_cast<unsigned long long>(run.ar_message),
+              run.max_message, static_cast<unsigned long long>(run.ar_chain), run.max_chain,
+              static_cast<unsigned long long>(run.ar_desc), run.max_desc);
+}
+
+// Read-side cost of message bursts and continuation entries. The same bytes
+// go in as one message, as a chain of continuation entries of 16 blocks and
+// of one block, and as one-block messages of their first 55 bytes, each in
+// a row-major BabyBear batch exactly as high as its real rows. The chaining
+// state of each continuation is the model's state after the blocks before
+// it, so every run traces the same rounds.
+void test_rate_read(Harness& h) {
+  if (!g_args.has("fixed")) fail("the rate tests are defined on the fixed-latency memory only (+fixed)");
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  const uint64_t blocks = g_args.num("blocks", 256);
+
+  std::vector<std::array<uint32_t, 16>> words(blocks);
+  for (auto& m : words) {
+    for (uint32_t& w : m) w = static_cast<uint32_t>(s.rng()());
+  }
+  const std::vector<State> states = chain_states(words, kSha256Iv);
+
+  struct Case {
+    const char* name;
+    uint64_t entry_blocks;  // 0 for one message of every block
+    bool cont;
+  };
+  const Case cases[] = {{"one message", 0, false},
+                        {"continuations of 16 blocks", 16, true},
+                        {"continuations of 1 block", 1, true},
+                        {"55-byte messages", 1, false}};
+  std::vector<RateRun> runs;
+  std::vector<uint64_t> counts;
+  for (const Case& c : cases) {
+    std::vector<EntrySpec> entries;
+    if (c.entry_blocks == 0) {
+      entries.push_back(message(64 * blocks));
+    } else {
+      for (uint64_t b = 0; b < blocks; b += c.entry_blocks) {
+        entries.push_back(c.cont ? continuation(c.entry_blocks) : message(55));
+      }
+    }
+    BatchSpec spec = spec_of(entries, kRowMajor, kBabyBear);
+    spec.height = 0;
+    for (const EntrySpec& e : entries) {
+      spec.height += static_cast<int64_t>((e.cont ? e.blocks : (e.length + 72) / 64) * kBlockRows);
+    }
+    std::vector<Desc> descs = s.build(spec);
+
+    // Message bytes and chaining states in place of the random ones
+    for (size_t i = 0; i < entries.size(); i++) {
+      const Desc& d = descs[1 + i];
+      const uint64_t first = c.entry_blocks == 0 ? 0 : i * c.entry_blocks;
+      const uint64_t n = c.entry_blocks == 0 ? blocks : c.entry_blocks;
+      if (c.cont || c.entry_blocks == 0) {
+        for (uint64_t b = 0; b < n; b++) write_words(h.memory, desc_addr48(d, 4) + 64 * b, words[first + b].data(), 16);
+      } else {
+        uint8_t bytes[64];
+        for (int k = 0; k < 16; k++) {
+          for (int j = 0; j < 4; j++) bytes[4 * k + j] = static_cast<uint8_t>(words[first][k] >> (24 - 8 * j));
+        }
+        h.memory.write(desc_addr48(d, 4), bytes, 55);
+      }
+      if (c.cont) write_words(h.memory, desc_addr48(d, 6), states[first].data(), 8);
+    }
+    host.post(descs);
+    const RateRun run = run_measured(h);
+    print_read_run(c.name, entries.size(), run);
+    runs.push_back(run);
+    counts.push_back(entries.size());
+    if (run.max_message > 7 || run.max_chain > 7 || run.max_desc > 8) {
+      fail("read burst longer than the specification allows", c.name, "message and chaining-state bursts of at most "
+           "7 beats, descriptor bursts of at most 8", std::to_string(run.max_message) + ", " +
+           std::to_string(run.max_chain) + " and " + std::to_string(run.max_desc));
+    }
+  }
+  const auto per_entry = [&](size_t i) {
+    const uint64_t over = runs[i].latency > runs[i].write_beats ? runs[i].latency - runs[i].write_beats : 0;
+    return static_cast<double>(over) / static_cast<double>(counts[i]);
+  };
+  double r_busy = 0;
+  for (const RateRun& run : runs) {
+    r_busy = std::max(r_busy, 100.0 * static_cast<double>(run.r_beats) / static_cast<double>(run.latency));
+  }
+  std::printf("figure: one-block continuation entries cost %.1f cycles each over the write beats against %.1f for "
+              "one-block messages, W %s against %s for one message, R busy at most %s\n",
+              per_entry(2), per_entry(3), percent_text(runs[2].trace.percent()).c_str(),
+              percent_text(runs[0].trace.percent()).c_str(), percent_text(r_busy).c_str());
+  check_counters(h);
+  h.pass(std::to_string(blocks) + " blocks in four forms");
+}
+
+// Counter bank of a table entry: the low three index bits folded with the
+// bits of its line of eight entries, so eight consecutive entries sit in
+// eight banks
+unsigned counter_bank(unsigned index) {
+  const unsigned line = index >> 3;
+  return (index ^ line ^ (line >> 3) ^ ((line >> 6) & 1)) & 7;
+}
+
+uint32_t rotr(uint32_t x, unsigned r) { return x >> r | x << (32 - r); }
+uint32_t limb(uint32_t x, int j) { return x >> (4 * j) & 15; }
+
+// Distinct indices that one group sends to the crowded bank
+unsigned g_skew_bank = 0;
+unsigned bank_share(const unsigned* index) {
+  unsigned share = 0;
+  for (int j = 0; j < kLanes; j++) {
+    if (std::find(index, index + j, index[j]) != index + j) continue;
+    share += counter_bank(index[j]) == g_skew_bank;
+  }
+  return share;
+}
+
+// The nine lookup groups of a round row whose keys come from a, b, c, e, f
+// and g alone: L2, L4, L7, L9, L14, L16, L17, L20 and L21
+constexpr int kSteered = 9;
+void steered_shares(const State& s, unsigned* share) {
+  const uint32_t a = s[0], b = s[1], c = s[2], e = s[4], f = s[5], g = s[6];
+  const uint32_t sum0 = rotr(a, 2) ^ rotr(a, 13), sum1 = rotr(e, 6) ^ rotr(e, 11);
+  const uint32_t key[kSteered][3] = {
+      {256, e, f},       {0, a, b},         {512, e, g},          {256, a, b},          {256, c, a ^ b},
+      {0, rotr(a, 2), rotr(a, 13)}, {0, rotr(e, 6), rotr(e, 11)}, {0, sum0, rotr(a, 22)}, {0, sum1, rotr(e, 25)}};
+  for (int k = 0; k < kSteered; k++) {
+    unsigned index[kLanes];
+    for (int j = 0; j < kLanes; j++) index[j] = key[k][0] + 16 * limb(key[k][1], j) + limb(key[k][2], j);
+    share[k] = bank_share(index);
+  }
+}
+
+unsigned steered_score(const State& s) {
+  unsigned share[kSteered];
+  steered_shares(s, share);
+  unsigned sum = 0;
+  for (unsigned v : share) sum += v;
+  return sum;
+}
+
+// Working state of a round row, from the limb groups of the model's row
+State row_state(const Row& row) {
+  const int groups[8] = {2, 10, 18, -1, 6, 14, 22, -1};  // a b c - e f g -
+  State s{};
+  for (int w = 0; w < 8; w++) {
+    if (groups[w] < 0) continue;
+    for (int j = 0; j < kLanes; j++) s[w] |= uint32_t{row[8 * groups[w] + j]} << (4 * j);
+  }
+  return s;
+}
+
+struct ShareStats {
+  uint64_t groups = 0, sum = 0, whole = 0;  // whole: all 8 lanes distinct in one bank
+  void add(const Row& row) {
+    unsigned share[kSteered];
+    steered_shares(row_state(row), share);
+    for (unsigned v : share) {
+      groups++;
+      sum += v;
+      whole += v == 8;
+    }
+  }
+  double mean() const { return groups ? static_cast<double>(sum) / static_cast<double>(groups) : 0.0; }
+};
+
+// Hill climb over single-nibble changes of the free words of a state, from
+// several random starts
+template <typename Score>
+void climb(std::mt19937_64& rng, unsigned starts, const std::vector<int>& free_words, State* best_state, Score score) {
+  unsigned best = 0;
+  for (unsigned start = 0; start < starts; start++) {
+    State s = *best_state;
+    for (int w : free_words) s[w] = static_cast<uint32_t>(rng());
+    unsigned current = score(s);
+    for (bool better = true; better;) {
+      better = false;
+      for (int w : free_words) {
+        for (int j = 0; j < kLanes; j++) {
+          for (uint32_t v = 0; v < 16; v++) {
+            State candidate = s;
+            candidate[w] = (candidate[w] & ~(15u << (4 * j))) | v << (4 * j);
+            const unsigned value = score(candidate);
+            if (value > current) {
+              current = value;
+              s = candidate;
+              better = true;
+            }
+          }
+        }
+      }
+    }
+    if (current > best) {
+      best = current;
+      *best_state = s;
+    }
+  }
+}
+
+// A block whose chaining state and first 16 rounds are chosen so that the
+// steered groups crowd one bank. Every W[t] of rounds 0 to 15 sets
+// new_a, so a, b, c and d of rows 1 to 16 are free, and new_e follows.
+Block skewed_block(std::mt19937_64& rng, unsigned starts) {
+  const auto big_sigma0 = [](uint32_t x) { return rotr(x, 2) ^ rotr(x, 13) ^ rotr(x, 22); };
+  const auto big_sigma1 = [](uint32_t x) { return rotr(x, 6) ^ rotr(x, 11) ^ rotr(x, 25); };
+  Block block;
+  for (uint32_t& w : block.h_in) w = static_cast<uint32_t>(rng());
+  climb(rng, starts, {0, 1, 2, 4, 5, 6}, &block.h_in, steered_score);
+
+  State s = block.h_in;
+  for (int t = 0; t < 16; t++) {
+    const uint32_t a = s[0], b = s[1], c = s[2], d = s[3], e = s[4], f = s[5], g = s[6], hh = s[7];
+    const uint32_t t2 = big_sigma0(a) + ((a & b) ^ (a & c) ^ (b & c));
+    const uint32_t partial = hh + big_sigma1(e) + ((e & f) ^ (~e & g)) + kSha256K[t];
+    // new_e is d + new_a - t2, so only new_a is searched
+    State next = {0, a, b, c, 0, e, f, g};
+    climb(rng, starts, {0}, &next, [&](State candidate) {
+      candidate[4] = d + candidate[0] - t2;
+      return steered_score(candidate);
+    });
+    next[4] = d + next[0] - t2;
+    block.m[t] = next[0] - t2 - partial;
+    s = next;
+  }
+  return block;
+}
+
+// Lookup content that crowds one counter bank against random content, each
+// as one-block continuation entries in a row-major BabyBear batch exactly as
+// high as its rows. Every skewed entry repeats one chosen block, so all its
+// rows make the same lookups. Bank 0 is the default because the schedule
+// groups of rounds 0 to 15 look up XOR (0, 0), which sits there, so the
+// steered groups L16, L17, L20 and L21 join them in a run of eight.
+void test_rate_skew(Harness& h) {
+  if (!g_args.has("fixed")) fail("the rate tests are defined on the fixed-latency memory only (+fixed)");
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  const uint64_t blocks = g_args.num("blocks", 128);
+  g_skew_bank = static_cast<unsigned>(g_args.num("bank", 0)) & 7;
+  const Block chosen = skewed_block(s.rng(), static_cast<unsigned>(g_args.num("starts", 40)));
+
+  // The model must trace the rounds the search planned
+  std::vector<Row> rows(kBlockRows);
+  block_rows(chosen, rows.data(), nullptr);
+  if (row_state(rows[0])[0] != chosen.h_in[0] || row_state(rows[0])[4] != chosen.h_in[4]) {
+    fail("test setup: the model's first row does not start from the chosen state");
+  }
+
+  RateRun runs[2];
+  ShareStats stats[2][2];  // content, then rows 0 to 16 and rows 17 to 63
+  uint64_t hits[2] = {}, bank_hits[2] = {};
+  for (int skewed = 0; skewed < 2; skewed++) {
+    std::vector<EntrySpec> entries(blocks, continuation(1));
+    BatchSpec spec = spec_of(entries, kRowMajor, kBabyBear);
+    spec.height = static_cast<int64_t>(blocks * kBlockRows);
+    std::vector<Desc> descs = s.build(spec);
+    if (skewed) {
+      for (uint64_t i = 0; i < blocks; i++) {
+        write_words(h.memory, desc_addr48(descs[1 + i], 4), chosen.m.data(), 16);
+        write_words(h.memory, desc_addr48(descs[1 + i], 6), chosen.h_in.data(), 8);
+      }
+    }
+    host.post(descs);
+    for (const Block& block : host.expected.front().batch.blocks) {
+      Counts counts{};
+      block_rows(block, rows.data(), &counts);
+      for (int t = 0; t < kRoundRows; t++) stats[skewed][t > 16].add(rows[t]);
+      for (unsigned i = 0; i < kTableEntries; i++) {
+        hits[skewed] += counts[i];
+        if (counter_bank(i) == g_skew_bank) bank_hits[skewed] += counts[i];
+      }
+    }
+    runs[skewed] = run_measured(h);
+  }
+
+  for (int skewed = 0; skewed < 2; skewed++) {
+    const RateRun& run = runs[skewed];
+    std::printf("rate_skew: %s content, %llu blocks: W %s (%llu W handshakes in %llu cycles), doorbell to "
+                "completion %llu cycles for %llu write beats; bank %u takes %s of the lookups, and the steered "
+                "groups send it %.2f distinct indices each in rows 0 to 16 (%llu of %llu groups all 8) and %.2f in "
+                "rows 17 to 63\n",
+                skewed ? "skewed" : "random", static_cast<unsigned long long>(blocks),
+                percent_text(run.trace.percent()).c_str(), static_cast<unsigned long long>(run.trace.busy()),
+                static_cast<unsigned long long>(run.trace.cycles()), static_cast<unsigned long long>(run.latency),
+                static_cast<unsigned long long>(run.write_beats), g_skew_bank,
+                percent_text(100.0 * static_cast<double>(bank_hits[skewed]) / static_cast<double>(hits[skewed]))
+                    .c_str(),
+                stats[skewed][0].mean(), static_cast<unsigned long long>(stats[skewed][0].whole),
+                static_cast<unsigned long long>(stats[skewed][0].groups), stats[skewed][1].mean());
+  }
+  std::printf("figure: W %s with bank %u crowded against %s with random content\n",
+              percent_text(runs[1].trace.percent()).c_str(), g_skew_bank, percent_text(runs[0].trace.percent()).c_str());
+  if (stats[1][0].mean() <= stats[0][0].mean() || bank_hits[1] * hits[0] <= bank_hits[0] * hits[1]) {
+    fail("test setup: the chosen content crowds the banks no more than random content");
+  }
+  check_counters(h);
+  h.pass("skewed " + percent_text(runs[1].trace.percent()) + ", random " + percent_text(runs[0].trace.percent()));
+}
+
 // Recovery after a malformed batch
 
 // Writes the count field of a batch-start
@@ -2094,6 +2591,9 @@ const std::map<std::string, Test> kTests = {
     {"errors_random", {test_errors_random, 1}},
     {"two_instances", {test_two_instances, 2}},
     {"occupancy", {test_occupancy, 1}},
+    {"rate_col_pad", {test_rate_col_pad, 1}},
+    {"rate_read", {test_rate_read, 1}},
+    {"rate_skew", {test_rate_skew, 1}},
     {"skip_cases", {test_skip_cases, 1}},
     {"abort_commit", {test_abort_commit, 1}},
     {"abort_outstanding_field", {test_abort_outstanding_field, 1}},
