@@ -7,9 +7,10 @@ unit upstream of gw_wdma is built to keep the W channel busy and no faster.
 The hash core spends most of its time waiting for gw_decomp, which emits one
 group of 8 cells a cycle (one every two cycles in Goldilocks).
 
-The figures on this page are targets. No measured results exist yet. The
-tests and the synthesis run named below measure them, and the measured
-figures are reported in the README.
+The figures in Targets are the binding ones. The tests and the synthesis run
+named there measure them, and the measured figures are reported in the
+README. Rates outside the targets gives measured figures for cases that the
+targets do not cover.
 
 Targets
 -------
@@ -124,10 +125,82 @@ cycles from AW to B, the channel can carry at most 64 beats in 66 cycles,
 about 97%. gw_tile fills one tile (16 rows of 49 cycles) while the other
 drains (784 beats), so the producer matches the writer.
 
+Rates outside the targets
+-------------------------
+
+The tests below run on the fixed-latency memory model and check every batch
+in full (trace, digests, table, records) like any other top-level test. They
+print each figure and assert only what a target binds. Occupancy is counted
+as in Measurement conditions, over the window named in the table.
+
+``top_rate_col_pad`` runs column-major BabyBear batches of one 55-byte
+message (65 real rows, so the padding-only tiles start at row 80) with 1 to
+8, 9, 12, 16, 17, 24, 40 and 100 padding-only rows, and then one 64 KiB
+message with 8. ``top_rate_read`` writes 128 blocks of random bytes in
+row-major BabyBear in four forms: one message (129 blocks with its padding),
+continuation entries of 16 blocks and of one block whose chaining states
+continue the hash, and one-block messages made of the first 55 bytes of each
+block. ``top_rate_skew`` runs 128 one-block continuation entries in
+row-major BabyBear, first with random content and then with content that
+crowds counter bank 0.
+
+==============================  ================================================  ======================
+case                            measured                                          make target
+==============================  ================================================  ======================
+1 to 8 padding-only rows        48.57% over the region (392 beats in 807          ``make test``,
+                                cycles), the same for every height from 81 to     ``top_rate_col_pad``
+                                88. Every column burst is one beat.
+9 to 16 padding-only rows       97.03% over the region (784 beats in 808          ``top_rate_col_pad``
+                                cycles).
+17 and 24 padding-only rows     100% over the region. The short tile goes out     ``top_rate_col_pad``
+                                with the full one.
+40 and 100 padding-only rows    52.62% over the short tile of 8 and 4 rows (392   ``top_rate_col_pad``
+                                beats in 745 cycles), 84.70% and 93.47% over the
+                                region.
+64 KiB, 8 padding-only rows     96.95% over the batch against the target of at    ``top_rate_col_pad``
+                                least 80%. The region alone 48.57%.
+one message                     W 99.52%, 2,276 cycles over the write beats, R    ``make test``,
+                                busy 0.06%.                                       ``top_rate_read``
+16-block continuations          W 99.51%, 304.6 cycles over the write beats per   ``top_rate_read``
+                                entry.
+one-block continuations         W 99.26%, 36.4 cycles per entry, R busy 0.19%.    ``top_rate_read``
+one-block messages              W 99.56%, 26.3 cycles per entry, R busy 0.14%.    ``top_rate_read``
+bank 0 crowded                  W 97.69% against 99.29% for random content in     ``make test``,
+                                the same form.                                    ``top_rate_skew``
+==============================  ================================================  ======================
+
+In column-major layout a short padding-only tile of 8 rows or fewer runs at
+about half the W rate, because every column burst of it is a single beat.
+When it is the only padding-only tile it goes out while the first block is
+read and hashed, so the batch latency is the same for 1 to 16 padding-only
+rows (5,186 to 5,192 cycles). Behind full padding-only tiles it takes 745
+cycles for its 392 beats, so it costs about 350 cycles once per batch.
+
+Every batch of ``top_rate_read`` is exactly as high as its real rows, so no
+padding rows hide the read side. Message bursts are at most 7 beats and a
+chaining state is one beat. A one-block continuation costs about 10 cycles
+more than a one-block message. That is what shows of the chaining-state read
+that its block read waits for, since most of it hides behind the rows of the
+entry before. The read channel is busy on at most 0.19% of cycles.
+
+For ``top_rate_skew`` the bank of entry ``i`` is the low three index bits
+XORed with bits 3 to 5, bits 6 to 8 and bit 9 of ``i``, which is how gw_mult
+spreads the entries over its banks. Message content can steer only part of a block. Each one-block
+continuation's chaining state sets row 0, and each ``W[t]`` of rounds 0 to 15
+sets ``new_a``, so ``a`` of rows 1 to 16 is free and ``e`` follows. The test
+chooses these so that L2, L4, L7, L9, L14, L16, L17, L20 and L21 send as many
+distinct indices as they can to bank 0, which also holds XOR (0, 0), the key
+of every schedule group in rounds 0 to 15. The steered groups of rows 0 to 16
+send bank 0 3.06 distinct indices each (0.98 for random content), and bank 0
+takes 19.05% of all lookups (16.11%). Rows 17 to 63 cannot be steered. Every
+count is exact in both runs.
+
 Known limitation
 ----------------
 
 The occupancy targets assume random message bytes. Message content that sends
 every lookup of many consecutive groups to one counter bank fills that bank's
 queues, so gw_decomp stalls and the producer slows down. No count is ever
-lost or duplicated, only the rate drops.
+lost or duplicated, only the rate drops. The worst content we have built
+from message bytes takes row-major W occupancy from 99.29% to 97.69% (see
+Rates outside the targets).

@@ -222,6 +222,40 @@ test                                   case
                                        writer's limit. The test prints the most bursts outstanding.
 =====================================  ===============================================================
 
+Rate measurements
+-----------------
+
+These tests measure rates that no target binds, on the fixed-latency memory
+model, and check every batch like the acceptance tests. Each prints its
+figures, and a line beginning ``figure:`` sums them up. The figures are in
+Performance (Rates outside the targets).
+
+=========================  ===============================================================
+test                       what it measures
+=========================  ===============================================================
+``top_rate_col_pad``       Column-major BabyBear batches of one 55-byte message whose
+                           padding-only tiles hold 1 to 8, 9, 12, 16, 17, 24, 40 and 100
+                           rows, then a 64 KiB message with 8. It prints the W occupancy
+                           over the padding-only rows, over their short last tile and over
+                           the batch, and checks that the region has 392 beats for every 8
+                           rows. It fails when the 64 KiB batch is under the column-major
+                           target of 80%.
+``top_rate_read``          128 blocks of random bytes in row-major BabyBear as one message,
+                           as continuation entries of 16 and of one block whose chaining
+                           states continue the hash, and as one-block messages of 55 bytes,
+                           each batch exactly as high as its real rows. It prints the
+                           cycles from doorbell to completion over the write beats, the W
+                           occupancy, the R busy fraction and the reads by kind, and fails
+                           on a message or chaining-state burst over 7 beats.
+``top_rate_skew``          128 one-block continuation entries in row-major BabyBear with
+                           random content, then with a chaining state and ``W[0..15]``
+                           chosen so that the lookup groups whose keys come from the
+                           working state send as many distinct indices as they can to
+                           counter bank 0. It prints the W occupancy of both and how hard
+                           bank 0 is hit, and fails when the chosen content does not hit
+                           it harder than random content.
+=========================  ===============================================================
+
 Error injection
 ---------------
 
