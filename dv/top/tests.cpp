@@ -1333,8 +1333,7 @@ RateRun run_measured(Harness& h, const std::vector<std::function<bool(uint64_t a
     if (b.addr >= dring && b.addr < dring + dring_bytes) {
       run.ar_desc++;
       run.max_desc = std::max(run.max_desc, beats);
-    } else if (std::binary_search(chains.begin(), chains.end(), b.addr / 32 * 32) ||
-               std::binary_search(chains.begin(), chains.end(), b.addr)) {
+    } else if (std::binary_search(chains.begin(), chains.end(), b.addr)) {
       run.ar_chain++;
       run.max_chain = std::max(run.max_chain, beats);
     } else {
