@@ -1565,9 +1565,9 @@ void test_rate_read(Harness& h) {
   h.pass(std::to_string(blocks) + " blocks in four forms");
 }
 
-// Counter bank of a table entry: the low three index bits folded with the
-// bits of its line of eight entries, so eight consecutive entries sit in
-// eight banks
+// Counter bank of a table entry in gw_mult: the low three index bits XORed
+// with a fold of the line number, so eight consecutive entries sit in eight
+// banks
 unsigned counter_bank(unsigned index) {
   const unsigned line = index >> 3;
   return (index ^ line ^ (line >> 3) ^ ((line >> 6) & 1)) & 7;
@@ -1593,9 +1593,16 @@ constexpr int kSteered = 9;
 void steered_shares(const State& s, unsigned* share) {
   const uint32_t a = s[0], b = s[1], c = s[2], e = s[4], f = s[5], g = s[6];
   const uint32_t sum0 = rotr(a, 2) ^ rotr(a, 13), sum1 = rotr(e, 6) ^ rotr(e, 11);
-  const uint32_t key[kSteered][3] = {
-      {256, e, f},       {0, a, b},         {512, e, g},          {256, a, b},          {256, c, a ^ b},
-      {0, rotr(a, 2), rotr(a, 13)}, {0, rotr(e, 6), rotr(e, 11)}, {0, sum0, rotr(a, 22)}, {0, sum1, rotr(e, 25)}};
+  // Table base and the two operand words of each group
+  const uint32_t key[kSteered][3] = {{256, e, f},
+                                     {0, a, b},
+                                     {512, e, g},
+                                     {256, a, b},
+                                     {256, c, a ^ b},
+                                     {0, rotr(a, 2), rotr(a, 13)},
+                                     {0, rotr(e, 6), rotr(e, 11)},
+                                     {0, sum0, rotr(a, 22)},
+                                     {0, sum1, rotr(e, 25)}};
   for (int k = 0; k < kSteered; k++) {
     unsigned index[kLanes];
     for (int j = 0; j < kLanes; j++) index[j] = key[k][0] + 16 * limb(key[k][1], j) + limb(key[k][2], j);
@@ -1623,7 +1630,7 @@ State row_state(const Row& row) {
 }
 
 struct ShareStats {
-  uint64_t groups = 0, sum = 0, whole = 0;  // whole: all 8 lanes distinct in one bank
+  uint64_t groups = 0, sum = 0, whole = 0;  // whole: 8 distinct indices in the crowded bank
   void add(const Row& row) {
     unsigned share[kSteered];
     steered_shares(row_state(row), share);
@@ -1670,8 +1677,8 @@ void climb(std::mt19937_64& rng, unsigned starts, const std::vector<int>& free_w
 }
 
 // A block whose chaining state and first 16 rounds are chosen so that the
-// steered groups crowd one bank. Every W[t] of rounds 0 to 15 sets
-// new_a, so a, b, c and d of rows 1 to 16 are free, and new_e follows.
+// steered groups crowd one bank. Every W[t] of rounds 0 to 15 sets new_a, so
+// a is free in rows 1 to 16 (b, c and d are its copies) and new_e follows.
 Block skewed_block(std::mt19937_64& rng, unsigned starts) {
   const auto big_sigma0 = [](uint32_t x) { return rotr(x, 2) ^ rotr(x, 13) ^ rotr(x, 22); };
   const auto big_sigma1 = [](uint32_t x) { return rotr(x, 6) ^ rotr(x, 11) ^ rotr(x, 25); };
