@@ -100,16 +100,18 @@ void ReadSlave::drive(uint64_t cycle) {
   ready_ = timing_.fixed || chance(timing_.ready);
   if (!r_valid_ && !bursts_.empty()) {
     Burst& b = bursts_.front();
-    if (b.due <= cycle && (timing_.fixed || !chance(timing_.gap))) {
-      const uint64_t addr = b.addr + 32ull * b.beats;
+    const uint64_t addr = b.addr + 32ull * b.beats;
+    if (b.due <= cycle && !(hold_r && hold_r(b, addr)) && (timing_.fixed || !chance(timing_.gap))) {
       uint8_t bytes[32];
       memory_.read(addr, bytes, 32);
       for (int k = 0; k < 8; k++) {
         (*port_.rdata)[k] = bytes[4 * k] | bytes[4 * k + 1] << 8 | bytes[4 * k + 2] << 16 |
                             static_cast<uint32_t>(bytes[4 * k + 3]) << 24;
       }
-      *port_.rresp = memory_.take_read_fault(addr);
+      r_resp_ = memory_.take_read_fault(addr);
+      *port_.rresp = r_resp_;
       *port_.rlast = b.beats == b.len;
+      r_addr_ = addr;
       r_valid_ = true;
     }
   }
@@ -131,9 +133,10 @@ void ReadSlave::sample(uint64_t cycle) {
     b.addr = *port_.araddr;
     b.len = *port_.arlen;
     b.accepted = cycle;
-    b.due = cycle + (timing_.fixed ? timing_.latency
-                                   : std::uniform_int_distribution<unsigned>(timing_.min_latency,
-                                                                             timing_.max_latency)(rng_));
+    b.due = cycle + (latency        ? latency(b)
+                     : timing_.fixed ? timing_.latency
+                                     : std::uniform_int_distribution<unsigned>(timing_.min_latency,
+                                                                               timing_.max_latency)(rng_));
     bursts_.push_back(b);
     if (bursts_.size() > 8) fail("more than 8 reads outstanding");
     if (watch_ar) watch_ar(b, cycle);
@@ -145,6 +148,7 @@ void ReadSlave::sample(uint64_t cycle) {
 
   if (r_valid_ && *port_.rready) {
     Burst& b = bursts_.front();
+    if (watch_r) watch_r(b, r_addr_, r_resp_, cycle);
     b.beats++;
     beats++;
     if (b.beats == b.len + 1u) bursts_.pop_front();
@@ -176,6 +180,7 @@ void WriteSlave::drive(uint64_t cycle) {
   if (!b_valid_ && !bursts_.empty()) {
     const Burst& b = bursts_.front();
     if (b.beats == b.len + 1u && b.due <= cycle && cycle > b.last_beat && !(hold_b && hold_b()) &&
+        !(hold_b_of && hold_b_of(b)) &&
         (timing_.fixed || !chance(timing_.gap))) {
       b_valid_ = true;
     }
@@ -255,6 +260,7 @@ void WriteSlave::sample(uint64_t cycle) {
     const Burst b = bursts_.front();
     bursts_.pop_front();
     b_valid_ = false;
+    if (watch_b) watch_b(b, cycle);
     host_.on_b(b, cycle);
   }
 }
@@ -501,6 +507,8 @@ void Host::on_b(const Burst& burst, uint64_t cycle) {
     // The first failing B fixes the error fields of the record
     x.error_injected = true;
     if (!x.injection.write_error) fail("B error injected without a write error expected", x.stimulus);
+    // An earlier error of another kind keeps the record's fields
+    if (x.batch.status != kStatusWriteError) return;
     x.batch.record[4] = (x.batch.record[4] & ~(3u << 24)) | uint32_t{burst.resp} << 24;
     x.batch.record[5] = static_cast<uint32_t>(burst.addr);
     x.batch.record[6] = static_cast<uint32_t>(burst.addr >> 32) & 0xffff;

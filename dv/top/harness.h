@@ -117,10 +117,17 @@ class ReadSlave {
   void sample(uint64_t cycle);
   void reset();
   size_t outstanding() const { return bursts_.size(); }
+  const std::deque<Burst>& pending() const { return bursts_; }
   size_t max_outstanding = 0;
   uint64_t beats = 0;
   // Observer of every AR handshake
   std::function<void(const Burst&, uint64_t cycle)> watch_ar;
+  // Observer of every R handshake, with the beat address and response
+  std::function<void(const Burst&, uint64_t addr, uint8_t resp, uint64_t cycle)> watch_r;
+  // Holds back the next R beat, given its burst and address, while true
+  std::function<bool(const Burst&, uint64_t addr)> hold_r;
+  // Cycles from AR to the first R beat of a burst, in place of the timing
+  std::function<unsigned(const Burst&)> latency;
 
  private:
   Port& port_;
@@ -130,6 +137,8 @@ class ReadSlave {
   std::deque<Burst> bursts_;
   bool ready_ = false;
   bool r_valid_ = false;
+  uint64_t r_addr_ = 0;
+  uint8_t r_resp_ = 0;
   bool ar_wait_ = false;
   uint64_t ar_addr_ = 0;
   uint8_t ar_len_ = 0;
@@ -152,6 +161,10 @@ class WriteSlave {
   std::function<uint8_t(const Burst&)> bresp;
   // Holds B back while true, so AWs pile up
   std::function<bool()> hold_b;
+  // Holds back the B of the burst given while true
+  std::function<bool(const Burst&)> hold_b_of;
+  // Observer of every B handshake
+  std::function<void(const Burst&, uint64_t cycle)> watch_b;
   // Observers of every AW and W handshake, called before the host sees them
   std::function<void(const Burst&, uint64_t cycle)> watch_aw;
   std::function<void(uint64_t addr, const uint32_t* data, uint32_t strb, uint64_t cycle)> watch_w;

@@ -1385,6 +1385,12 @@ void expect_aborted(Expected& x) {
   b.record[0] = (b.record[0] & ~0xffu) | kStatusAborted;
   b.record[2] = 0;
   b.record[4] = 0;
+  b.record[5] = 0;
+  b.record[6] = 0;
+  b.reason = 0;
+  b.offset = 0;
+  b.resp = 0;
+  b.error_addr = 0;
   b.irq_bits = 3;
 }
 
@@ -1866,6 +1872,816 @@ void test_irq_clear(Harness& h) {
          std::to_string(first_cleared));
 }
 
+// Error combinations
+
+// Addresses of the 32-byte beats a message or continuation entry reads
+uint64_t entry_addr(const Desc& d) { return d[4] | uint64_t{d[5] & 0xffff} << 32; }
+
+// CNT_BLOCKS lies between the blocks of the good batches and that plus every
+// block the failed batches could have hashed
+void check_blocks(Harness& h, int i = 0) {
+  uint64_t low = 0, high = 0;
+  for (const Expected& x : h.host(i).done) {
+    if (x.batch.status == kStatusOk) {
+      low += x.batch.record[2] / kBlockRows;
+    } else {
+      for (const Entry& e : x.batch.entries) high += e.blocks;
+    }
+  }
+  const uint32_t v = h.read_reg(i, kRegCntBlocks);
+  if (v < low || v > low + high) {
+    fail("CNT_BLOCKS at the end of the test", "", std::to_string(low) + " to " + std::to_string(low + high),
+         std::to_string(v));
+  }
+}
+
+// DRING_HEAD and STATUS.HALTED against the model once the search has ended
+void check_ring(Harness& h, const std::string& stimulus_text) {
+  Host& host = h.host(0);
+  h.run_until([&] { return (h.read_reg(0, kRegStatus) & 1) == 0; }, 20000, "STATUS.BUSY to fall");
+  const uint32_t head = h.read_reg(0, kRegDringHead);
+  if (head != host.model_rings.dring_head) fail("DRING_HEAD after the batch", stimulus_text, hex(host.model_rings.dring_head), hex(head));
+  const bool halted = (h.read_reg(0, kRegStatus) & 2) != 0;
+  if (halted != host.model_rings.halted) {
+    fail("STATUS.HALTED after the batch", stimulus_text, std::to_string(host.model_rings.halted), std::to_string(halted));
+  }
+}
+
+// A good batch after a failed one, in a field that changes with k
+void run_good(Harness& h, Stimulus& s, unsigned k) {
+  const int fields[] = {kBabyBear, kKoalaBear, kGoldilocks};
+  const int field = fields[k % 3];
+  BatchSpec spec = spec_of({message(s.random(0, 150)), message(s.random(0, 70))}, kRowMajor, field,
+                           field != kGoldilocks && k % 2);
+  spec.tag = static_cast<uint16_t>(0x700 + k);
+  const Expected& x = run_one(h, s, s.build(spec));
+  if (x.batch.status != kStatusOk) fail("test setup: the good batch is not good", x.stimulus);
+}
+
+// Swaps the expected record of the batch in flight to ABORTED when its record
+// carries status 5 and an abort was written for it. Every other status is
+// compared with the model's record as it stands.
+struct AbortSwap {
+  bool armed = false;
+  uint8_t status = 0xff;
+  unsigned records = 0;
+  void install(Harness& h) {
+    Host& host = h.host(0);
+    const uint64_t cring = host.rings.cring_base;
+    const uint64_t cring_end = cring + 32ull * host.rings.cring_size();
+    h.writer(0).watch_w = [this, &host, cring, cring_end](uint64_t addr, const uint32_t* data, uint32_t, uint64_t) {
+      if (addr < cring || addr >= cring_end) return;
+      records++;
+      status = static_cast<uint8_t>(data[0]);
+      if (armed && status == kStatusAborted && !host.expected.empty()) expect_aborted(host.expected.front());
+      armed = false;
+    };
+  }
+};
+
+// Cycles of one batch seen on the AXI ports
+struct Phases {
+  uint64_t start_ar = 0;  // AR of the line that holds the batch-start
+  uint64_t start_r = 0;   // R beat of the batch-start
+  uint64_t run = 0;       // first AR outside the ring or first AW of the batch's regions
+  uint64_t desc_r = 0;    // last descriptor R beat
+  uint64_t trace_beats = 0;
+};
+
+void watch_phases(Harness& h, Phases& p, const uint64_t& start_addr) {
+  Host& host = h.host(0);
+  const uint64_t ring = host.rings.dring_base, ring_end = ring + 32ull * host.rings.dring_size();
+  const uint64_t cring = host.rings.cring_base, cring_end = cring + 32ull * host.rings.cring_size();
+  h.reader(0).watch_ar = [&p, &start_addr, ring, ring_end](const Burst& b, uint64_t cycle) {
+    const bool in_ring = b.addr >= ring && b.addr < ring_end;
+    if (in_ring && !p.start_ar && start_addr >= b.addr && start_addr < b.addr + 32ull * (b.len + 1)) p.start_ar = cycle;
+    if (!in_ring && !p.run) p.run = cycle;
+  };
+  h.reader(0).watch_r = [&p, &start_addr, ring, ring_end](const Burst&, uint64_t addr, uint8_t, uint64_t cycle) {
+    if (addr < ring || addr >= ring_end) return;
+    if (addr == start_addr && !p.start_r) p.start_r = cycle;
+    p.desc_r = cycle;
+  };
+  h.writer(0).watch_aw = [&p, cring, cring_end](const Burst& b, uint64_t cycle) {
+    if (b.addr >= cring && b.addr < cring_end) return;
+    p.trace_beats += b.len + 1;
+    if (!p.run) p.run = cycle;
+  };
+}
+
+void unwatch(Harness& h) {
+  h.reader(0).watch_ar = nullptr;
+  h.reader(0).watch_r = nullptr;
+  h.reader(0).hold_r = nullptr;
+  h.reader(0).latency = nullptr;
+  h.writer(0).watch_aw = nullptr;
+  h.writer(0).watch_w = nullptr;
+  h.writer(0).watch_b = nullptr;
+  h.writer(0).hold_b_of = nullptr;
+  h.writer(0).bresp = nullptr;
+}
+
+// Aborts across the check pass. Descriptor lines come 200 cycles after their
+// AR, so a batch of 12 descriptors spends several hundred cycles checking.
+// An abort written before the batch-start's AR finds no batch and must leave
+// it alone, and one written after the batch-start's R beat must end it with
+// status 5. Between the two either outcome is allowed, and a later abort may
+// never be the one that has no effect. The second part aborts a check pass
+// that waits for the doorbell: the search then reaches the tail and the ring
+// halts there, and the host restarts it at the batch once it is posted in
+// full.
+void test_abort_check(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  ReadSlave& reader = h.reader(0);
+  const uint64_t ring = host.rings.dring_base, ring_end = ring + 32ull * host.rings.dring_size();
+  std::mt19937_64 delays(s.random(0, ~0ull));
+  reader.latency = [&](const Burst& b) -> unsigned {
+    if (b.addr >= ring && b.addr < ring_end) return 200;
+    return std::uniform_int_distribution<unsigned>(1, 120)(delays);
+  };
+  AbortSwap swap;
+  swap.install(h);
+  Phases phases;
+  uint64_t start_addr = 0;
+  watch_phases(h, phases, start_addr);
+  const AxilMaster::Access abort_write{true, false, kRegCtrl, kCtrlEnable | kCtrlAbort, 0xf, 0};
+
+  auto check_batch = [&] {
+    std::vector<EntrySpec> entries;
+    for (int k = 0; k < 10; k++) entries.push_back(message(s.random(0, 50), static_cast<int64_t>(s.random(0, 4095))));
+    BatchSpec spec = spec_of(entries);
+    spec.tag = static_cast<uint16_t>(s.random(1, 0xffff));
+    spec.extra_rows = 64;
+    return s.build(spec);
+  };
+
+  struct Point {
+    int64_t abort_at;  // from the batch-start's R beat
+    int64_t start_ar, run;
+    uint8_t status;
+    uint64_t trace_beats;
+  };
+  // One batch with an abort started offset cycles after the doorbell's
+  // write, or none for a negative offset
+  auto run_point = [&](int64_t offset) {
+    h.watchdog = h.cycle + 400000;
+    host.post(check_batch());
+    const std::string stimulus_text = host.expected.front().stimulus;
+    start_addr = host.rings.desc_addr(host.expected.front().batch.start_index);
+    phases = Phases();
+    swap.records = 0;
+    swap.armed = offset >= 0;
+    host.doorbell();
+    uint64_t abort_cycle = 0;
+    if (offset >= 0) {
+      h.run(static_cast<uint64_t>(offset));
+      abort_cycle = h.access(0, abort_write).write_cycle;
+    }
+    host.drain(budget(host));
+    const Expected& x = host.done.back();
+    if (swap.records != 1) fail("completion record beats for one batch", x.stimulus, "1", std::to_string(swap.records));
+    if (!phases.start_r) fail("test setup: no R beat of the batch-start seen", stimulus_text);
+    Point p{static_cast<int64_t>(abort_cycle) - static_cast<int64_t>(phases.start_r),
+            static_cast<int64_t>(phases.start_ar) - static_cast<int64_t>(phases.start_r),
+            static_cast<int64_t>(phases.run) - static_cast<int64_t>(phases.start_r), swap.status, phases.trace_beats};
+    if (x.batch.status == kStatusOk) {
+      expect_err_log_empty(h, x.stimulus);
+    } else {
+      check_err_log(h, 0, x);
+    }
+    check_ring(h, x.stimulus);
+    return p;
+  };
+
+  const Point calibration = run_point(-1);
+  const int64_t start_r = static_cast<int64_t>(phases.start_r - host.doorbell_cycle);
+  std::printf("calibration: batch-start R beat %lld cycles after the doorbell, its AR at %+lld, run pass from "
+              "%+lld\n",
+              static_cast<long long>(start_r), static_cast<long long>(calibration.start_ar),
+              static_cast<long long>(calibration.run));
+  // Offsets from the doorbell: the first cycles, every cycle around the
+  // batch-start's R beat, then across the check pass into the run pass
+  std::vector<int64_t> offsets;
+  for (int64_t k = 0; k <= 8; k += 2) offsets.push_back(k);
+  for (int64_t k = start_r - 12; k <= start_r + 8; k++) offsets.push_back(k);
+  for (int64_t k = start_r + 20; k <= start_r + calibration.run + 200; k += 30) offsets.push_back(k);
+  std::vector<Point> points;
+  unsigned before = 0, window = 0, in_check = 0, in_run = 0;
+  for (size_t n = 0; n < offsets.size(); n++) {
+    const Point p = run_point(offsets[n]);
+    const std::string where = "abort written " + std::to_string(p.abort_at) +
+                              " cycles after the batch-start's R beat, its AR at " + std::to_string(p.start_ar) +
+                              ", run pass from " + std::to_string(p.run);
+    std::printf("sweep: %s: status %u, %llu trace beats issued\n", where.c_str(), unsigned{p.status},
+                static_cast<unsigned long long>(p.trace_beats));
+    if (p.status != kStatusOk && p.status != kStatusAborted) fail("record status in the sweep", where, "0 or 5", std::to_string(p.status));
+    if (p.abort_at < p.start_ar && p.status != kStatusOk) {
+      fail("abort written before the batch-start was requested ended the batch", where, "status 0", "status 5");
+    }
+    if (p.abort_at > 0 && p.status != kStatusAborted) {
+      fail("abort written after the batch-start was fetched did not end the batch", where, "status 5",
+           std::to_string(p.status));
+    }
+    if (p.abort_at < p.start_ar) {
+      before++;
+    } else if (p.abort_at <= 0) {
+      window++;
+    } else if (p.abort_at < p.run) {
+      in_check++;
+    } else {
+      in_run++;
+    }
+    points.push_back(p);
+    if (p.status != kStatusOk) run_good(h, s, static_cast<unsigned>(n));
+  }
+  std::sort(points.begin(), points.end(), [](const Point& a, const Point& b) { return a.abort_at < b.abort_at; });
+  for (size_t k = 1; k < points.size(); k++) {
+    if (points[k - 1].status == kStatusAborted && points[k].status == kStatusOk) {
+      fail("an abort had no effect although an earlier one had ended its batch",
+           "aborts at " + std::to_string(points[k - 1].abort_at) + " and " + std::to_string(points[k].abort_at) +
+               " cycles after the batch-start's R beat",
+           "status 5", "status 0");
+    }
+  }
+  if (in_check < 8) fail("test setup: aborts inside the check pass", "", "at least 8", std::to_string(in_check));
+
+  // Check pass waiting for the doorbell. The first part of the batch is
+  // posted, the block reads it and waits, and the abort ends the wait.
+  struct Wait {
+    unsigned posted;  // descriptors posted before the abort, batch-start included
+    unsigned delay;   // cycles from the last descriptor R beat to the abort
+  };
+  unsigned waits = 0;
+  for (const Wait w : {Wait{1, 20}, Wait{3, 400}, Wait{5, 1500}}) {
+    h.watchdog = h.cycle + 400000;
+    BatchConfig config;
+    BatchSpec spec = spec_of({message(s.random(0, 200)), message(s.random(0, 200)), message(s.random(0, 200)),
+                              message(s.random(0, 200))});
+    spec.tag = static_cast<uint16_t>(0x5a00 + waits);
+    const std::vector<Desc> descs = s.build(spec, &config);
+    const uint32_t start = host.rings.dring_tail;
+    const std::vector<Desc> first(descs.begin(), descs.begin() + w.posted);
+    const std::vector<Desc> rest(descs.begin() + w.posted, descs.end());
+    host.post(first);
+    if (!host.expected.empty()) fail("test setup: the model runs a batch that is not posted in full");
+    std::printf("wait: %u of %zu descriptors posted, abort %u cycles after the last descriptor read\n", w.posted,
+                descs.size(), w.delay);
+    start_addr = host.rings.desc_addr(start);
+    phases = Phases();
+    swap.records = 0;
+    swap.armed = false;
+
+    // The record the specification gives for the aborted wait
+    Expected x;
+    Batch& b = x.batch;
+    b.start_index = start;
+    b.config = config;
+    b.status = kStatusAborted;
+    b.record_entries = config.count - 2;
+    b.record_addr = host.model_rings.record_addr();
+    b.record = {kStatusAborted | uint32_t{config.tag} << 16,
+                start & (host.rings.dring_size() - 1),
+                0,
+                b.record_entries,
+                0,
+                0,
+                0,
+                ((host.model_rings.cring_tail >> host.model_rings.cring_log2) & 1) ^ 1};
+    b.record_care.fill(0xffffffff);
+    b.irq_bits = 7;
+    b.halts = true;
+    b.next_head = host.rings.dring_tail;
+    x.stimulus = "  batch-start index " + std::to_string(start) + " count " + std::to_string(config.count) +
+                 ", descriptors posted " + std::to_string(w.posted) + ", abort while the check pass waits\n";
+    host.expected.push_back(x);
+    Rings& m = host.model_rings;
+    m.cring_tail = (m.cring_tail + 1) & (2 * m.cring_size() - 1);
+    m.dring_head = b.next_head;
+    m.halted = true;
+
+    const uint64_t blocks_before = h.read_reg(0, kRegCntBlocks);
+    const uint64_t beats_before = h.writer(0).beats;
+    host.doorbell();
+    // Every posted descriptor read, and the reads quiet for 300 cycles
+    h.run_until([&] { return phases.desc_r && reader.outstanding() == 0 && h.cycle > phases.desc_r + 300; }, 20000,
+                "the check pass to read the posted descriptors");
+    if (phases.run || h.writer(0).beats != beats_before) fail("test setup: the run pass started without a batch-end", x.stimulus);
+    h.run(w.delay);
+    h.access(0, abort_write);
+    host.drain(20000);
+    if (swap.records != 1) fail("completion record beats for the aborted wait", x.stimulus, "1", std::to_string(swap.records));
+    if (h.writer(0).beats != beats_before + 1) {
+      fail("W beats of a batch aborted in its check pass", x.stimulus, "the record alone",
+           std::to_string(h.writer(0).beats - beats_before) + " beats");
+    }
+    check_err_log(h, 0, host.done.back());
+    h.run_until([&] { return (h.read_reg(0, kRegStatus) & 2) != 0; }, 20000, "STATUS.HALTED after the aborted wait");
+    check_ring(h, x.stimulus);
+    if (h.read_reg(0, kRegCntBlocks) != blocks_before) fail("CNT_BLOCKS moved for a batch aborted in its check pass", x.stimulus);
+
+    // The rest of the batch, then a restart at its batch-start
+    host.post(rest);
+    host.doorbell();
+    h.write_reg(0, kRegDringHead, start);
+    host.rings.dring_head = start;
+    host.model_rings.dring_head = start;
+    host.restart();
+    if (host.expected.size() != 1 || host.expected.front().batch.status != kStatusOk) {
+      fail("test setup: the model does not rerun the batch after the restart", x.stimulus);
+    }
+    host.drain(budget(host));
+    check_ring(h, host.done.back().stimulus);
+    waits++;
+  }
+  unwatch(h);
+  run_good(h, s, 99);
+  check_counters(h);
+  check_blocks(h);
+  h.pass(std::to_string(points.size()) + " sweep points (" + std::to_string(before) + " before the fetch, " +
+         std::to_string(window) + " during it, " + std::to_string(in_check) + " in the check pass, " +
+         std::to_string(in_run) + " in the run pass), " + std::to_string(waits) + " aborted doorbell waits");
+}
+
+// Abort against a read error and, separately, a write error. The failing R
+// beat or B is held and released at cycle T, and the abort's register write
+// is started around T, so that its write handshake (cycle A) falls before,
+// in and after the cycle E of the error's own handshake on the AXI port. We
+// take those two cycles as the ones that count: from A = E on the error must
+// win with its own fields, and an abort may never win once an error has won
+// at an earlier A. Before E either outcome is allowed, since the time from
+// the CTRL write to the stop is not specified, but the sweep must show the
+// abort winning somewhere.
+void test_abort_error(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  AbortSwap swap;
+  swap.install(h);
+  const AxilMaster::Access abort_write{true, false, kRegCtrl, kCtrlEnable | kCtrlAbort, 0xf, 0};
+  bool released = false;
+  uint64_t due = 0, error_cycle = 0, failing = 0;
+
+  struct Point {
+    int64_t at;  // A - E
+    uint8_t status;
+  };
+  auto run_point = [&](bool write, int64_t offset, unsigned n) -> Point {
+    h.watchdog = h.cycle + 300000;
+    BatchSpec spec = spec_of({message(s.random(200, 400), static_cast<int64_t>(s.random(0, 4095))),
+                              message(s.random(0, 100))});
+    spec.tag = static_cast<uint16_t>(0x3000 + n);
+    spec.extra_rows = 64;
+    const std::vector<Desc> descs = s.build(spec);
+    const uint8_t resp = static_cast<uint8_t>(2 + n % 2);
+    released = false;
+    due = error_cycle = failing = 0;
+    Injection injection;
+    if (!write) {
+      failing = (entry_addr(descs[1]) + 96) & ~uint64_t{31};
+      h.memory.read_faults[failing] = {resp, -1};
+      h.reader(0).hold_r = [&](const Burst&, uint64_t addr) {
+        if (addr != failing || released) return false;
+        if (!due) due = h.cycle;
+        return true;
+      };
+      h.reader(0).watch_r = [&](const Burst&, uint64_t addr, uint8_t r, uint64_t cycle) {
+        if (addr == failing && r && !error_cycle) error_cycle = cycle;
+      };
+    } else {
+      injection.write_error = true;
+      auto count = std::make_shared<unsigned>(0);
+      h.writer(0).bresp = [&, count, resp](const Burst& b) -> uint8_t {
+        if (++*count != 5) return 0;
+        failing = b.addr;
+        return resp;
+      };
+      h.writer(0).hold_b_of = [&](const Burst& b) {
+        if (b.resp == 0 || released) return false;
+        if (!due) due = h.cycle;
+        return true;
+      };
+      h.writer(0).watch_b = [&](const Burst& b, uint64_t cycle) {
+        if (b.resp && !error_cycle) error_cycle = cycle;
+      };
+    }
+    host.post(descs, injection);
+    const std::string stimulus_text = host.expected.front().stimulus;
+    swap.armed = true;
+    swap.records = 0;
+    host.doorbell();
+    h.run_until([&] { return due != 0; }, 100000, write ? "the failing B to be due" : "the failing R beat to be due");
+    const uint64_t release = h.cycle + 40;
+    const uint64_t abort_start = static_cast<uint64_t>(static_cast<int64_t>(release) + offset);
+    bool started = false;
+    while (!error_cycle || !started || h.axil(0).busy()) {
+      if (h.cycle == release) released = true;
+      if (h.cycle == abort_start) {
+        h.start_access(0, abort_write);
+        started = true;
+      }
+      h.step();
+      if (h.cycle > release + 5000) fail("test setup: the error response was never taken", stimulus_text);
+    }
+    const uint64_t abort_cycle = h.axil(0).result().write_cycle;
+    host.drain(budget(host));
+    const Expected& x = host.done.back();
+    if (swap.records != 1) fail("completion record beats for one batch", x.stimulus, "1", std::to_string(swap.records));
+    check_err_log(h, 0, x);
+    check_ring(h, x.stimulus);
+    h.memory.read_faults.clear();
+    h.reader(0).hold_r = nullptr;
+    h.reader(0).watch_r = nullptr;
+    h.writer(0).bresp = nullptr;
+    h.writer(0).hold_b_of = nullptr;
+    h.writer(0).watch_b = nullptr;
+    return {static_cast<int64_t>(abort_cycle) - static_cast<int64_t>(error_cycle), swap.status};
+  };
+
+  unsigned n = 0;
+  std::string summary;
+  for (const bool write : {false, true}) {
+    const uint8_t error_status = write ? kStatusWriteError : kStatusReadError;
+    const char* kind = write ? "write error" : "read error";
+    std::vector<Point> points;
+    for (int64_t offset = -24; offset <= 6; offset++) {
+      const Point p = run_point(write, offset, n);
+      const std::string where = std::string("abort written ") + std::to_string(p.at) + " cycles after the " + kind;
+      std::printf("sweep: %s: status %u\n", where.c_str(), unsigned{p.status});
+      if (p.status != error_status && p.status != kStatusAborted) {
+        fail("record status in the sweep", where, std::to_string(error_status) + " or 5", std::to_string(p.status));
+      }
+      if (p.at >= 0 && p.status != error_status) {
+        fail(std::string("abort in or after the cycle of the ") + kind + " won", where, std::to_string(error_status),
+             std::to_string(p.status));
+      }
+      points.push_back(p);
+      if (n % 4 == 3) run_good(h, s, n);
+      n++;
+    }
+    std::sort(points.begin(), points.end(), [](const Point& a, const Point& b) { return a.at < b.at; });
+    int64_t last_abort = INT64_MIN;
+    unsigned same = 0;
+    for (size_t k = 0; k < points.size(); k++) {
+      if (points[k].at == 0) same++;
+      if (points[k].status == kStatusAborted) last_abort = points[k].at;
+      if (k && points[k - 1].status == error_status && points[k].status == kStatusAborted) {
+        fail(std::string("abort won after an earlier abort had lost to the ") + kind,
+             "aborts at " + std::to_string(points[k - 1].at) + " and " + std::to_string(points[k].at) +
+                 " cycles after the error",
+             std::to_string(error_status), "5");
+      }
+    }
+    if (last_abort == INT64_MIN) {
+      fail(std::string("test setup: no abort won against the ") + kind, "", "status 5 at the earliest points",
+           "the error at every point");
+    }
+    if (same == 0) fail(std::string("test setup: no abort in the cycle of the ") + kind);
+    std::printf("%s: the latest abort that won came %lld cycles after the error, %u aborts in its cycle\n", kind,
+                static_cast<long long>(last_abort), same);
+    summary += std::string(summary.empty() ? "" : ", ") + kind + ": latest winning abort at " +
+               std::to_string(last_abort) + ", " + std::to_string(same) + " in the same cycle";
+  }
+  unwatch(h);
+  run_good(h, s, n);
+  check_counters(h);
+  check_blocks(h);
+  h.pass(std::to_string(n) + " sweep points; " + summary);
+}
+
+// The expected record of a batch whose first error is a failed B. The B's
+// response and address are filled in when it returns.
+void expect_write_error(Expected& x) {
+  Batch& b = x.batch;
+  b.status = kStatusWriteError;
+  b.blocks.clear();
+  b.results.clear();
+  b.counts.fill(0);
+  b.reason = 0;
+  b.offset = 0;
+  b.resp = 0;
+  b.error_addr = 0;
+  b.record[0] = (b.record[0] & ~0xffu) | kStatusWriteError;
+  b.record[2] = 0;
+  b.record[4] = 0;
+  b.record[5] = 0;
+  b.record[6] = 0;
+  b.irq_bits = 3;
+}
+
+// Two faults in one batch, and failed batches back to back. The first fault
+// decides the record. Within the check pass that is the first in ring order,
+// in the run pass the first error response on the ports, and a fault that
+// the check pass finds always comes before the run pass's reads. ERR_LOG
+// keeps the first error until it is cleared.
+void test_two_faults(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  unsigned cases = 0;
+
+  // Runs what is posted, restarts a halted ring, and checks every batch of
+  // the case against the statuses the model was meant to predict
+  auto run_case = [&](const char* name, const std::vector<uint8_t>& statuses) {
+    std::printf("case %u: %s\n", cases, name);
+    const size_t first = host.done.size();
+    if (host.expected.size() != statuses.size()) {
+      fail(std::string("test setup: batches of the case ") + name, "", std::to_string(statuses.size()),
+           std::to_string(host.expected.size()));
+    }
+    for (size_t k = 0; k < statuses.size(); k++) {
+      if (host.expected[k].batch.status != statuses[k]) {
+        fail(std::string("test setup: the model does not predict the case ") + name, host.expected[k].stimulus,
+             "status " + std::to_string(statuses[k]), host.expected[k].batch.describe());
+      }
+    }
+    run_posted(h);
+    const Expected* logged = nullptr;
+    for (size_t k = first; k < host.done.size() && !logged; k++) {
+      if (host.done[k].batch.status != kStatusOk) logged = &host.done[k];
+    }
+    if (logged) check_err_log(h, 0, *logged);
+    check_ring(h, host.done.back().stimulus);
+    h.memory.read_faults.clear();
+    unwatch(h);
+    if (host.model_rings.halted) {
+      const size_t halted = host.done.size();
+      h.write_reg(0, kRegDringHead, host.model_rings.dring_head);
+      host.restart();
+      h.watchdog = h.cycle + budget(host) + 20000;
+      host.drain(budget(host));
+      check_ring(h, host.done.back().stimulus);
+      for (size_t k = halted; k < host.done.size(); k++) {
+        if (host.done[k].batch.status == kStatusOk) continue;
+        if (k == halted) check_err_log(h, 0, host.done[k]);
+      }
+    }
+    run_good(h, s, cases++);
+  };
+  auto build = [&](std::vector<EntrySpec> entries, BatchConfig* config = nullptr) {
+    BatchSpec spec = spec_of(std::move(entries));
+    spec.tag = static_cast<uint16_t>(0x2f00 + cases);
+    spec.extra_rows = 64;
+    return s.build(spec, config);
+  };
+  auto beat_of = [](const Desc& d, uint64_t offset) { return (entry_addr(d) + offset) & ~uint64_t{31}; };
+
+  // Two read errors on different messages: the first message's wins
+  {
+    const std::vector<Desc> d = build({message(400), message(100), message(300)});
+    h.memory.read_faults[beat_of(d[1], 200)] = {2, -1};
+    h.memory.read_faults[beat_of(d[3], 100)] = {3, -1};
+    host.post(d);
+    run_case("read errors on messages 0 and 2", {kStatusReadError});
+  }
+  // A chaining state that fails, then a message beat of a later entry
+  {
+    const std::vector<Desc> d = build({message(50), continuation(2), message(300)});
+    h.memory.read_faults[d[2][6] | uint64_t{d[2][7] & 0xffff} << 32] = {3, -1};
+    h.memory.read_faults[beat_of(d[3], 0)] = {2, -1};
+    host.post(d);
+    run_case("read errors on a chaining state and a later message", {kStatusReadError});
+  }
+
+  // A read error, then a write error on a B held until after it, and the
+  // other way round. The R beat or B that must come second is held until 20
+  // cycles after the first error's handshake.
+  for (const bool read_first : {true, false}) {
+    const std::vector<Desc> d = build({message(300), message(200)});
+    const uint64_t read_beat = beat_of(d[1], 64);
+    h.memory.read_faults[read_beat] = {2, -1};
+    uint64_t failing = 0, read_cycle = 0, write_cycle = 0;
+    bool ordered = false;
+    auto count = std::make_shared<unsigned>(0);
+    h.writer(0).bresp = [&, count](const Burst& b) -> uint8_t {
+      if (++*count != 3) return 0;
+      failing = b.addr;
+      return 3;
+    };
+    h.reader(0).watch_r = [&](const Burst&, uint64_t addr, uint8_t r, uint64_t cycle) {
+      if (addr == read_beat && r && !read_cycle) read_cycle = cycle;
+    };
+    h.writer(0).watch_b = [&](const Burst& b, uint64_t cycle) {
+      if (b.resp && !write_cycle) write_cycle = cycle;
+    };
+    if (read_first) {
+      h.reader(0).hold_r = [&](const Burst&, uint64_t addr) { return addr == read_beat && !failing; };
+      h.writer(0).hold_b_of = [&](const Burst& b) { return b.resp && (!read_cycle || h.cycle < read_cycle + 20); };
+    } else {
+      h.reader(0).hold_r = [&](const Burst&, uint64_t addr) {
+        return addr == read_beat && (!write_cycle || h.cycle < write_cycle + 20);
+      };
+    }
+    Injection injection;
+    injection.write_error = true;
+    host.post(d, injection);
+    if (!read_first) expect_write_error(host.expected.back());
+    const uint64_t* first_cycle = read_first ? &read_cycle : &write_cycle;
+    const uint64_t* second_cycle = read_first ? &write_cycle : &read_cycle;
+    const std::string stimulus_text = host.expected.back().stimulus;
+    auto check_order = [&] {
+      if (!*first_cycle || (*second_cycle && *second_cycle <= *first_cycle)) {
+        fail("test setup: the errors did not come in the intended order", stimulus_text,
+             read_first ? "read error, then B error" : "B error, then read error",
+             "read error at " + std::to_string(read_cycle) + ", B error at " + std::to_string(write_cycle));
+      }
+      ordered = true;
+      std::printf("read error at cycle %llu, B error at cycle %llu\n", static_cast<unsigned long long>(read_cycle),
+                  static_cast<unsigned long long>(write_cycle));
+    };
+    // The order is checked before the case's cleanup drops the watchers
+    host.expected.back().injection.write_error = true;
+    h.writer(0).watch_aw = [&](const Burst& b, uint64_t) {
+      if (b.addr == host.expected.front().batch.record_addr) check_order();
+    };
+    run_case(read_first ? "a read error, then a write error" : "a write error, then a read error",
+             {read_first ? kStatusReadError : kStatusWriteError});
+    if (!ordered) fail("test setup: the order of the two errors was not checked", stimulus_text);
+  }
+
+  // A fault in the check pass and a read error in the run pass: the check
+  // pass wins whatever the order of the entries
+  {
+    std::vector<Desc> d = build({message(100), message(300), message(40), message(10), message(70)});
+    d[4][1] = 1;
+    const uint32_t start = host.rings.dring_tail;
+    h.memory.read_faults[host.rings.desc_addr(start + 2)] = {2, 1};
+    host.post(d);
+    run_case("descriptor read error at offset 2, reserved bit at offset 4", {kStatusReadError});
+  }
+  {
+    std::vector<Desc> d = build({message(100), message(300), message(40), message(10)});
+    d[4][1] = 1;
+    h.memory.read_faults[beat_of(d[2], 100)] = {3, -1};
+    host.post(d);
+    run_case("message read error in entry 1, reserved bit in entry 3", {kStatusMalformed});
+  }
+  {
+    std::vector<Desc> d = build({message(100), message(300), message(40), message(10)});
+    d[1][1] = 1;
+    const uint32_t start = host.rings.dring_tail;
+    h.memory.read_faults[host.rings.desc_addr(start + 3)] = {3, -1};
+    host.post(d);
+    run_case("reserved bit at offset 1, descriptor read error at offset 3", {kStatusMalformed});
+  }
+
+  // Failed batches back to back under one doorbell. ERR_LOG keeps the first
+  // batch's error, and the second batch's record carries its own.
+  {
+    BatchConfig second;
+    const std::vector<Desc> a = build({message(300), message(100)});
+    const std::vector<Desc> b = build({message(500), message(20)}, &second);
+    h.memory.read_faults[beat_of(a[1], 150)] = {2, -1};
+    const uint64_t trace = second.trace_base;
+    const uint64_t trace_end = trace + uint64_t{kCells} * 4 * second.height;
+    inject_b(h, 0, 3, [trace, trace_end](const Burst& burst) { return burst.addr >= trace && burst.addr < trace_end; });
+    Injection injection;
+    injection.write_error = true;
+    host.post(a);
+    host.post(b, injection);
+    run_case("read error, then a batch with a write error", {kStatusReadError, kStatusWriteError});
+  }
+  {
+    BatchConfig config;
+    std::vector<Desc> a = build({message(30)}, &config);
+    config.height = 63;
+    a[0] = desc_start(config);
+    std::vector<Desc> b = build({message(30), message(40)});
+    b[2][0] |= 1u << 8;
+    host.post(a);
+    host.post(b);
+    run_case("malformed height, then a batch with a reserved bit", {kStatusMalformed, kStatusMalformed});
+  }
+  {
+    const std::vector<Desc> a = build({message(200)});
+    const std::vector<Desc> b = build({message(40), continuation(1)});
+    inject_b(h, 0, 2, [](const Burst&) { return true; });
+    Injection injection;
+    injection.write_error = true;
+    h.memory.read_faults[b[2][6] | uint64_t{b[2][7] & 0xffff} << 32] = {2, -1};
+    host.post(a, injection);
+    host.post(b);
+    run_case("write error, then a batch with a chaining state read error", {kStatusWriteError, kStatusReadError});
+  }
+  {
+    const std::vector<Desc> a = build({message(100), message(100)});
+    const std::vector<Desc> b = build({message(20), message(300)});
+    const uint32_t start = host.rings.dring_tail;
+    h.memory.read_faults[host.rings.desc_addr(start + 2)] = {3, 1, 1};
+    h.memory.read_faults[beat_of(b[2], 250)] = {2, -1};
+    host.post(a);
+    host.post(b);
+    run_case("run pass descriptor read error, then a batch with a message read error",
+             {kStatusReadError, kStatusReadError});
+  }
+  {
+    BatchConfig config;
+    const std::vector<Desc> a = build({message(1500), message(100)});
+    std::vector<Desc> b = build({message(100), message(200)}, &config);
+    config.height = 65 * 2 + 10;
+    b[0] = desc_start(config);
+    Injection abort;
+    abort.abort = true;
+    host.post(a, abort);
+    host.post(b);
+    const std::string stimulus_text = host.expected.front().stimulus;
+    h.watchdog = h.cycle + budget(host) + 20000;
+    const uint64_t base = h.writer(0).beats;
+    const size_t first = host.done.size();
+    host.doorbell();
+    h.run_until([&] { return h.writer(0).beats >= base + 300; }, 100000, "W beats before the abort");
+    if (host.done.size() != first) fail("test setup: the first batch ended before the abort", stimulus_text);
+    h.write_reg(0, kRegCtrl, kCtrlEnable | kCtrlAbort);
+    std::printf("case %u: abort, then a batch that overflows\n", cases);
+    host.drain(budget(host));
+    if (host.done[first].batch.status != kStatusAborted || host.done[first + 1].batch.status != kStatusOverflow) {
+      fail("test setup: the model does not predict an abort and an overflow", stimulus_text);
+    }
+    check_err_log(h, 0, host.done[first]);
+    check_ring(h, host.done.back().stimulus);
+    run_good(h, s, cases++);
+  }
+  unwatch(h);
+  check_counters(h);
+  check_blocks(h);
+  h.pass(std::to_string(cases) + " cases");
+}
+
+// Descriptor reads issued while message bursts are outstanding. Message
+// bursts get 150 to 400 cycles of R latency and descriptor lines 1 to 20, so
+// the read master holds message reads in flight when the run pass asks for
+// its next descriptor line. The later batches are posted while the first one
+// runs. Every descriptor AR with a message burst outstanding is counted, and
+// the test fails when there is none.
+void test_desc_outstanding(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  ReadSlave& reader = h.reader(0);
+  const uint64_t ring = host.rings.dring_base, ring_end = ring + 32ull * host.rings.dring_size();
+  auto in_ring = [ring, ring_end](uint64_t addr) { return addr >= ring && addr < ring_end; };
+  std::mt19937_64 delays(s.random(0, ~0ull));
+  reader.latency = [&](const Burst& b) -> unsigned {
+    return in_ring(b.addr) ? std::uniform_int_distribution<unsigned>(1, 20)(delays)
+                           : std::uniform_int_distribution<unsigned>(150, 400)(delays);
+  };
+  unsigned desc_reads = 0, overlaps = 0;
+  size_t most = 0;
+  reader.watch_ar = [&](const Burst& b, uint64_t) {
+    if (!in_ring(b.addr)) return;
+    desc_reads++;
+    size_t messages = 0;
+    for (const Burst& p : reader.pending()) messages += !in_ring(p.addr);
+    if (messages) overlaps++;
+    most = std::max(most, messages);
+  };
+
+  auto odd = [&s] { return static_cast<int64_t>(2 * s.random(0, 2047) + 1); };
+  // L marks a message of about 4 KiB, M one of 500 to 1,500 bytes, S one of
+  // 0 to 100 bytes
+  const char* patterns[] = {"SSSSSSSLSSMSSSSS", "LSSMSSSSSSSSMSSSSSS", "SMSMSSSSSLSSSSSS"};
+  uint64_t messages = 0;
+  std::vector<std::vector<Desc>> batches;
+  for (const char* pattern : patterns) {
+    std::vector<EntrySpec> entries;
+    for (const char* p = pattern; *p; p++) {
+      const uint64_t length = *p == 'L' ? s.random(3900, 4200) : *p == 'M' ? s.random(500, 1500) : s.random(0, 100);
+      entries.push_back(message(length, odd()));
+    }
+    messages += entries.size();
+    BatchSpec spec = spec_of(entries);
+    spec.tag = static_cast<uint16_t>(0x1700 + batches.size());
+    spec.extra_rows = static_cast<int64_t>(s.random(0, 40));
+    batches.push_back(s.build(spec));
+  }
+  host.post(batches[0]);
+  h.watchdog = h.cycle + 4 * budget(host) + 100000;
+  host.doorbell();
+  h.run(3000);
+  host.post(batches[1]);
+  host.post(batches[2]);
+  const uint64_t limit = budget(host);
+  h.watchdog = h.cycle + limit + 20000;
+  host.doorbell();
+  host.drain(limit);
+  reader.watch_ar = nullptr;
+  reader.latency = nullptr;
+  for (const Expected& x : host.done) {
+    if (x.batch.status != kStatusOk) fail("batch ended with an error", x.stimulus, "status 0", x.batch.describe());
+  }
+  std::printf("%u descriptor reads, %u of them with message bursts outstanding, at most %zu\n", desc_reads, overlaps,
+              most);
+  if (overlaps == 0) {
+    fail("no descriptor read went out while a message burst was outstanding", "", "at least 1",
+         std::to_string(desc_reads) + " descriptor reads, none overlapping");
+  }
+  check_counters(h);
+  h.pass(std::to_string(std::size(patterns)) + " batches, " + std::to_string(messages) + " messages, " +
+         std::to_string(overlaps) + " of " + std::to_string(desc_reads) +
+         " descriptor reads with message bursts outstanding");
+}
+
 // Registers after reset
 
 struct RegReset {
@@ -2104,6 +2920,10 @@ const std::map<std::string, Test> kTests = {
     {"malformed_rank", {test_malformed_rank, 1}},
     {"dr16_digest_wait", {test_digest_wait, 1}},
     {"dr17_desc_interleave", {test_desc_interleave, 1}},
+    {"abort_check", {test_abort_check, 1}},
+    {"abort_error", {test_abort_error, 1}},
+    {"two_faults", {test_two_faults, 1}},
+    {"dr17_desc_outstanding", {test_desc_outstanding, 1}},
 };
 
 }  // namespace

@@ -37,7 +37,7 @@ TOP_TESTS := accept accept_mont lengths page_cross exact_fill exact_fill_col one
              accept_col_koalabear_mont accept_col_goldilocks read_outstanding reset_traffic ring_wrap \
              search_tail_halt irq_clear errors_random_desc_read errors_random_check errors_random_chain \
              dr16_digest_wait dr16_digest_wait_goldilocks dr17_desc_interleave malformed_rank \
-             doorbell_in_fetch \
+             doorbell_in_fetch abort_check abort_error two_faults dr17_desc_outstanding \
              write_outstanding write_outstanding_goldilocks
 
 top_accept_ARGS             := +test=accept +seed=101 +batch=1:200:96 +batch=1:6:4096 +batch=1:3:1024
@@ -102,6 +102,10 @@ top_dr17_desc_interleave_ARGS    := +test=dr17_desc_interleave +seed=150 +r_dela
                                     +w_ready=0.5
 top_malformed_rank_ARGS          := +test=malformed_rank +seed=151
 top_doorbell_in_fetch_ARGS       := +test=doorbell_in_fetch +seed=154 +fixed
+top_abort_check_ARGS             := +test=abort_check +seed=155
+top_abort_error_ARGS             := +test=abort_error +seed=156
+top_two_faults_ARGS              := +test=two_faults +seed=157
+top_dr17_desc_outstanding_ARGS   := +test=dr17_desc_outstanding +seed=158
 top_write_outstanding_ARGS       := +test=accept +seed=152 +batch=2:2:1800 +b_delay=100:120 +w_ready=1 \
                                     +writes=32 +tag=_write_outstanding
 top_write_outstanding_goldilocks_ARGS := +test=accept +seed=153 +batch=2:2:1800 +b_delay=100:120 +w_ready=1 \
