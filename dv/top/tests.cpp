@@ -1944,6 +1944,7 @@ struct Phases {
   uint64_t start_ar = 0;  // AR of the line that holds the batch-start
   uint64_t start_r = 0;   // R beat of the batch-start
   uint64_t run = 0;       // first AR outside the ring or first AW of the batch's regions
+  uint64_t line_r = 0;    // last R beat of the line that holds the batch-start
   uint64_t desc_r = 0;    // last descriptor R beat
   uint64_t trace_beats = 0;
 };
@@ -1957,9 +1958,10 @@ void watch_phases(Harness& h, Phases& p, const uint64_t& start_addr) {
     if (in_ring && !p.start_ar && start_addr >= b.addr && start_addr < b.addr + 32ull * (b.len + 1)) p.start_ar = cycle;
     if (!in_ring && !p.run) p.run = cycle;
   };
-  h.reader(0).watch_r = [&p, &start_addr, ring, ring_end](const Burst&, uint64_t addr, uint8_t, uint64_t cycle) {
+  h.reader(0).watch_r = [&p, &start_addr, ring, ring_end](const Burst& b, uint64_t addr, uint8_t, uint64_t cycle) {
     if (addr < ring || addr >= ring_end) return;
     if (addr == start_addr && !p.start_r) p.start_r = cycle;
+    if (p.start_r && !p.line_r && b.beats == b.len) p.line_r = cycle;
     p.desc_r = cycle;
   };
   h.writer(0).watch_aw = [&p, cring, cring_end](const Burst& b, uint64_t cycle) {
@@ -2019,7 +2021,7 @@ void test_abort_check(Harness& h) {
 
   struct Point {
     int64_t abort_at;  // from the batch-start's R beat
-    int64_t start_ar, run;
+    int64_t start_ar, run, line_r;
     uint8_t status;
     uint64_t trace_beats;
   };
@@ -2045,7 +2047,9 @@ void test_abort_check(Harness& h) {
     if (!phases.start_r) fail("test setup: no R beat of the batch-start seen", stimulus_text);
     Point p{static_cast<int64_t>(abort_cycle) - static_cast<int64_t>(phases.start_r),
             static_cast<int64_t>(phases.start_ar) - static_cast<int64_t>(phases.start_r),
-            static_cast<int64_t>(phases.run) - static_cast<int64_t>(phases.start_r), swap.status, phases.trace_beats};
+            phases.run ? static_cast<int64_t>(phases.run) - static_cast<int64_t>(phases.start_r) : INT64_MAX,
+            static_cast<int64_t>(phases.line_r) - static_cast<int64_t>(phases.start_r), swap.status,
+            phases.trace_beats};
     if (x.batch.status == kStatusOk) {
       expect_err_log_empty(h, x.stimulus);
     } else {
@@ -2068,22 +2072,21 @@ void test_abort_check(Harness& h) {
   for (int64_t k = start_r - 12; k <= start_r + 8; k++) offsets.push_back(k);
   for (int64_t k = start_r + 20; k <= start_r + calibration.run + 200; k += 30) offsets.push_back(k);
   std::vector<Point> points;
+  std::vector<std::string> dropped;
   unsigned before = 0, window = 0, in_check = 0, in_run = 0;
   for (size_t n = 0; n < offsets.size(); n++) {
     const Point p = run_point(offsets[n]);
     const std::string where = "abort written " + std::to_string(p.abort_at) +
                               " cycles after the batch-start's R beat, its AR at " + std::to_string(p.start_ar) +
-                              ", run pass from " + std::to_string(p.run);
+                              ", the line's last R beat at " + std::to_string(p.line_r) + ", run pass " + (p.run == INT64_MAX ? "never" : "from " + std::to_string(p.run));
     std::printf("sweep: %s: status %u, %llu trace beats issued\n", where.c_str(), unsigned{p.status},
                 static_cast<unsigned long long>(p.trace_beats));
     if (p.status != kStatusOk && p.status != kStatusAborted) fail("record status in the sweep", where, "0 or 5", std::to_string(p.status));
     if (p.abort_at < p.start_ar && p.status != kStatusOk) {
       fail("abort written before the batch-start was requested ended the batch", where, "status 0", "status 5");
     }
-    if (p.abort_at > 0 && p.status != kStatusAborted) {
-      fail("abort written after the batch-start was fetched did not end the batch", where, "status 5",
-           std::to_string(p.status));
-    }
+    // Reported at the end, so that the doorbell waits below still run
+    if (p.abort_at > 0 && p.status != kStatusAborted) dropped.push_back(where);
     if (p.abort_at < p.start_ar) {
       before++;
     } else if (p.abort_at <= 0) {
@@ -2099,10 +2102,8 @@ void test_abort_check(Harness& h) {
   std::sort(points.begin(), points.end(), [](const Point& a, const Point& b) { return a.abort_at < b.abort_at; });
   for (size_t k = 1; k < points.size(); k++) {
     if (points[k - 1].status == kStatusAborted && points[k].status == kStatusOk) {
-      fail("an abort had no effect although an earlier one had ended its batch",
-           "aborts at " + std::to_string(points[k - 1].abort_at) + " and " + std::to_string(points[k].abort_at) +
-               " cycles after the batch-start's R beat",
-           "status 5", "status 0");
+      dropped.push_back("abort at " + std::to_string(points[k].abort_at) + " had no effect after one at " +
+                        std::to_string(points[k - 1].abort_at) + " had ended its batch");
     }
   }
   if (in_check < 8) fail("test setup: aborts inside the check pass", "", "at least 8", std::to_string(in_check));
@@ -2199,6 +2200,12 @@ void test_abort_check(Harness& h) {
   run_good(h, s, 99);
   check_counters(h);
   check_blocks(h);
+  if (!dropped.empty()) {
+    std::string list;
+    for (const std::string& d : dropped) list += "  " + d + "\n";
+    fail(std::to_string(dropped.size()) + " aborts written after the batch-start was fetched had no effect", list,
+         "status 5", "status 0");
+  }
   h.pass(std::to_string(points.size()) + " sweep points (" + std::to_string(before) + " before the fetch, " +
          std::to_string(window) + " during it, " + std::to_string(in_check) + " in the check pass, " +
          std::to_string(in_run) + " in the run pass), " + std::to_string(waits) + " aborted doorbell waits");
