@@ -2311,8 +2311,13 @@ void test_abort_error(Harness& h) {
   for (const bool write : {false, true}) {
     const uint8_t error_status = write ? kStatusWriteError : kStatusReadError;
     const char* kind = write ? "write error" : "read error";
+    // Every offset from 24 cycles before the release to 6 after, then the
+    // cycles around the meet once more, since R and B gaps move E a little
+    std::vector<int64_t> offsets;
+    for (int64_t k = -24; k <= 6; k++) offsets.push_back(k);
+    for (int64_t k = -4; k <= 2; k++) offsets.push_back(k);
     std::vector<Point> points;
-    for (int64_t offset = -24; offset <= 6; offset++) {
+    for (const int64_t offset : offsets) {
       const Point p = run_point(write, offset, n);
       const std::string where = std::string("abort written ") + std::to_string(p.at) + " cycles after the " + kind;
       std::printf("sweep: %s: status %u\n", where.c_str(), unsigned{p.status});
@@ -2629,17 +2634,23 @@ void test_desc_outstanding(Harness& h) {
   const uint64_t ring = host.rings.dring_base, ring_end = ring + 32ull * host.rings.dring_size();
   auto in_ring = [ring, ring_end](uint64_t addr) { return addr >= ring && addr < ring_end; };
   std::mt19937_64 delays(s.random(0, ~0ull));
+  // +msg_delay=lo:hi sets the message bursts' R latency
+  unsigned lo = 150, hi = 400;
+  if (g_args.has("msg_delay")) std::sscanf(g_args.get("msg_delay").c_str(), "%u:%u", &lo, &hi);
   reader.latency = [&](const Burst& b) -> unsigned {
     return in_ring(b.addr) ? std::uniform_int_distribution<unsigned>(1, 20)(delays)
-                           : std::uniform_int_distribution<unsigned>(150, 400)(delays);
+                           : std::uniform_int_distribution<unsigned>(lo, hi)(delays);
   };
-  unsigned desc_reads = 0, overlaps = 0;
+  unsigned desc_reads = 0, overlaps = 0, message_overlaps = 0;
   size_t most = 0;
   reader.watch_ar = [&](const Burst& b, uint64_t) {
-    if (!in_ring(b.addr)) return;
+    size_t messages = 0, lines = 0;
+    for (const Burst& p : reader.pending()) (in_ring(p.addr) ? lines : messages)++;
+    if (!in_ring(b.addr)) {
+      message_overlaps += lines > 0;
+      return;
+    }
     desc_reads++;
-    size_t messages = 0;
-    for (const Burst& p : reader.pending()) messages += !in_ring(p.addr);
     if (messages) overlaps++;
     most = std::max(most, messages);
   };
@@ -2647,12 +2658,14 @@ void test_desc_outstanding(Harness& h) {
   auto odd = [&s] { return static_cast<int64_t>(2 * s.random(0, 2047) + 1); };
   // L marks a message of about 4 KiB, M one of 500 to 1,500 bytes, S one of
   // 0 to 100 bytes
-  const char* patterns[] = {"SSSSSSSLSSMSSSSS", "LSSMSSSSSSSSMSSSSSS", "SMSMSSSSSLSSSSSS"};
+  // 0 to 100 bytes. +pattern=... replaces them.
+  std::vector<std::string> patterns = g_args.all("pattern");
+  if (patterns.empty()) patterns = {"SSSSSSSLSSMSSSSS", "LSSMSSSSSSSSMSSSSSS", "SMSMSSSSSLSSSSSS"};
   uint64_t messages = 0;
   std::vector<std::vector<Desc>> batches;
-  for (const char* pattern : patterns) {
+  for (const std::string& pattern : patterns) {
     std::vector<EntrySpec> entries;
-    for (const char* p = pattern; *p; p++) {
+    for (const char* p = pattern.c_str(); *p; p++) {
       const uint64_t length = *p == 'L' ? s.random(3900, 4200) : *p == 'M' ? s.random(500, 1500) : s.random(0, 100);
       entries.push_back(message(length, odd()));
     }
@@ -2666,8 +2679,7 @@ void test_desc_outstanding(Harness& h) {
   h.watchdog = h.cycle + 4 * budget(host) + 100000;
   host.doorbell();
   h.run(3000);
-  host.post(batches[1]);
-  host.post(batches[2]);
+  for (size_t k = 1; k < batches.size(); k++) host.post(batches[k]);
   const uint64_t limit = budget(host);
   h.watchdog = h.cycle + limit + 20000;
   host.doorbell();
@@ -2677,14 +2689,15 @@ void test_desc_outstanding(Harness& h) {
   for (const Expected& x : host.done) {
     if (x.batch.status != kStatusOk) fail("batch ended with an error", x.stimulus, "status 0", x.batch.describe());
   }
-  std::printf("%u descriptor reads, %u of them with message bursts outstanding, at most %zu\n", desc_reads, overlaps,
-              most);
+  std::printf("%u descriptor reads, %u of them with message bursts outstanding, at most %zu; %u message reads with "
+              "a descriptor line outstanding\n",
+              desc_reads, overlaps, most, message_overlaps);
   if (overlaps == 0) {
     fail("no descriptor read went out while a message burst was outstanding", "", "at least 1",
          std::to_string(desc_reads) + " descriptor reads, none overlapping");
   }
   check_counters(h);
-  h.pass(std::to_string(std::size(patterns)) + " batches, " + std::to_string(messages) + " messages, " +
+  h.pass(std::to_string(patterns.size()) + " batches, " + std::to_string(messages) + " messages, " +
          std::to_string(overlaps) + " of " + std::to_string(desc_reads) +
          " descriptor reads with message bursts outstanding");
 }
