@@ -215,6 +215,15 @@ test                                   case
                                        backs up while the run pass reads descriptor lines. The test
                                        fails unless descriptor lines are read between the message reads
                                        of a batch.
+``top_dr17_desc_outstanding``          Three batches of 16 to 19 entries, messages of about 4 KiB, of
+                                       500 to 1,500 bytes and of 0 to 100 bytes interleaved at odd
+                                       byte offsets, the second and third posted while the first
+                                       runs. Message bursts get 150 to 400 cycles of R latency and
+                                       descriptor lines 1 to 20. The harness counts every descriptor
+                                       AR accepted while a message burst is outstanding (AR accepted,
+                                       last R beat not yet received), and the test fails when there is
+                                       none. ``+pattern`` and ``+msg_delay`` change the batches and the
+                                       message latency.
 ``top_write_outstanding``,             Two messages of up to 1,800 bytes in row-major BabyBear and
 ``top_write_outstanding_goldilocks``   Goldilocks, with B 100 to 120 cycles after AW. That is too soon
                                        for B latency alone to keep 32 bursts outstanding, so the test
@@ -245,6 +254,23 @@ test                               case
                                    long. The next batch runs in every case.
 ``top_abort_commit``               Aborts around the completion request and during the record's
                                    write, swept over the cycles around the last B.
+``top_abort_check``                Aborts swept over the check pass of a 12-descriptor batch whose
+                                   descriptor lines come 200 cycles after their AR, from before
+                                   the batch-start's AR into the run pass, one batch per point
+                                   with a good batch after each aborted one. Then three check
+                                   passes that wait for the doorbell are aborted (see below).
+``top_abort_error``                An abort against a read error on a message beat and against an
+                                   error B on a trace burst, swept from 24 cycles before the
+                                   error's handshake to 6 after (see below).
+``top_two_faults``                 Two faults in one batch: read errors on two messages, a
+                                   chaining state and a later message, a read error before an
+                                   error B and the reverse, a descriptor read error or a message
+                                   read error together with a reserved bit later or earlier in
+                                   the ring. Then failed batches back to back under one doorbell
+                                   (read error then write error, malformed then malformed, write
+                                   error then chaining state read error, run pass descriptor read
+                                   error then message read error, abort then overflow). A good
+                                   batch follows each case.
 ``top_record_error``               An error B on the completion record, then restart and a good
                                    batch.
 ``top_cring_full``                 A host that reads completions slowly. No record is overwritten.
@@ -267,7 +293,45 @@ test                               case
 =================================  ===============================================================
 
 Each ``top_errors_random`` run checks ``DRING_HEAD`` and ``STATUS.HALTED``
-against the model once the instance is idle after every error round.
+against the model once the instance is idle after every error round. The
+tests of error combinations check them after every case too, and
+``CNT_BLOCKS`` at the end, between the blocks of the good batches and that
+plus every block the failed batches could have hashed.
+
+Which cycle counts
+~~~~~~~~~~~~~~~~~~
+
+The specification says that the first error of a batch decides its status
+and that an abort meeting a read or write error in the same cycle is dropped.
+It does not say at which point the cycles are compared, and it leaves the
+time from the ``CTRL`` write to the stop open. We read it at the ports, as
+follows. An abort happens in the cycle of its AXI4-Lite write handshake (the
+later of AW and W), a read error in the cycle of the failing R beat's
+handshake and a write error in the cycle of the failing B's handshake. A
+batch is running from the cycle after its batch-start's R beat.
+
+* ``top_abort_error`` holds the failing R beat or B and releases it, so that
+  the abort's handshake A falls from 24 cycles before to 6 cycles after the
+  error's handshake E. From A = E on, the record must carry the error with
+  its own response and address. Before E both outcomes are allowed, because
+  the stop may lag the write, but the abort must win at some point of the
+  sweep and never again once the error has won at an earlier A.
+* ``top_abort_check`` requires status 0 for an abort written before the
+  batch-start's AR and status 5 for one written after its R beat. Between the
+  two either outcome is allowed, and a later abort may not be the one without
+  effect.
+* An abort while the check pass waits for the doorbell ends the batch with
+  status 5 and nothing written but the record. The count was never
+  confirmed, so the search starts at the batch-start plus one, reaches
+  ``DRING_TAIL`` and halts the ring with ``DRING_HEAD`` at the tail. The host
+  then posts the rest of the batch, writes ``DRING_HEAD`` back to the
+  batch-start and restarts, and the batch must run in full.
+* Two faults in one batch follow the check pass first. Within the check pass
+  the first fault in ring order is reported, whether it is a read error or a
+  malformed descriptor, and a fault the check pass finds wins over any read
+  error of the run pass. In the run pass the first error response on the
+  ports is reported. ``ERR_LOG`` keeps the first failed batch's error when a
+  second batch fails before it is cleared.
 
 Formal proofs
 -------------
