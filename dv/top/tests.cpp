@@ -1874,7 +1874,7 @@ void test_irq_clear(Harness& h) {
 
 // Error combinations
 
-// Addresses of the 32-byte beats a message or continuation entry reads
+// Source address of a message or continuation descriptor
 uint64_t entry_addr(const Desc& d) { return d[4] | uint64_t{d[5] & 0xffff} << 32; }
 
 // CNT_BLOCKS lies between the blocks of the good batches and that plus every
@@ -2171,6 +2171,10 @@ void test_abort_check(Harness& h) {
     if (phases.run || h.writer(0).beats != beats_before) fail("test setup: the run pass started without a batch-end", x.stimulus);
     h.run(w.delay);
     h.access(0, abort_write);
+    // The search reaches the tail, so the ring halts after the record
+    h.run_until([&] { return (h.read_reg(0, kRegStatus) & 2) != 0; }, 20000, "STATUS.HALTED after the aborted wait");
+    const uint32_t irq = h.read_reg(0, kRegIrqStatus);
+    if ((irq & 7) != 7) fail("IRQ_STATUS after the aborted wait", x.stimulus, "0x7", hex(irq));
     host.drain(20000);
     if (swap.records != 1) fail("completion record beats for the aborted wait", x.stimulus, "1", std::to_string(swap.records));
     if (h.writer(0).beats != beats_before + 1) {
@@ -2178,7 +2182,6 @@ void test_abort_check(Harness& h) {
            std::to_string(h.writer(0).beats - beats_before) + " beats");
     }
     check_err_log(h, 0, host.done.back());
-    h.run_until([&] { return (h.read_reg(0, kRegStatus) & 2) != 0; }, 20000, "STATUS.HALTED after the aborted wait");
     check_ring(h, x.stimulus);
     if (h.read_reg(0, kRegCntBlocks) != blocks_before) fail("CNT_BLOCKS moved for a batch aborted in its check pass", x.stimulus);
 
