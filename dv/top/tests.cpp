@@ -1590,7 +1590,9 @@ void test_abort_commit(Harness& h) {
                 static_cast<long long>(p.record_aw), unsigned{p.status});
     const std::string where = "abort " + std::to_string(p.abort_at) + " cycles after the B release, record AW " +
                               std::to_string(p.record_aw);
-    if (p.status != kStatusOk && p.status != kStatusAborted) fail("record status in the sweep", where, "0 or 5", std::to_string(p.status));
+    if (p.status != kStatusOk && p.status != kStatusAborted) {
+      fail("record status in the sweep", where, "0 or 5", std::to_string(p.status));
+    }
     if (p.abort_at < 0 && p.status != kStatusAborted) {
       fail("abort while every B of the batch is held did not end the batch", where, "status 5", std::to_string(p.status));
     }
@@ -1900,10 +1902,13 @@ void check_ring(Harness& h, const std::string& stimulus_text) {
   Host& host = h.host(0);
   h.run_until([&] { return (h.read_reg(0, kRegStatus) & 1) == 0; }, 20000, "STATUS.BUSY to fall");
   const uint32_t head = h.read_reg(0, kRegDringHead);
-  if (head != host.model_rings.dring_head) fail("DRING_HEAD after the batch", stimulus_text, hex(host.model_rings.dring_head), hex(head));
+  if (head != host.model_rings.dring_head) {
+    fail("DRING_HEAD after the batch", stimulus_text, hex(host.model_rings.dring_head), hex(head));
+  }
   const bool halted = (h.read_reg(0, kRegStatus) & 2) != 0;
   if (halted != host.model_rings.halted) {
-    fail("STATUS.HALTED after the batch", stimulus_text, std::to_string(host.model_rings.halted), std::to_string(halted));
+    fail("STATUS.HALTED after the batch", stimulus_text, std::to_string(host.model_rings.halted),
+         std::to_string(halted));
   }
 }
 
@@ -2078,10 +2083,13 @@ void test_abort_check(Harness& h) {
     const Point p = run_point(offsets[n]);
     const std::string where = "abort written " + std::to_string(p.abort_at) +
                               " cycles after the batch-start's R beat, its AR at " + std::to_string(p.start_ar) +
-                              ", the line's last R beat at " + std::to_string(p.line_r) + ", run pass " + (p.run == INT64_MAX ? "never" : "from " + std::to_string(p.run));
+                              ", the line's last R beat at " + std::to_string(p.line_r) + ", run pass " +
+                              (p.run == INT64_MAX ? "never" : "from " + std::to_string(p.run));
     std::printf("sweep: %s: status %u, %llu trace beats issued\n", where.c_str(), unsigned{p.status},
                 static_cast<unsigned long long>(p.trace_beats));
-    if (p.status != kStatusOk && p.status != kStatusAborted) fail("record status in the sweep", where, "0 or 5", std::to_string(p.status));
+    if (p.status != kStatusOk && p.status != kStatusAborted) {
+      fail("record status in the sweep", where, "0 or 5", std::to_string(p.status));
+    }
     if (p.abort_at < p.start_ar && p.status != kStatusOk) {
       fail("abort written before the batch-start was requested ended the batch", where, "status 0", "status 5");
     }
@@ -2097,7 +2105,8 @@ void test_abort_check(Harness& h) {
       in_run++;
     }
     points.push_back(p);
-    if (p.status != kStatusOk) run_good(h, s, static_cast<unsigned>(n));
+    // An abort without effect must not reach the next batch either
+    run_good(h, s, static_cast<unsigned>(n));
   }
   std::sort(points.begin(), points.end(), [](const Point& a, const Point& b) { return a.abort_at < b.abort_at; });
   for (size_t k = 1; k < points.size(); k++) {
@@ -2168,7 +2177,10 @@ void test_abort_check(Harness& h) {
     // Every posted descriptor read, and the reads quiet for 300 cycles
     h.run_until([&] { return phases.desc_r && reader.outstanding() == 0 && h.cycle > phases.desc_r + 300; }, 20000,
                 "the check pass to read the posted descriptors");
-    if (phases.run || h.writer(0).beats != beats_before) fail("test setup: the run pass started without a batch-end", x.stimulus);
+    if (phases.run || h.writer(0).beats != beats_before) {
+      fail("run pass started before the batch-end was posted", x.stimulus, "descriptor reads only",
+           std::to_string(h.writer(0).beats - beats_before) + " W beats");
+    }
     h.run(w.delay);
     h.access(0, abort_write);
     // The search reaches the tail, so the ring halts after the record
@@ -2176,14 +2188,18 @@ void test_abort_check(Harness& h) {
     const uint32_t irq = h.read_reg(0, kRegIrqStatus);
     if ((irq & 7) != 7) fail("IRQ_STATUS after the aborted wait", x.stimulus, "0x7", hex(irq));
     host.drain(20000);
-    if (swap.records != 1) fail("completion record beats for the aborted wait", x.stimulus, "1", std::to_string(swap.records));
+    if (swap.records != 1) {
+      fail("completion record beats for the aborted wait", x.stimulus, "1", std::to_string(swap.records));
+    }
     if (h.writer(0).beats != beats_before + 1) {
       fail("W beats of a batch aborted in its check pass", x.stimulus, "the record alone",
            std::to_string(h.writer(0).beats - beats_before) + " beats");
     }
     check_err_log(h, 0, host.done.back());
     check_ring(h, x.stimulus);
-    if (h.read_reg(0, kRegCntBlocks) != blocks_before) fail("CNT_BLOCKS moved for a batch aborted in its check pass", x.stimulus);
+    if (h.read_reg(0, kRegCntBlocks) != blocks_before) {
+      fail("CNT_BLOCKS moved for a batch aborted in its check pass", x.stimulus);
+    }
 
     // The rest of the batch, then a restart at its batch-start
     host.post(rest);
@@ -2332,7 +2348,7 @@ void test_abort_error(Harness& h) {
              std::to_string(p.status));
       }
       points.push_back(p);
-      if (n % 4 == 3) run_good(h, s, n);
+      run_good(h, s, n);
       n++;
     }
     std::sort(points.begin(), points.end(), [](const Point& a, const Point& b) { return a.at < b.at; });
