@@ -215,15 +215,17 @@ test                                   case
                                        backs up while the run pass reads descriptor lines. The test
                                        fails unless descriptor lines are read between the message reads
                                        of a batch.
-``top_dr17_desc_outstanding``          Three batches of 16 to 19 entries, messages of about 4 KiB, of
+``top_dr17_desc_outstanding``          Four batches of 18 to 25 entries: messages of about 4 KiB, of
                                        500 to 1,500 bytes and of 0 to 100 bytes interleaved at odd
-                                       byte offsets, the second and third posted while the first
-                                       runs. Message bursts get 150 to 400 cycles of R latency and
-                                       descriptor lines 1 to 20. The harness counts every descriptor
-                                       AR accepted while a message burst is outstanding (AR accepted,
-                                       last R beat not yet received), and the test fails when there is
-                                       none. ``+pattern`` and ``+msg_delay`` change the batches and the
-                                       message latency.
+                                       byte offsets, and runs of 8 to 18 continuations at odd offsets
+                                       that cross descriptor lines. The later batches are posted
+                                       while the first runs. Data bursts get 150 to
+                                       400 cycles of R latency and descriptor lines 1 to 20. The
+                                       harness counts every descriptor AR accepted while a message or
+                                       continuation data burst is outstanding (AR accepted, last R
+                                       beat not yet received), split by kind, and the test fails when
+                                       there is none. ``+pattern`` and ``+msg_delay`` change the
+                                       batches and the data latency.
 ``top_write_outstanding``,             Two messages of up to 1,800 bytes in row-major BabyBear and
 ``top_write_outstanding_goldilocks``   Goldilocks, with B 100 to 120 cycles after AW. That is too soon
                                        for B latency alone to keep 32 bursts outstanding, so the test

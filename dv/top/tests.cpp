@@ -6,6 +6,7 @@
 #include <cstring>
 #include <map>
 #include <memory>
+#include <set>
 #include <sstream>
 
 #include "harness.h"
@@ -2639,12 +2640,13 @@ void test_two_faults(Harness& h) {
   h.pass(std::to_string(cases) + " cases");
 }
 
-// Descriptor reads issued while message bursts are outstanding. Message
-// bursts get 150 to 400 cycles of R latency and descriptor lines 1 to 20, so
-// the read master holds message reads in flight when the run pass asks for
-// its next descriptor line. The later batches are posted while the first one
-// runs. Every descriptor AR with a message burst outstanding is counted, and
-// the test fails when there is none.
+// Descriptor reads issued while data bursts are outstanding. Data bursts get
+// 150 to 400 cycles of R latency and descriptor lines 1 to 20, and the later
+// batches are posted while the first one runs. Every descriptor AR with a
+// message or continuation data burst outstanding is counted, and the test
+// fails when there is none. A run of continuations across a line boundary is
+// needed, because the run pass reads its next line only once the message
+// reads ahead of it have returned.
 void test_desc_outstanding(Harness& h) {
   Stimulus s = stimulus(h, 0);
   bring_up(h, 0, s);
@@ -2660,31 +2662,59 @@ void test_desc_outstanding(Harness& h) {
     return in_ring(b.addr) ? std::uniform_int_distribution<unsigned>(1, 20)(delays)
                            : std::uniform_int_distribution<unsigned>(lo, hi)(delays);
   };
-  unsigned desc_reads = 0, overlaps = 0, message_overlaps = 0;
+  // Outstanding bursts are sorted into message data, continuation block data
+  // and chaining states by the descriptors' ranges
+  std::set<uint64_t> chains;
+  std::vector<std::pair<uint64_t, uint64_t>> blocks;
+  auto is_block = [&blocks](uint64_t addr) {
+    for (const auto& r : blocks) {
+      if (addr + 32 > r.first && addr < r.second) return true;
+    }
+    return false;
+  };
+  unsigned desc_reads = 0, overlaps = 0, message_overlaps = 0, block_overlaps = 0, data_after_line = 0;
   size_t most = 0;
   reader.watch_ar = [&](const Burst& b, uint64_t) {
-    size_t messages = 0, lines = 0;
-    for (const Burst& p : reader.pending()) (in_ring(p.addr) ? lines : messages)++;
+    size_t lines = 0, messages = 0, conts = 0;
+    for (const Burst& p : reader.pending()) {
+      if (in_ring(p.addr)) {
+        lines++;
+      } else if (is_block(p.addr)) {
+        conts++;
+      } else if (!chains.count(p.addr)) {
+        messages++;
+      }
+    }
     if (!in_ring(b.addr)) {
-      message_overlaps += lines > 0;
+      data_after_line += lines > 0;
       return;
     }
     desc_reads++;
-    if (messages) overlaps++;
-    most = std::max(most, messages);
+    overlaps += messages + conts > 0;
+    message_overlaps += messages > 0;
+    block_overlaps += conts > 0;
+    most = std::max(most, messages + conts);
   };
 
   auto odd = [&s] { return static_cast<int64_t>(2 * s.random(0, 2047) + 1); };
   // L marks a message of about 4 KiB, M one of 500 to 1,500 bytes, S one of
-  // 0 to 100 bytes
-  // 0 to 100 bytes. +pattern=... replaces them.
+  // 0 to 100 bytes and C a continuation of 1 to 8 blocks. +pattern=...
+  // replaces them.
   std::vector<std::string> patterns = g_args.all("pattern");
-  if (patterns.empty()) patterns = {"SSSSSSSLSSMSSSSS", "LSSMSSSSSSSSMSSSSSS", "SMSMSSSSSLSSSSSS"};
+  if (patterns.empty()) {
+    patterns = {"LSSSSSSCCCCCCCCCSSMSS", "SMSSSLSSSSSSSSSSSS", "CCCCCCCCLSSSSSSSMSSS", "SSSSCCCCCCCCCCCCCCCCCCLSS"};
+  }
   uint64_t messages = 0;
   std::vector<std::vector<Desc>> batches;
   for (const std::string& pattern : patterns) {
     std::vector<EntrySpec> entries;
     for (const char* p = pattern.c_str(); *p; p++) {
+      if (*p == 'C') {
+        EntrySpec e = continuation(s.random(1, 8));
+        e.offset = odd();
+        entries.push_back(e);
+        continue;
+      }
       const uint64_t length = *p == 'L' ? s.random(3900, 4200) : *p == 'M' ? s.random(500, 1500) : s.random(0, 100);
       entries.push_back(message(length, odd()));
     }
@@ -2693,6 +2723,11 @@ void test_desc_outstanding(Harness& h) {
     spec.tag = static_cast<uint16_t>(0x1700 + batches.size());
     spec.extra_rows = static_cast<int64_t>(s.random(0, 40));
     batches.push_back(s.build(spec));
+    for (const Desc& d : batches.back()) {
+      if ((d[0] & 15) != kDescContinue) continue;
+      chains.insert(d[6] | uint64_t{d[7] & 0xffff} << 32);
+      blocks.push_back({entry_addr(d), entry_addr(d) + 64ull * d[2]});
+    }
   }
   host.post(batches[0]);
   h.watchdog = h.cycle + 4 * budget(host) + 100000;
@@ -2708,17 +2743,18 @@ void test_desc_outstanding(Harness& h) {
   for (const Expected& x : host.done) {
     if (x.batch.status != kStatusOk) fail("batch ended with an error", x.stimulus, "status 0", x.batch.describe());
   }
-  std::printf("%u descriptor reads, %u of them with message bursts outstanding, at most %zu; %u message reads with "
-              "a descriptor line outstanding\n",
-              desc_reads, overlaps, most, message_overlaps);
+  std::printf("%u descriptor reads, %u of them with data bursts outstanding (%u message data, %u continuation "
+              "blocks), at most %zu; %u data reads with a descriptor line outstanding\n",
+              desc_reads, overlaps, message_overlaps, block_overlaps, most, data_after_line);
   if (overlaps == 0) {
-    fail("no descriptor read went out while a message burst was outstanding", "", "at least 1",
+    fail("no descriptor read went out while a data burst was outstanding", "", "at least 1",
          std::to_string(desc_reads) + " descriptor reads, none overlapping");
   }
   check_counters(h);
-  h.pass(std::to_string(patterns.size()) + " batches, " + std::to_string(messages) + " messages, " +
+  h.pass(std::to_string(patterns.size()) + " batches, " + std::to_string(messages) + " entries, " +
          std::to_string(overlaps) + " of " + std::to_string(desc_reads) +
-         " descriptor reads with message bursts outstanding");
+         " descriptor reads with data bursts outstanding (" + std::to_string(message_overlaps) + " message, " +
+         std::to_string(block_overlaps) + " continuation)");
 }
 
 // Registers after reset
