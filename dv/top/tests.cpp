@@ -2030,6 +2030,7 @@ void test_abort_check(Harness& h) {
     int64_t start_ar, run, line_r;
     uint8_t status;
     uint64_t trace_beats;
+    uint64_t start_r;  // cycle of the batch-start's R beat
   };
   // One batch with an abort started offset cycles after the doorbell's
   // write, or none for a negative offset
@@ -2055,7 +2056,7 @@ void test_abort_check(Harness& h) {
             static_cast<int64_t>(phases.start_ar) - static_cast<int64_t>(phases.start_r),
             phases.run ? static_cast<int64_t>(phases.run) - static_cast<int64_t>(phases.start_r) : INT64_MAX,
             static_cast<int64_t>(phases.line_r) - static_cast<int64_t>(phases.start_r), swap.status,
-            phases.trace_beats};
+            phases.trace_beats, phases.start_r};
     if (x.batch.status == kStatusOk) {
       expect_err_log_empty(h, x.stimulus);
     } else {
@@ -2083,7 +2084,8 @@ void test_abort_check(Harness& h) {
   for (size_t n = 0; n < offsets.size(); n++) {
     const Point p = run_point(offsets[n]);
     const std::string where = "abort written " + std::to_string(p.abort_at) +
-                              " cycles after the batch-start's R beat, its AR at " + std::to_string(p.start_ar) +
+                              " cycles after the batch-start's R beat (cycle " + std::to_string(p.start_r) +
+                              "), its AR at " + std::to_string(p.start_ar) +
                               ", the line's last R beat at " + std::to_string(p.line_r) + ", run pass " +
                               (p.run == INT64_MAX ? "never" : "from " + std::to_string(p.run));
     std::printf("sweep: %s: status %u, %llu trace beats issued\n", where.c_str(), unsigned{p.status},
