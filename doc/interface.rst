@@ -645,8 +645,8 @@ rows over the height                            4       in the check pass
 ``CTRL.ABORT`` written while a batch runs       5       by gw_desc
 ==============================================  ======  ======================
 
-A batch runs from the moment its batch-start has been fetched until its
-completion record has been requested. Malformed and overflow batches end in
+A batch runs from the AR that reads its batch-start until its completion
+record has been requested (see Abort for the exact cycle). Malformed and overflow batches end in
 the check pass and write nothing but their record. A read error on a
 descriptor past the batch-end is dropped, since the descriptor belongs to
 another batch.
@@ -677,9 +677,12 @@ Abort
 ~~~~~
 
 Writing 1 to ``CTRL.ABORT`` ends the running batch with status 5. A batch
-runs from the fetch of its batch-start to its commit point. An abort has no
-effect when no batch is running, when batch stop is already high, or after
-the commit point. In particular, an abort written while a committed record's
+runs from the AR handshake of the read that carries its batch-start to its
+commit point. Where a 4 KiB boundary splits that read in two bursts, the
+second AR counts. An abort whose ``CTRL`` write completes (the later of the
+AW and W handshakes) in that AR's cycle or later ends the batch, and one that
+completes earlier finds no batch. An abort has no effect when no batch is
+running, when batch stop is already high, or after the commit point. In particular, an abort written while a committed record's
 B is outstanding is dropped and does not carry over to the next batch, which
 is fetched only after that B. How many cycles pass between the ``CTRL``
 write and the stop is not specified.

@@ -353,9 +353,11 @@ batch is running from the cycle after its batch-start's R beat.
   the stop may lag the write, but the abort must win at some point of the
   sweep and never again once the error has won at an earlier A.
 * ``top_abort_check`` requires status 0 for an abort written before the
-  batch-start's AR and status 5 for one written after its R beat. Between the
-  two either outcome is allowed, and a later abort may not be the one without
-  effect.
+  batch-start's AR and status 5 for one written in that AR's cycle or later.
+  Where the burst that carries the batch-start ends at a 4 KiB boundary, the
+  read may have a second AR that the test does not single out, so there
+  either outcome is allowed up to the batch-start's R beat. A later abort may
+  never be the one without effect.
 * An abort while the check pass waits for the doorbell ends the batch with
   status 5 and nothing written but the record. The count was never
   confirmed, so the search starts at the batch-start plus one, reaches

@@ -340,6 +340,17 @@ module gw_desc
                       || state == StAddr || state == StPost;
   assign check_clear = can_start;
 
+  // Batch-start read taken, which is its AR handshake
+  logic head_issued;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || state != StHead) begin
+      head_issued <= 1'b0;
+    end else if (desc_req.valid && desc_req.ready) begin
+      head_issued <= 1'b1;
+    end
+  end
+
   // Batch state machine
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -361,8 +372,10 @@ module gw_desc
         data_valid <= 1'b0;
       end
 
-      // A batch runs from its batch-start on, so an abort counts from there
-      if (ctl.abort && (state == StSetup || state == StBody || state == StCheckEnd)) begin
+      // A batch runs from the AR of its batch-start on, so an abort counts
+      // from there even before the batch-start arrives
+      if (ctl.abort && ((state == StHead && head_issued) || state == StSetup || state == StBody
+                        || state == StCheckEnd)) begin
         abort_seen <= 1'b1;
       end
 

@@ -2451,6 +2451,7 @@ struct AbortSwap {
 // Cycles of one batch seen on the AXI ports
 struct Phases {
   uint64_t start_ar = 0;  // AR of the line that holds the batch-start
+  bool start_split = false;  // that burst ends at a 4 KiB boundary, so a second AR may follow
   uint64_t start_r = 0;   // R beat of the batch-start
   uint64_t run = 0;       // first AR outside the ring or first AW of the batch's regions
   uint64_t line_r = 0;    // last R beat of the line that holds the batch-start
@@ -2464,7 +2465,10 @@ void watch_phases(Harness& h, Phases& p, const uint64_t& start_addr) {
   const uint64_t cring = host.rings.cring_base, cring_end = cring + 32ull * host.rings.cring_size();
   h.reader(0).watch_ar = [&p, &start_addr, ring, ring_end](const Burst& b, uint64_t cycle) {
     const bool in_ring = b.addr >= ring && b.addr < ring_end;
-    if (in_ring && !p.start_ar && start_addr >= b.addr && start_addr < b.addr + 32ull * (b.len + 1)) p.start_ar = cycle;
+    if (in_ring && !p.start_ar && start_addr >= b.addr && start_addr < b.addr + 32ull * (b.len + 1)) {
+      p.start_ar = cycle;
+      p.start_split = (b.addr + 32ull * (b.len + 1)) % 4096 == 0;
+    }
     if (!in_ring && !p.run) p.run = cycle;
   };
   h.reader(0).watch_r = [&p, &start_addr, ring, ring_end](const Burst& b, uint64_t addr, uint8_t, uint64_t cycle) {
@@ -2495,8 +2499,9 @@ void unwatch(Harness& h) {
 // Aborts across the check pass. Descriptor lines come 200 cycles after their
 // AR, so a batch of 12 descriptors spends several hundred cycles checking.
 // An abort written before the batch-start's AR finds no batch and must leave
-// it alone, and one written after the batch-start's R beat must end it with
-// status 5. Between the two either outcome is allowed, and a later abort may
+// it alone, and one written in the AR's cycle or later must end it with
+// status 5. Where the line read may be split at a 4 KiB boundary either
+// outcome is allowed up to the batch-start's R beat, and a later abort may
 // never be the one that has no effect. The second part aborts a check pass
 // that waits for the doorbell: the search then reaches the tail and the ring
 // halts there, and the host restarts it at the batch once it is posted in
@@ -2534,6 +2539,7 @@ void test_abort_check(Harness& h) {
     uint8_t status;
     uint64_t trace_beats;
     uint64_t start_r;  // cycle of the batch-start's R beat
+    bool start_split;
   };
   // One batch with an abort started offset cycles after the doorbell's
   // write, or none for a negative offset
@@ -2559,7 +2565,7 @@ void test_abort_check(Harness& h) {
             static_cast<int64_t>(phases.start_ar) - static_cast<int64_t>(phases.start_r),
             phases.run ? static_cast<int64_t>(phases.run) - static_cast<int64_t>(phases.start_r) : INT64_MAX,
             static_cast<int64_t>(phases.line_r) - static_cast<int64_t>(phases.start_r), swap.status,
-            phases.trace_beats, phases.start_r};
+            phases.trace_beats, phases.start_r, phases.start_split};
     if (x.batch.status == kStatusOk) {
       expect_err_log_empty(h, x.stimulus);
     } else {
@@ -2599,8 +2605,11 @@ void test_abort_check(Harness& h) {
     if (p.abort_at < p.start_ar && p.status != kStatusOk) {
       fail("abort written before the batch-start was requested ended the batch", where, "status 0", "status 5");
     }
-    // Reported at the end, so that the doorbell waits below still run
-    if (p.abort_at > 0 && p.status != kStatusAborted) dropped.push_back(where);
+    // Reported at the end, so that the doorbell waits below still run. A
+    // split line read counts from its second AR, which this test does not
+    // single out, so there the abort must only win after the R beat.
+    const int64_t binding_from = p.start_split ? 1 : p.start_ar;
+    if (p.abort_at >= binding_from && p.status != kStatusAborted) dropped.push_back(where);
     if (p.abort_at < p.start_ar) {
       before++;
     } else if (p.abort_at <= 0) {
@@ -2728,7 +2737,7 @@ void test_abort_check(Harness& h) {
   if (!dropped.empty()) {
     std::string list;
     for (const std::string& d : dropped) list += "  " + d + "\n";
-    fail(std::to_string(dropped.size()) + " aborts written after the batch-start was fetched had no effect", list,
+    fail(std::to_string(dropped.size()) + " aborts written once the batch was running had no effect", list,
          "status 5", "status 0");
   }
   h.pass(std::to_string(points.size()) + " sweep points (" + std::to_string(before) + " before the fetch, " +
