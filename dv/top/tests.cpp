@@ -2066,6 +2066,120 @@ void test_reset_regs(Harness& h) {
   h.pass(std::to_string(unmapped) + " unmapped offsets");
 }
 
+// Abort swept over the first cycles of a batch, one cycle apart, from before
+// its batch-start is read through the check pass and the start of the run
+// pass. An abort before the batch-start is fetched has no effect, and every
+// later one ends the batch with status 5. Each point is a fresh batch, so the
+// batch after an abort is checked in full, and the ring must not halt. With
+// +fixed the outcome must change once, from status 0 to status 5.
+void test_abort_sweep(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  WriteSlave& writer = h.writer(0);
+  const uint64_t cring = host.rings.cring_base;
+  const uint64_t cring_bytes = 32ull * host.rings.cring_size();
+  uint8_t record_status = 0xff;
+  uint64_t record_w = 0;
+  writer.watch_w = [&](uint64_t addr, const uint32_t* data, uint32_t, uint64_t cycle) {
+    if (addr < cring || addr >= cring + cring_bytes) return;
+    record_status = static_cast<uint8_t>(data[0]);
+    record_w = cycle;
+    if (record_status == kStatusAborted && !host.expected.empty()) expect_aborted(host.expected.front());
+  };
+  const AxilMaster::Access abort_write{true, false, kRegCtrl, kCtrlEnable | kCtrlAbort, 0xf, 0};
+  const unsigned points = static_cast<unsigned>(g_args.num("points", 360));
+  unsigned aborted = 0;
+  int64_t first_aborted = -1;
+  for (unsigned k = 0; k < points; k++) {
+    h.watchdog = h.cycle + 200000;
+    BatchSpec spec = spec_of({message(55), continuation(1)});
+    spec.height = 140;
+    host.post(s.build(spec));
+    const std::string stimulus_text = host.expected.front().stimulus;
+    record_status = 0xff;
+    host.doorbell();
+    const uint64_t abort_start = h.cycle + k;
+    while (h.cycle < abort_start) h.step();
+    h.start_access(0, abort_write);
+    while (h.axil(0).busy()) h.step();
+    const uint64_t abort_cycle = h.axil(0).result().write_cycle;
+    host.drain(100000);
+    const Expected& x = host.done.back();
+    const std::string where = "abort " + std::to_string(abort_cycle - host.doorbell_cycle) +
+                              " cycles after the doorbell: " + stimulus_text;
+    if (record_status != kStatusOk && record_status != kStatusAborted) {
+      fail("record status in the abort sweep", where, "0 or 5", std::to_string(record_status));
+    }
+    if (record_status == kStatusAborted) {
+      if (first_aborted < 0) first_aborted = static_cast<int64_t>(k);
+      aborted++;
+      check_err_log(h, 0, x);
+    } else {
+      // Only a fixed memory latency puts the batch-start at the same cycle
+      // in every point
+      if (g_args.has("fixed") && first_aborted >= 0 && abort_cycle < record_w) {
+        fail("abort before the commit point had no effect, although an earlier one had ended its batch", where,
+             "status 5", "status 0");
+      }
+      expect_err_log_empty(h, where);
+    }
+    h.run_until([&] { return (h.read_reg(0, kRegStatus) & 1) == 0; }, 20000, "STATUS.BUSY to fall");
+    const uint32_t head = h.read_reg(0, kRegDringHead);
+    if (head != host.model_rings.dring_head) fail("DRING_HEAD after the abort", where, hex(host.model_rings.dring_head), hex(head));
+    if ((h.read_reg(0, kRegStatus) & 2) != 0) fail("ring halted after an abort", where);
+  }
+  writer.watch_w = nullptr;
+  if (first_aborted <= 0 || aborted == 0) {
+    fail("test setup: the sweep did not start before the batch-start was read", "", "some points with status 0",
+         std::to_string(first_aborted));
+  }
+  run_one(h, s, s.build(spec_of({message(100), message(7)})));
+  check_counters(h);
+  h.pass(std::to_string(points) + " sweep points, the first abort to act at " + std::to_string(first_aborted) +
+         " cycles, " + std::to_string(aborted) + " aborted");
+}
+
+// Batches whose count equals the descriptor ring's size, posted into an
+// empty ring so that the ring is full, from index 0 and from an index that
+// makes the batch wrap around the ring's end
+void test_ring_full(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  const unsigned log2 = static_cast<unsigned>(g_args.num("dring_log2", 3));
+  bring_up(h, 0, s, log2, 4);
+  Host& host = h.host(0);
+  const unsigned size = 1u << log2;
+  auto full_batch = [&] {
+    std::vector<EntrySpec> entries;
+    for (unsigned k = 0; k + 2 < size; k++) entries.push_back(message(s.random(0, 130)));
+    return s.build(spec_of(entries));
+  };
+  unsigned batches = 0;
+  auto check_head = [&](const std::string& what) {
+    h.run_until([&] { return (h.read_reg(0, kRegStatus) & 1) == 0; }, 20000, "STATUS.BUSY to fall");
+    const uint32_t head = h.read_reg(0, kRegDringHead);
+    if (head != host.model_rings.dring_head) fail("DRING_HEAD after " + what, host.done.back().stimulus, hex(host.model_rings.dring_head), hex(head));
+  };
+  for (unsigned round = 0; round < 3; round++) {
+    run_one(h, s, full_batch());
+    batches++;
+    check_head("a batch that filled the ring");
+  }
+  // Move the start off index 0, then fill the ring again across its end. A
+  // ring of two entries only holds empty batches, which always start at 0.
+  if (size >= 4) {
+    run_one(h, s, s.build(spec_of({message(5)})));
+    batches++;
+  }
+  for (unsigned round = 0; round < 3; round++) {
+    run_one(h, s, full_batch());
+    batches++;
+    check_head("a full batch across the ring's end");
+  }
+  check_counters(h);
+  h.pass(std::to_string(batches) + " batches, count equal to the " + std::to_string(size) + "-entry ring");
+}
+
 struct Test {
   void (*run)(Harness&);
   int instances;
@@ -2104,6 +2218,8 @@ const std::map<std::string, Test> kTests = {
     {"malformed_rank", {test_malformed_rank, 1}},
     {"dr16_digest_wait", {test_digest_wait, 1}},
     {"dr17_desc_interleave", {test_desc_interleave, 1}},
+    {"abort_sweep", {test_abort_sweep, 1}},
+    {"ring_full", {test_ring_full, 1}},
 };
 
 }  // namespace
