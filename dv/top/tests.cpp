@@ -5,6 +5,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <map>
+#include <set>
 #include <memory>
 #include <sstream>
 
@@ -56,13 +57,15 @@ int layout_arg(int def) {
 bool mont_arg() { return g_args.has("mont"); }
 
 // +r_delay=lo:hi and +b_delay=lo:hi set the R and B delays in cycles,
-// +w_ready=p the chance that AWREADY and WREADY are high
+// +w_ready=p the chance that AWREADY and WREADY are high, +ar_ready=p the
+// same for ARREADY
 Timing timing_arg() {
   Timing t;
   t.fixed = g_args.has("fixed");
   if (g_args.has("r_delay")) std::sscanf(g_args.get("r_delay").c_str(), "%u:%u", &t.min_latency, &t.max_latency);
   if (g_args.has("b_delay")) std::sscanf(g_args.get("b_delay").c_str(), "%u:%u", &t.b_min_latency, &t.b_max_latency);
   if (g_args.has("w_ready")) t.w_ready = std::strtod(g_args.get("w_ready").c_str(), nullptr);
+  if (g_args.has("ar_ready")) t.ready = std::strtod(g_args.get("ar_ready").c_str(), nullptr);
   return t;
 }
 
@@ -2180,6 +2183,71 @@ void test_ring_full(Harness& h) {
   h.pass(std::to_string(batches) + " batches, count equal to the " + std::to_string(size) + "-entry ring");
 }
 
+// Every AR beat checked against what the interface allows the read master to
+// read: descriptor entries the host has posted and not yet seen consumed, and
+// the beats holding at least one byte of a message, a continuation's blocks
+// or its chaining state. Batches mix short and empty messages, continuations,
+// a malformed batch whose search reads forward, and lines cut at the ring's
+// end, all at random R timing.
+void test_read_ranges(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s, static_cast<unsigned>(g_args.num("dring_log2", 5)));
+  Host& host = h.host(0);
+  std::set<uint64_t> data_beats;
+  const uint64_t ring_lo = host.rings.dring_base;
+  const uint64_t ring_hi = ring_lo + 32ull * host.rings.dring_size();
+  uint64_t checked = 0;
+  auto allow = [&](uint64_t addr, uint64_t bytes) {
+    for (uint64_t beat = addr & ~uint64_t{31}; beat < addr + bytes; beat += 32) data_beats.insert(beat);
+  };
+  h.reader(0).watch_ar = [&](const Burst& b, uint64_t) {
+    for (unsigned k = 0; k <= b.len; k++) {
+      const uint64_t beat = b.addr + 32ull * k;
+      checked++;
+      if (beat >= ring_lo && beat < ring_hi) {
+        const uint32_t index = static_cast<uint32_t>((beat - ring_lo) / 32);
+        const Rings& r = host.rings;
+        const uint32_t from_head = (index - r.dring_head) & (r.dring_size() - 1);
+        if (r.pending() != r.dring_size() && from_head >= r.pending()) {
+          fail("descriptor read outside the posted entries", "AR at " + hex(b.addr) + " len " + std::to_string(b.len),
+               "ring index from DRING_HEAD " + hex(r.dring_head) + " to DRING_TAIL " + hex(r.dring_tail),
+               "index " + std::to_string(index));
+        }
+      } else if (data_beats.count(beat) == 0) {
+        fail("read of a beat that holds no byte of a posted source", "AR at " + hex(b.addr) + " len " + std::to_string(b.len),
+             "message, block or chaining-state beats", "beat " + hex(beat));
+      }
+    }
+  };
+  auto post = [&](const std::vector<Desc>& descs) {
+    for (const Desc& d : descs) {
+      const unsigned type = d[0] & 0xf;
+      const uint64_t addr = d[4] | uint64_t{d[5] & 0xffff} << 32;
+      if (type == 2) allow(addr, d[2] | uint64_t{d[3] & 1} << 32);
+      if (type == 3) {
+        allow(addr, 64ull * d[2]);
+        allow(d[6] | uint64_t{d[7] & 0xffff} << 32, 32);
+      }
+    }
+    host.post(descs);
+  };
+  const unsigned rounds = static_cast<unsigned>(g_args.num("rounds", 10));
+  for (unsigned round = 0; round < rounds; round++) {
+    BatchSpec spec = s.random_spec(1, 9, 300, kRowMajor, kBabyBear, false, 0.3);
+    if (round % 3 == 1) spec.entries.push_back(message(0, s.random(0, 31)));
+    std::vector<Desc> descs = s.build(spec);
+    if (round % 4 == 2) {
+      // A count one short: the search reads forward to the batch-end
+      set_count(descs[0], static_cast<uint32_t>(descs.size() - 1));
+    }
+    post(descs);
+    run_posted(h);
+  }
+  h.reader(0).watch_ar = nullptr;
+  check_counters(h);
+  h.pass(std::to_string(rounds) + " batches, " + std::to_string(checked) + " read beats in range");
+}
+
 struct Test {
   void (*run)(Harness&);
   int instances;
@@ -2220,6 +2288,7 @@ const std::map<std::string, Test> kTests = {
     {"dr17_desc_interleave", {test_desc_interleave, 1}},
     {"abort_sweep", {test_abort_sweep, 1}},
     {"ring_full", {test_ring_full, 1}},
+    {"read_ranges", {test_read_ranges, 1}},
 };
 
 }  // namespace
