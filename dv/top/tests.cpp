@@ -2248,6 +2248,44 @@ void test_read_ranges(Harness& h) {
   h.pass(std::to_string(rounds) + " batches, " + std::to_string(checked) + " read beats in range");
 }
 
+// The largest descriptor ring, 65,536 entries, with batches that cross its
+// end: first from index 65,532 with the wrap bit clear, then from 65,530
+// with it set, so the 17-bit pointers wrap to zero. The last batch of each
+// run has a count one short, so the search for the next batch runs too.
+void test_ring_max(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s, 16, 4);
+  Host& host = h.host(0);
+  unsigned batches = 0;
+  auto place = [&](uint32_t ptr) {
+    h.write_reg(0, kRegDringHead, ptr);
+    h.write_reg(0, kRegDringTail, ptr);
+    host.rings.dring_head = host.rings.dring_tail = ptr;
+    host.model_rings.dring_head = host.model_rings.dring_tail = ptr;
+    const uint32_t head = h.read_reg(0, kRegDringHead);
+    if (head != ptr) fail("DRING_HEAD written while idle", "write " + hex(ptr), hex(ptr), hex(head));
+  };
+  for (uint32_t start : {0x0fffcu, 0x1fffau}) {
+    place(start);
+    for (unsigned round = 0; round < 4; round++) {
+      std::vector<EntrySpec> entries;
+      for (unsigned k = 0; k <= round; k++) entries.push_back(message(s.random(0, 200)));
+      std::vector<Desc> descs = s.build(spec_of(entries));
+      if (round == 3) set_count(descs[0], static_cast<uint32_t>(descs.size() - 1));
+      run_one(h, s, descs);
+      batches++;
+      h.run_until([&] { return (h.read_reg(0, kRegStatus) & 1) == 0; }, 20000, "STATUS.BUSY to fall");
+      const uint32_t head = h.read_reg(0, kRegDringHead);
+      if (head != host.model_rings.dring_head) {
+        fail("DRING_HEAD after a batch near the end of a 65,536-entry ring", host.done.back().stimulus,
+             hex(host.model_rings.dring_head), hex(head));
+      }
+    }
+  }
+  check_counters(h);
+  h.pass(std::to_string(batches) + " batches across the end of a 65,536-entry ring");
+}
+
 struct Test {
   void (*run)(Harness&);
   int instances;
@@ -2289,6 +2327,7 @@ const std::map<std::string, Test> kTests = {
     {"abort_sweep", {test_abort_sweep, 1}},
     {"ring_full", {test_ring_full, 1}},
     {"read_ranges", {test_read_ranges, 1}},
+    {"ring_max", {test_ring_max, 1}},
 };
 
 }  // namespace
