@@ -23,11 +23,13 @@ desc_errors_RUNS  := 2 3
 desc_random_RUNS  := 1 2 3
 
 $(DESC_SIM): $(DESC_RTL) $(DESC_TB) $(DESC_VLT)
+	mkdir -p $(DESC_DIR)
 	$(VERILATOR) $(DESC_FLAGS) --Mdir $(DESC_DIR)/tb_desc -o sim --top-module tb_desc \
 	  $(DESC_RTL) $(DESC_TB)
 
 $(REGS_SIM): rtl/gw_pkg.sv rtl/if/gw_ctl_if.sv rtl/gw_regs.sv rtl/chk/gw_regs_chk.sv \
              dv/desc/tb_regs.sv $(DESC_VLT)
+	mkdir -p $(DESC_DIR)
 	$(VERILATOR) $(DESC_FLAGS) --Mdir $(DESC_DIR)/tb_regs -o sim --top-module tb_regs \
 	  rtl/gw_pkg.sv rtl/if/gw_ctl_if.sv rtl/gw_regs.sv rtl/chk/gw_regs_chk.sv dv/desc/tb_regs.sv
 
