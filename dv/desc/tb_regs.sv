@@ -645,19 +645,70 @@ module tb_regs;
     bready <= 1'b0;
   endtask
 
+  // A write whose address and data arrive apart, with a read of the same
+  // register presented in the cycle the first half arrives. The same-cycle
+  // rule puts the write first, so the read must see the written value.
+  task automatic test_split_same_cycle();
+    wr(RegDringSize, 32'h8);
+    for (int lead = 0; lead < 2; lead++) begin
+      logic [31:0] value = 32'h50 + 32'(lead);
+      string what = lead == 0 ? "read beside a write whose address came first"
+          : "read beside a write whose data came first";
+      fork
+        begin
+          if (lead == 0) begin
+            awvalid <= 1'b1;
+            awaddr  <= RegDringTail;
+          end else begin
+            wvalid <= 1'b1;
+            wdata  <= value;
+            wstrb  <= 4'hf;
+          end
+          repeat (2) @(posedge clk);
+          awvalid <= 1'b1;
+          awaddr  <= RegDringTail;
+          wvalid  <= 1'b1;
+          wdata   <= value;
+          wstrb   <= 4'hf;
+          do @(posedge clk); while (!(awvalid && awready));
+          awvalid <= 1'b0;
+          wvalid  <= 1'b0;
+          bready  <= 1'b1;
+          do @(posedge clk); while (!(bvalid && bready));
+          bready <= 1'b0;
+        end
+        begin
+          arvalid <= 1'b1;
+          araddr  <= RegDringTail;
+          do @(posedge clk); while (!(arvalid && arready));
+          arvalid <= 1'b0;
+          rready  <= 1'b1;
+          do @(posedge clk); while (!(rvalid && rready));
+          rready <= 1'b0;
+          expect_value(rdata, value, what);
+        end
+      join
+    end
+  endtask
+
   initial begin
     $display("tb_regs: fixed stimulus, no seed");
-    test_first_cycle();
-    apply_reset(3);
-    test_reset_values();
-    test_rings();
-    test_strobes();
-    test_ctrl();
-    test_same_cycle();
-    test_irq();
-    test_err_log();
-    test_counters();
-    test_one_at_a_time();
+    if ($test$plusargs("split")) begin
+      apply_reset(3);
+      test_split_same_cycle();
+    end else begin
+      test_first_cycle();
+      apply_reset(3);
+      test_reset_values();
+      test_rings();
+      test_strobes();
+      test_ctrl();
+      test_same_cycle();
+      test_irq();
+      test_err_log();
+      test_counters();
+      test_one_at_a_time();
+    end
     repeat (10) @(posedge clk);
     if (failures == 0 && checks != 0) begin
       $display("PASS tb_regs: %0d checks", checks);

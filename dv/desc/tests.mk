@@ -3,7 +3,7 @@
 VERILATOR ?= verilator
 BUILD     ?= build
 
-DESC_TESTS := desc_regs desc_batches desc_errors desc_random
+DESC_TESTS := desc_regs desc_regs_split desc_batches desc_errors desc_random
 TESTS += $(DESC_TESTS)
 
 DESC_DIR   := $(BUILD)/desc
@@ -37,6 +37,9 @@ $(REGS_SIM): rtl/gw_pkg.sv rtl/if/gw_ctl_if.sv rtl/gw_regs.sv rtl/chk/gw_regs_ch
 
 test-desc_regs: $(REGS_SIM)
 	$(REGS_SIM)
+
+test-desc_regs_split: $(REGS_SIM)
+	$(REGS_SIM) +split
 
 # The tests run in parallel, so the shared build is made under a lock
 test-desc_batches test-desc_errors test-desc_random: test-desc_%:
