@@ -116,6 +116,9 @@ test                       what it checks
                            padding rows first, head and tail padding.
 ``desc_regs``              The register map field by field, same-cycle register
                            cases, first-cycle access after reset.
+``desc_regs_split``        A read presented in the cycle the address (or the data)
+                           of a write arrives, the other half two cycles later. The
+                           write goes first and the read returns its value.
 ``desc_batches``           Every malformed reason, overflow, exact fill, the empty
                            batch, and the rules for finding the next batch: counts
                            one short and one long, a corrupt batch-end, a count
@@ -215,6 +218,20 @@ test                                   case
                                        backs up while the run pass reads descriptor lines. The test
                                        fails unless descriptor lines are read between the message reads
                                        of a batch.
+``top_abort_sweep``,                   An abort swept one cycle at a time over the first 360 cycles
+``top_abort_sweep_random``             after the doorbell: before the batch-start is read, through the
+                                       check pass and into the first trace beats. With a fixed memory
+                                       latency the status must change once, from 0 to 5. No point may
+                                       halt the ring, and every batch is checked in full. The random
+                                       variant sweeps 160 points with random delays.
+``top_ring_full``,                     Batches whose count equals the descriptor ring's size, posted
+``top_ring_full_two``                  into an empty ring so that it is full, in rings of 8 and 2
+                                       entries, from index 0 and across the ring's end.
+``top_ring_max``                       Batches across the end of a 65,536-entry ring with the wrap
+                                       bit clear and set, and a count one short there.
+``top_read_ranges``                    Every AR beat is checked against the posted descriptor entries
+                                       and the beats that hold a byte of a message, of a
+                                       continuation's blocks or of its chaining state.
 ``top_write_outstanding``,             Two messages of up to 1,800 bytes in row-major BabyBear and
 ``top_write_outstanding_goldilocks``   Goldilocks, with B 100 to 120 cycles after AW. That is too soon
                                        for B latency alone to keep 32 bursts outstanding, so the test
