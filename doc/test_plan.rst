@@ -277,6 +277,10 @@ test                               case
                                    stride and a message where the batch-end belongs.
 ``top_errors_random_chain``        Read errors on a continuation's chaining state and on message
                                    data beats.
+``top_desc_page_split``            A descriptor ring straddling a 4 KiB page, so a line is read as
+                                   two bursts. Read errors on descriptors of the second burst in
+                                   the check pass and in the run pass re-read, each followed by a
+                                   good batch, with ``DRING_HEAD`` checked against the model.
 ``top_malformed_rank``             Descriptors with a count fault from their place and a lower
                                    fault of their own (a batch-start or batch-end inside the batch,
                                    an entry where the batch-end belongs). The lower reason is

@@ -2286,6 +2286,66 @@ void test_ring_max(Harness& h) {
   h.pass(std::to_string(batches) + " batches across the end of a 65,536-entry ring");
 }
 
+// A 16-entry descriptor ring that straddles a 4 KiB page, so a line from
+// index 0 is read as two bursts split at index 3. Read errors on a
+// descriptor in the second burst, in the check pass and in the run pass
+// re-read, and on the first beat of the second burst, each followed by a
+// good batch. The model predicts every outcome and the next head.
+void test_desc_page_split(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  const uint64_t page = s.alloc().take(8192, 4096);
+  const uint64_t dring = page + 4096 - 3 * 32;
+  const uint64_t cring = s.alloc().take(32ull << 4, 32);
+  Host& host = h.host(0);
+  host.configure(dring, 4, cring, 4);
+  host.enable();
+  auto batch = [&] {
+    std::vector<EntrySpec> entries;
+    for (unsigned k = 0; k < 6; k++) entries.push_back(message(s.random(0, 150)));
+    return s.build(spec_of(entries));
+  };
+  struct Case {
+    const char* name;
+    uint32_t offset;
+    int skip;
+  };
+  const Case cases[] = {
+      {"check pass, descriptor 5", 5, 0},
+      {"run pass, descriptor 5", 5, 1},
+      {"check pass, descriptor 3", 3, 0},
+      {"run pass, descriptor 4", 4, 1},
+      {"check pass, the batch-end", 7, 0},
+  };
+  unsigned bad = 0;
+  for (const Case& c : cases) {
+    std::printf("case: %s\n", c.name);
+    // Every case starts at index 0, so its first line splits at the page
+    while ((host.rings.dring_tail & 15) != 0) {
+      std::vector<Desc> filler = s.build(spec_of({message(s.random(1, 40))}));
+      if ((host.rings.dring_tail & 15) + filler.size() > 16) {
+        BatchSpec empty = spec_of({});
+        empty.height = 64;
+        filler = s.build(empty);
+      }
+      run_one(h, s, filler);
+    }
+    const uint32_t start = host.rings.dring_tail;
+    h.memory.read_faults[host.rings.desc_addr(start + c.offset)] = {static_cast<uint8_t>(s.random(2, 3)), 1, c.skip};
+    const Expected& x = run_one(h, s, batch());
+    if (x.batch.status != kStatusReadError) fail("test setup: the model does not expect a read error", x.stimulus);
+    bad++;
+    h.memory.read_faults.clear();
+    h.run_until([&] { return (h.read_reg(0, kRegStatus) & 1) == 0; }, 20000, "STATUS.BUSY to fall");
+    const uint32_t head = h.read_reg(0, kRegDringHead);
+    if (head != host.model_rings.dring_head) {
+      fail("DRING_HEAD after a read error in a split line", x.stimulus, hex(host.model_rings.dring_head), hex(head));
+    }
+    run_one(h, s, batch());
+  }
+  check_counters(h);
+  h.pass(std::to_string(bad) + " read errors in lines split at a page, each followed by a good batch");
+}
+
 struct Test {
   void (*run)(Harness&);
   int instances;
@@ -2328,6 +2388,7 @@ const std::map<std::string, Test> kTests = {
     {"ring_full", {test_ring_full, 1}},
     {"read_ranges", {test_read_ranges, 1}},
     {"ring_max", {test_ring_max, 1}},
+    {"desc_page_split", {test_desc_page_split, 1}},
 };
 
 }  // namespace
