@@ -277,6 +277,10 @@ test                               case
                                    stride and a message where the batch-end belongs.
 ``top_errors_random_chain``        Read errors on a continuation's chaining state and on message
                                    data beats.
+``top_chain_region_edges``         Chaining states around a result region that crosses a 2 MiB
+                                   boundary, where slot numbers wrap in their low 16 bits: inside
+                                   the region (reason 8), one slot before and after it, and 2 MiB
+                                   further.
 ``top_desc_page_split``            A descriptor ring straddling a 4 KiB page, so a line is read as
                                    two bursts. Read errors on descriptors of the second burst in
                                    the check pass and in the run pass re-read, each followed by a

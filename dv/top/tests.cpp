@@ -2346,6 +2346,52 @@ void test_desc_page_split(Harness& h) {
   h.pass(std::to_string(bad) + " read errors in lines split at a page, each followed by a good batch");
 }
 
+// Chaining states placed around a result region that crosses a 2 MiB
+// boundary, where the slot number of an address wraps in its low 16 bits.
+// A chaining state inside the region is malformed (reason 8), and one just
+// before it, just after it, or 2 MiB further is not. Each case is followed
+// by a good batch.
+void test_chain_region_edges(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  const uint64_t span = uint64_t{2} << 20;
+  const uint64_t area = s.alloc().take(3 * span, span);
+  const uint64_t result_base = area + span - 32;
+  struct Case {
+    const char* name;
+    int64_t chain_offset;
+    bool malformed;
+  };
+  const Case cases[] = {
+      {"slot 1, past the boundary", 32, true},
+      {"slot 2", 64, true},
+      {"slot 0", 0, true},
+      {"one slot past the region", 96, false},
+      {"one slot before the region", -32, false},
+      {"slot 1 plus 2 MiB", 32 + static_cast<int64_t>(span), false},
+  };
+  for (const Case& c : cases) {
+    std::printf("case: %s\n", c.name);
+    BatchConfig config;
+    std::vector<Desc> descs = s.build(spec_of({message(10), message(20), continuation(1)}), &config);
+    config.result_base = result_base;
+    descs[0] = desc_start(config);
+    const uint64_t chain = result_base + c.chain_offset;
+    descs[3][6] = static_cast<uint32_t>(chain);
+    descs[3][7] = static_cast<uint32_t>(chain >> 32) & 0xffff;
+    const Expected& x = run_one(h, s, descs);
+    if (c.malformed) {
+      expect_status(x, kStatusMalformed, kMalChainRegion);
+    } else if (x.batch.status != kStatusOk) {
+      fail("chaining state outside the result region", x.stimulus, "status 0", x.batch.describe());
+    }
+    run_one(h, s, s.build(spec_of({message(30)})));
+  }
+  check_counters(h);
+  h.pass(std::to_string(sizeof(cases) / sizeof(cases[0])) + " chaining-state placements around a result region");
+}
+
 struct Test {
   void (*run)(Harness&);
   int instances;
@@ -2389,6 +2435,7 @@ const std::map<std::string, Test> kTests = {
     {"read_ranges", {test_read_ranges, 1}},
     {"ring_max", {test_ring_max, 1}},
     {"desc_page_split", {test_desc_page_split, 1}},
+    {"chain_region_edges", {test_chain_region_edges, 1}},
 };
 
 }  // namespace
