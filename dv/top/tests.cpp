@@ -2232,8 +2232,11 @@ void test_read_ranges(Harness& h) {
     host.post(descs);
   };
   const unsigned rounds = static_cast<unsigned>(g_args.num("rounds", 10));
+  // Every batch, with the empty message added below, must fit in the ring
+  const int most = std::min(9, static_cast<int>(host.rings.dring_size()) - 3);
+  if (most < 1) fail("test setup: read_ranges needs a ring of at least 4 entries");
   for (unsigned round = 0; round < rounds; round++) {
-    BatchSpec spec = s.random_spec(1, 9, 300, kRowMajor, kBabyBear, false, 0.3);
+    BatchSpec spec = s.random_spec(1, most, 300, kRowMajor, kBabyBear, false, 0.3);
     if (round % 3 == 1) spec.entries.push_back(message(0, s.random(0, 31)));
     std::vector<Desc> descs = s.build(spec);
     if (round % 4 == 2) {

@@ -40,7 +40,7 @@ TOP_TESTS := accept accept_mont lengths page_cross exact_fill exact_fill_col one
              doorbell_in_fetch \
              write_outstanding write_outstanding_goldilocks \
              abort_sweep abort_sweep_random ring_full ring_full_two read_ranges ring_max desc_page_split \
-             chain_region_edges
+             chain_region_edges read_ranges_ring8
 
 top_accept_ARGS             := +test=accept +seed=101 +batch=1:200:96 +batch=1:6:4096 +batch=1:3:1024
 top_accept_mont_ARGS        := +test=accept +seed=102 +mont +batch=1:200:96 +batch=1:6:4096 +tag=_mont
@@ -116,6 +116,7 @@ top_read_ranges_ARGS             := +test=read_ranges +seed=159 +rounds=12 +r_de
 top_ring_max_ARGS                := +test=ring_max +seed=160 +r_delay=1:200
 top_desc_page_split_ARGS         := +test=desc_page_split +seed=161 +r_delay=1:150
 top_chain_region_edges_ARGS      := +test=chain_region_edges +seed=162
+top_read_ranges_ring8_ARGS       := +test=read_ranges +seed=163 +rounds=16 +dring_log2=3 +tag=_ring8
 
 TESTS += $(addprefix top_,$(TOP_TESTS))
 
