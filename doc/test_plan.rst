@@ -229,9 +229,10 @@ test                                   case
                                        entries, from index 0 and across the ring's end.
 ``top_ring_max``                       Batches across the end of a 65,536-entry ring with the wrap
                                        bit clear and set, and a count one short there.
-``top_read_ranges``                    Every AR beat is checked against the posted descriptor entries
-                                       and the beats that hold a byte of a message, of a
-                                       continuation's blocks or of its chaining state.
+``top_read_ranges``,                   Every AR beat is checked against the posted descriptor entries
+``top_read_ranges_ring8``              and the beats that hold a byte of a message, of a
+                                       continuation's blocks or of its chaining state, in rings of 32
+                                       and 8 entries.
 ``top_write_outstanding``,             Two messages of up to 1,800 bytes in row-major BabyBear and
 ``top_write_outstanding_goldilocks``   Goldilocks, with B 100 to 120 cycles after AW. That is too soon
                                        for B latency alone to keep 32 bursts outstanding, so the test
