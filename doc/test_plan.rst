@@ -116,6 +116,9 @@ test                       what it checks
                            padding rows first, head and tail padding.
 ``desc_regs``              The register map field by field, same-cycle register
                            cases, first-cycle access after reset.
+``desc_regs_split``        A read presented in the cycle the address (or the data)
+                           of a write arrives, the other half two cycles later. The
+                           write goes first and the read returns its value.
 ``desc_batches``           Every malformed reason, overflow, exact fill, the empty
                            batch, and the rules for finding the next batch: counts
                            one short and one long, a corrupt batch-end, a count
@@ -226,6 +229,21 @@ test                                   case
                                        beat not yet received), split by kind, and the test fails when
                                        there is none. ``+pattern`` and ``+msg_delay`` change the
                                        batches and the data latency.
+``top_abort_sweep``,                   An abort swept one cycle at a time over the first 360 cycles
+``top_abort_sweep_random``             after the doorbell: before the batch-start is read, through the
+                                       check pass and into the first trace beats. With a fixed memory
+                                       latency the status must change once, from 0 to 5. No point may
+                                       halt the ring, and every batch is checked in full. The random
+                                       variant sweeps 160 points with random delays.
+``top_ring_full``,                     Batches whose count equals the descriptor ring's size, posted
+``top_ring_full_two``                  into an empty ring so that it is full, in rings of 8 and 2
+                                       entries, from index 0 and across the ring's end.
+``top_ring_max``                       Batches across the end of a 65,536-entry ring with the wrap
+                                       bit clear and set, and a count one short there.
+``top_read_ranges``,                   Every AR beat is checked against the posted descriptor entries
+``top_read_ranges_ring8``              and the beats that hold a byte of a message, of a
+                                       continuation's blocks or of its chaining state, in rings of 32
+                                       and 8 entries.
 ``top_write_outstanding``,             Two messages of up to 1,800 bytes in row-major BabyBear and
 ``top_write_outstanding_goldilocks``   Goldilocks, with B 100 to 120 cycles after AW. That is too soon
                                        for B latency alone to keep 32 bursts outstanding, so the test
@@ -322,6 +340,14 @@ test                               case
                                    stride and a message where the batch-end belongs.
 ``top_errors_random_chain``        Read errors on a continuation's chaining state and on message
                                    data beats.
+``top_chain_region_edges``         Chaining states around a result region that crosses a 2 MiB
+                                   boundary, where slot numbers wrap in their low 16 bits: inside
+                                   the region (reason 8), one slot before and after it, and 2 MiB
+                                   further.
+``top_desc_page_split``            A descriptor ring straddling a 4 KiB page, so a line is read as
+                                   two bursts. Read errors on descriptors of the second burst in
+                                   the check pass and in the run pass re-read, each followed by a
+                                   good batch, with ``DRING_HEAD`` checked against the model.
 ``top_malformed_rank``             Descriptors with a count fault from their place and a lower
                                    fault of their own (a batch-start or batch-end inside the batch,
                                    an entry where the batch-end belongs). The lower reason is

@@ -5,6 +5,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <map>
+#include <set>
 #include <memory>
 #include <set>
 #include <sstream>
@@ -57,13 +58,15 @@ int layout_arg(int def) {
 bool mont_arg() { return g_args.has("mont"); }
 
 // +r_delay=lo:hi and +b_delay=lo:hi set the R and B delays in cycles,
-// +w_ready=p the chance that AWREADY and WREADY are high
+// +w_ready=p the chance that AWREADY and WREADY are high, +ar_ready=p the
+// same for ARREADY
 Timing timing_arg() {
   Timing t;
   t.fixed = g_args.has("fixed");
   if (g_args.has("r_delay")) std::sscanf(g_args.get("r_delay").c_str(), "%u:%u", &t.min_latency, &t.max_latency);
   if (g_args.has("b_delay")) std::sscanf(g_args.get("b_delay").c_str(), "%u:%u", &t.b_min_latency, &t.b_max_latency);
   if (g_args.has("w_ready")) t.w_ready = std::strtod(g_args.get("w_ready").c_str(), nullptr);
+  if (g_args.has("ar_ready")) t.ready = std::strtod(g_args.get("ar_ready").c_str(), nullptr);
   return t;
 }
 
@@ -3471,6 +3474,332 @@ void test_reset_regs(Harness& h) {
   h.pass(std::to_string(unmapped) + " unmapped offsets");
 }
 
+// Abort swept over the first cycles of a batch, one cycle apart, from before
+// its batch-start is read through the check pass and the start of the run
+// pass. An abort before the batch-start is fetched has no effect, and every
+// later one ends the batch with status 5. Each point is a fresh batch, so the
+// batch after an abort is checked in full, and the ring must not halt. With
+// +fixed the outcome must change once, from status 0 to status 5.
+void test_abort_sweep(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  WriteSlave& writer = h.writer(0);
+  const uint64_t cring = host.rings.cring_base;
+  const uint64_t cring_bytes = 32ull * host.rings.cring_size();
+  uint8_t record_status = 0xff;
+  uint64_t record_w = 0;
+  writer.watch_w = [&](uint64_t addr, const uint32_t* data, uint32_t, uint64_t cycle) {
+    if (addr < cring || addr >= cring + cring_bytes) return;
+    record_status = static_cast<uint8_t>(data[0]);
+    record_w = cycle;
+    if (record_status == kStatusAborted && !host.expected.empty()) expect_aborted(host.expected.front());
+  };
+  const AxilMaster::Access abort_write{true, false, kRegCtrl, kCtrlEnable | kCtrlAbort, 0xf, 0};
+  const unsigned points = static_cast<unsigned>(g_args.num("points", 360));
+  unsigned aborted = 0;
+  int64_t first_aborted = -1;
+  for (unsigned k = 0; k < points; k++) {
+    h.watchdog = h.cycle + 200000;
+    BatchSpec spec = spec_of({message(55), continuation(1)});
+    spec.height = 140;
+    host.post(s.build(spec));
+    const std::string stimulus_text = host.expected.front().stimulus;
+    record_status = 0xff;
+    host.doorbell();
+    const uint64_t abort_start = h.cycle + k;
+    while (h.cycle < abort_start) h.step();
+    h.start_access(0, abort_write);
+    while (h.axil(0).busy()) h.step();
+    const uint64_t abort_cycle = h.axil(0).result().write_cycle;
+    host.drain(100000);
+    const Expected& x = host.done.back();
+    const std::string where = "abort " + std::to_string(abort_cycle - host.doorbell_cycle) +
+                              " cycles after the doorbell: " + stimulus_text;
+    if (record_status != kStatusOk && record_status != kStatusAborted) {
+      fail("record status in the abort sweep", where, "0 or 5", std::to_string(record_status));
+    }
+    if (record_status == kStatusAborted) {
+      if (first_aborted < 0) first_aborted = static_cast<int64_t>(k);
+      aborted++;
+      check_err_log(h, 0, x);
+    } else {
+      // Only a fixed memory latency puts the batch-start at the same cycle
+      // in every point
+      if (g_args.has("fixed") && first_aborted >= 0 && abort_cycle < record_w) {
+        fail("abort before the commit point had no effect, although an earlier one had ended its batch", where,
+             "status 5", "status 0");
+      }
+      expect_err_log_empty(h, where);
+    }
+    h.run_until([&] { return (h.read_reg(0, kRegStatus) & 1) == 0; }, 20000, "STATUS.BUSY to fall");
+    const uint32_t head = h.read_reg(0, kRegDringHead);
+    if (head != host.model_rings.dring_head) fail("DRING_HEAD after the abort", where, hex(host.model_rings.dring_head), hex(head));
+    if ((h.read_reg(0, kRegStatus) & 2) != 0) fail("ring halted after an abort", where);
+  }
+  writer.watch_w = nullptr;
+  if (first_aborted <= 0 || aborted == 0) {
+    fail("test setup: the sweep did not start before the batch-start was read", "", "some points with status 0",
+         std::to_string(first_aborted));
+  }
+  run_one(h, s, s.build(spec_of({message(100), message(7)})));
+  check_counters(h);
+  h.pass(std::to_string(points) + " sweep points, the first abort to act at " + std::to_string(first_aborted) +
+         " cycles, " + std::to_string(aborted) + " aborted");
+}
+
+// Batches whose count equals the descriptor ring's size, posted into an
+// empty ring so that the ring is full, from index 0 and from an index that
+// makes the batch wrap around the ring's end
+void test_ring_full(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  const unsigned log2 = static_cast<unsigned>(g_args.num("dring_log2", 3));
+  bring_up(h, 0, s, log2, 4);
+  Host& host = h.host(0);
+  const unsigned size = 1u << log2;
+  auto full_batch = [&] {
+    std::vector<EntrySpec> entries;
+    for (unsigned k = 0; k + 2 < size; k++) entries.push_back(message(s.random(0, 130)));
+    return s.build(spec_of(entries));
+  };
+  unsigned batches = 0;
+  auto check_head = [&](const std::string& what) {
+    h.run_until([&] { return (h.read_reg(0, kRegStatus) & 1) == 0; }, 20000, "STATUS.BUSY to fall");
+    const uint32_t head = h.read_reg(0, kRegDringHead);
+    if (head != host.model_rings.dring_head) fail("DRING_HEAD after " + what, host.done.back().stimulus, hex(host.model_rings.dring_head), hex(head));
+  };
+  for (unsigned round = 0; round < 3; round++) {
+    run_one(h, s, full_batch());
+    batches++;
+    check_head("a batch that filled the ring");
+  }
+  // Move the start off index 0, then fill the ring again across its end. A
+  // ring of two entries only holds empty batches, which always start at 0.
+  if (size >= 4) {
+    run_one(h, s, s.build(spec_of({message(5)})));
+    batches++;
+  }
+  for (unsigned round = 0; round < 3; round++) {
+    run_one(h, s, full_batch());
+    batches++;
+    check_head("a full batch across the ring's end");
+  }
+  check_counters(h);
+  h.pass(std::to_string(batches) + " batches, count equal to the " + std::to_string(size) + "-entry ring");
+}
+
+// Every AR beat checked against what the interface allows the read master to
+// read: descriptor entries the host has posted and not yet seen consumed, and
+// the beats holding at least one byte of a message, a continuation's blocks
+// or its chaining state. Batches mix short and empty messages, continuations,
+// a malformed batch whose search reads forward, and lines cut at the ring's
+// end, all at random R timing.
+void test_read_ranges(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s, static_cast<unsigned>(g_args.num("dring_log2", 5)));
+  Host& host = h.host(0);
+  std::set<uint64_t> data_beats;
+  const uint64_t ring_lo = host.rings.dring_base;
+  const uint64_t ring_hi = ring_lo + 32ull * host.rings.dring_size();
+  uint64_t checked = 0;
+  auto allow = [&](uint64_t addr, uint64_t bytes) {
+    for (uint64_t beat = addr & ~uint64_t{31}; beat < addr + bytes; beat += 32) data_beats.insert(beat);
+  };
+  h.reader(0).watch_ar = [&](const Burst& b, uint64_t) {
+    for (unsigned k = 0; k <= b.len; k++) {
+      const uint64_t beat = b.addr + 32ull * k;
+      checked++;
+      if (beat >= ring_lo && beat < ring_hi) {
+        const uint32_t index = static_cast<uint32_t>((beat - ring_lo) / 32);
+        const Rings& r = host.rings;
+        const uint32_t from_head = (index - r.dring_head) & (r.dring_size() - 1);
+        if (r.pending() != r.dring_size() && from_head >= r.pending()) {
+          fail("descriptor read outside the posted entries", "AR at " + hex(b.addr) + " len " + std::to_string(b.len),
+               "ring index from DRING_HEAD " + hex(r.dring_head) + " to DRING_TAIL " + hex(r.dring_tail),
+               "index " + std::to_string(index));
+        }
+      } else if (data_beats.count(beat) == 0) {
+        fail("read of a beat that holds no byte of a posted source", "AR at " + hex(b.addr) + " len " + std::to_string(b.len),
+             "message, block or chaining-state beats", "beat " + hex(beat));
+      }
+    }
+  };
+  auto post = [&](const std::vector<Desc>& descs) {
+    for (const Desc& d : descs) {
+      const unsigned type = d[0] & 0xf;
+      const uint64_t addr = d[4] | uint64_t{d[5] & 0xffff} << 32;
+      if (type == 2) allow(addr, d[2] | uint64_t{d[3] & 1} << 32);
+      if (type == 3) {
+        allow(addr, 64ull * d[2]);
+        allow(d[6] | uint64_t{d[7] & 0xffff} << 32, 32);
+      }
+    }
+    host.post(descs);
+  };
+  const unsigned rounds = static_cast<unsigned>(g_args.num("rounds", 10));
+  // Every batch, with the empty message added below, must fit in the ring
+  const int most = std::min(9, static_cast<int>(host.rings.dring_size()) - 3);
+  if (most < 1) fail("test setup: read_ranges needs a ring of at least 4 entries");
+  for (unsigned round = 0; round < rounds; round++) {
+    BatchSpec spec = s.random_spec(1, most, 300, kRowMajor, kBabyBear, false, 0.3);
+    if (round % 3 == 1) spec.entries.push_back(message(0, s.random(0, 31)));
+    std::vector<Desc> descs = s.build(spec);
+    if (round % 4 == 2) {
+      // A count one short: the search reads forward to the batch-end
+      set_count(descs[0], static_cast<uint32_t>(descs.size() - 1));
+    }
+    post(descs);
+    run_posted(h);
+  }
+  h.reader(0).watch_ar = nullptr;
+  check_counters(h);
+  h.pass(std::to_string(rounds) + " batches, " + std::to_string(checked) + " read beats in range");
+}
+
+// The largest descriptor ring, 65,536 entries, with batches that cross its
+// end: first from index 65,532 with the wrap bit clear, then from 65,530
+// with it set, so the 17-bit pointers wrap to zero. The last batch of each
+// run has a count one short, so the search for the next batch runs too.
+void test_ring_max(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s, 16, 4);
+  Host& host = h.host(0);
+  unsigned batches = 0;
+  auto place = [&](uint32_t ptr) {
+    h.write_reg(0, kRegDringHead, ptr);
+    h.write_reg(0, kRegDringTail, ptr);
+    host.rings.dring_head = host.rings.dring_tail = ptr;
+    host.model_rings.dring_head = host.model_rings.dring_tail = ptr;
+    const uint32_t head = h.read_reg(0, kRegDringHead);
+    if (head != ptr) fail("DRING_HEAD written while idle", "write " + hex(ptr), hex(ptr), hex(head));
+  };
+  for (uint32_t start : {0x0fffcu, 0x1fffau}) {
+    place(start);
+    for (unsigned round = 0; round < 4; round++) {
+      std::vector<EntrySpec> entries;
+      for (unsigned k = 0; k <= round; k++) entries.push_back(message(s.random(0, 200)));
+      std::vector<Desc> descs = s.build(spec_of(entries));
+      if (round == 3) set_count(descs[0], static_cast<uint32_t>(descs.size() - 1));
+      run_one(h, s, descs);
+      batches++;
+      h.run_until([&] { return (h.read_reg(0, kRegStatus) & 1) == 0; }, 20000, "STATUS.BUSY to fall");
+      const uint32_t head = h.read_reg(0, kRegDringHead);
+      if (head != host.model_rings.dring_head) {
+        fail("DRING_HEAD after a batch near the end of a 65,536-entry ring", host.done.back().stimulus,
+             hex(host.model_rings.dring_head), hex(head));
+      }
+    }
+  }
+  check_counters(h);
+  h.pass(std::to_string(batches) + " batches across the end of a 65,536-entry ring");
+}
+
+// A 16-entry descriptor ring that straddles a 4 KiB page, so a line from
+// index 0 is read as two bursts split at index 3. Read errors on a
+// descriptor in the second burst, in the check pass and in the run pass
+// re-read, and on the first beat of the second burst, each followed by a
+// good batch. The model predicts every outcome and the next head.
+void test_desc_page_split(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  const uint64_t page = s.alloc().take(8192, 4096);
+  const uint64_t dring = page + 4096 - 3 * 32;
+  const uint64_t cring = s.alloc().take(32ull << 4, 32);
+  Host& host = h.host(0);
+  host.configure(dring, 4, cring, 4);
+  host.enable();
+  auto batch = [&] {
+    std::vector<EntrySpec> entries;
+    for (unsigned k = 0; k < 6; k++) entries.push_back(message(s.random(0, 150)));
+    return s.build(spec_of(entries));
+  };
+  struct Case {
+    const char* name;
+    uint32_t offset;
+    int skip;
+  };
+  const Case cases[] = {
+      {"check pass, descriptor 5", 5, 0},
+      {"run pass, descriptor 5", 5, 1},
+      {"check pass, descriptor 3", 3, 0},
+      {"run pass, descriptor 4", 4, 1},
+      {"check pass, the batch-end", 7, 0},
+  };
+  unsigned bad = 0;
+  for (const Case& c : cases) {
+    std::printf("case: %s\n", c.name);
+    // Every case starts at index 0, so its first line splits at the page
+    while ((host.rings.dring_tail & 15) != 0) {
+      std::vector<Desc> filler = s.build(spec_of({message(s.random(1, 40))}));
+      if ((host.rings.dring_tail & 15) + filler.size() > 16) {
+        BatchSpec empty = spec_of({});
+        empty.height = 64;
+        filler = s.build(empty);
+      }
+      run_one(h, s, filler);
+    }
+    const uint32_t start = host.rings.dring_tail;
+    h.memory.read_faults[host.rings.desc_addr(start + c.offset)] = {static_cast<uint8_t>(s.random(2, 3)), 1, c.skip};
+    const Expected& x = run_one(h, s, batch());
+    if (x.batch.status != kStatusReadError) fail("test setup: the model does not expect a read error", x.stimulus);
+    bad++;
+    h.memory.read_faults.clear();
+    h.run_until([&] { return (h.read_reg(0, kRegStatus) & 1) == 0; }, 20000, "STATUS.BUSY to fall");
+    const uint32_t head = h.read_reg(0, kRegDringHead);
+    if (head != host.model_rings.dring_head) {
+      fail("DRING_HEAD after a read error in a split line", x.stimulus, hex(host.model_rings.dring_head), hex(head));
+    }
+    run_one(h, s, batch());
+  }
+  check_counters(h);
+  h.pass(std::to_string(bad) + " read errors in lines split at a page, each followed by a good batch");
+}
+
+// Chaining states placed around a result region that crosses a 2 MiB
+// boundary, where the slot number of an address wraps in its low 16 bits.
+// A chaining state inside the region is malformed (reason 8), and one just
+// before it, just after it, or 2 MiB further is not. Each case is followed
+// by a good batch.
+void test_chain_region_edges(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  const uint64_t span = uint64_t{2} << 20;
+  const uint64_t area = s.alloc().take(3 * span, span);
+  const uint64_t result_base = area + span - 32;
+  struct Case {
+    const char* name;
+    int64_t chain_offset;
+    bool malformed;
+  };
+  const Case cases[] = {
+      {"slot 1, past the boundary", 32, true},
+      {"slot 2", 64, true},
+      {"slot 0", 0, true},
+      {"one slot past the region", 96, false},
+      {"one slot before the region", -32, false},
+      {"slot 1 plus 2 MiB", 32 + static_cast<int64_t>(span), false},
+  };
+  for (const Case& c : cases) {
+    std::printf("case: %s\n", c.name);
+    BatchConfig config;
+    std::vector<Desc> descs = s.build(spec_of({message(10), message(20), continuation(1)}), &config);
+    config.result_base = result_base;
+    descs[0] = desc_start(config);
+    const uint64_t chain = result_base + c.chain_offset;
+    descs[3][6] = static_cast<uint32_t>(chain);
+    descs[3][7] = static_cast<uint32_t>(chain >> 32) & 0xffff;
+    const Expected& x = run_one(h, s, descs);
+    if (c.malformed) {
+      expect_status(x, kStatusMalformed, kMalChainRegion);
+    } else if (x.batch.status != kStatusOk) {
+      fail("chaining state outside the result region", x.stimulus, "status 0", x.batch.describe());
+    }
+    run_one(h, s, s.build(spec_of({message(30)})));
+  }
+  check_counters(h);
+  h.pass(std::to_string(sizeof(cases) / sizeof(cases[0])) + " chaining-state placements around a result region");
+}
+
 struct Test {
   void (*run)(Harness&);
   int instances;
@@ -3516,6 +3845,12 @@ const std::map<std::string, Test> kTests = {
     {"abort_error", {test_abort_error, 1}},
     {"two_faults", {test_two_faults, 1}},
     {"dr17_desc_outstanding", {test_desc_outstanding, 1}},
+    {"abort_sweep", {test_abort_sweep, 1}},
+    {"ring_full", {test_ring_full, 1}},
+    {"read_ranges", {test_read_ranges, 1}},
+    {"ring_max", {test_ring_max, 1}},
+    {"desc_page_split", {test_desc_page_split, 1}},
+    {"chain_region_edges", {test_chain_region_edges, 1}},
 };
 
 }  // namespace

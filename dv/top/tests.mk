@@ -38,7 +38,9 @@ TOP_TESTS := accept accept_mont lengths page_cross exact_fill exact_fill_col one
              search_tail_halt irq_clear errors_random_desc_read errors_random_check errors_random_chain \
              dr16_digest_wait dr16_digest_wait_goldilocks dr17_desc_interleave malformed_rank \
              doorbell_in_fetch abort_check abort_error two_faults dr17_desc_outstanding \
-             write_outstanding write_outstanding_goldilocks rate_col_pad rate_read rate_skew
+             write_outstanding write_outstanding_goldilocks rate_col_pad rate_read rate_skew \
+             abort_sweep abort_sweep_random ring_full ring_full_two read_ranges ring_max desc_page_split \
+             chain_region_edges read_ranges_ring8
 
 top_accept_ARGS             := +test=accept +seed=101 +batch=1:200:96 +batch=1:6:4096 +batch=1:3:1024
 top_accept_mont_ARGS        := +test=accept +seed=102 +mont +batch=1:200:96 +batch=1:6:4096 +tag=_mont
@@ -113,6 +115,15 @@ top_write_outstanding_goldilocks_ARGS := +test=accept +seed=153 +batch=2:2:1800 
 top_rate_col_pad_ARGS       := +test=rate_col_pad +seed=7101 +fixed +target=80
 top_rate_read_ARGS          := +test=rate_read +seed=7102 +fixed +blocks=128
 top_rate_skew_ARGS          := +test=rate_skew +seed=7103 +fixed +blocks=128
+top_abort_sweep_ARGS             := +test=abort_sweep +seed=165 +fixed
+top_abort_sweep_random_ARGS      := +test=abort_sweep +seed=166 +points=160 +tag=_random
+top_ring_full_ARGS               := +test=ring_full +seed=167 +r_delay=1:200
+top_ring_full_two_ARGS           := +test=ring_full +seed=168 +dring_log2=1 +tag=_two
+top_read_ranges_ARGS             := +test=read_ranges +seed=169 +rounds=12 +r_delay=1:200
+top_ring_max_ARGS                := +test=ring_max +seed=170 +r_delay=1:200
+top_desc_page_split_ARGS         := +test=desc_page_split +seed=171 +r_delay=1:150
+top_chain_region_edges_ARGS      := +test=chain_region_edges +seed=172
+top_read_ranges_ring8_ARGS       := +test=read_ranges +seed=173 +rounds=16 +dring_log2=3 +tag=_ring8
 
 TESTS += $(addprefix top_,$(TOP_TESTS))
 
