@@ -793,7 +793,11 @@ case                                          outcome
 ============================================  ===================================================
 Register read and write in the same cycle     The write is performed first. The read is accepted
                                               once the write's response has been accepted, and
-                                              it returns the written value.
+                                              it returns the written value. A write is offered
+                                              once both its address and its data are valid.
+Register read while only the address or only  The read is accepted first and returns the old
+the data of a write has arrived               value. A host may hold write data back until a
+                                              read returns.
 ``IRQ_STATUS`` clear in the cycle an event    The bit stays set.
 sets the same bit
 ``ERR_LOG`` clear in the cycle a new error    The new error is kept.

@@ -101,11 +101,11 @@ module gw_regs
   logic                     bvalid_next;
   logic                     rvalid_next;
 
-  // Readies depend on the request valids only. A read waits while either half
-  // of a write is offered, so the write goes first even when its address and
-  // data arrive apart.
+  // Readies depend on the request valids only. A read waits only while a
+  // whole write is offered, so the write goes first in a tie, and a host that
+  // holds write data back until a read returns cannot lock the port.
   assign write_accept = rst_n && free && s_axil_awvalid && s_axil_wvalid;
-  assign read_accept = rst_n && free && s_axil_arvalid && !s_axil_awvalid && !s_axil_wvalid;
+  assign read_accept = rst_n && free && s_axil_arvalid && !(s_axil_awvalid && s_axil_wvalid);
 
   assign s_axil_awready = write_accept;
   assign s_axil_wready = write_accept;

@@ -646,14 +646,17 @@ module tb_regs;
   endtask
 
   // A write whose address and data arrive apart, with a read of the same
-  // register presented in the cycle the first half arrives. The same-cycle
-  // rule puts the write first, so the read must see the written value.
+  // register presented in the cycle the first half arrives. The write is not
+  // offered until both halves are there, so the read goes first and sees the
+  // old value.
   task automatic test_split_same_cycle();
+    logic [31:0] old_value;
     wr(RegDringSize, 32'h8);
     for (int lead = 0; lead < 2; lead++) begin
       logic [31:0] value = 32'h50 + 32'(lead);
       string what = lead == 0 ? "read beside a write whose address came first"
           : "read beside a write whose data came first";
+      rd(RegDringTail, old_value);
       fork
         begin
           if (lead == 0) begin
@@ -685,10 +688,42 @@ module tb_regs;
           rready  <= 1'b1;
           do @(posedge clk); while (!(rvalid && rready));
           rready <= 1'b0;
-          expect_value(rdata, value, what);
+          expect_value(rdata, old_value, what);
         end
       join
+      expect_reg(RegDringTail, value, {what, ", then read back"});
     end
+  endtask
+
+  // A host that holds write data back until its read returns. The port must
+  // not wait for the data before it takes the read.
+  task automatic test_write_data_after_read();
+    logic [31:0] value = 32'h5c;
+    int unsigned waited = 0;
+    awvalid <= 1'b1;
+    awaddr  <= RegDringTail;
+    arvalid <= 1'b1;
+    araddr  <= RegDringTail;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!(arvalid && arready) && waited < 100);
+    checks++;
+    if (!(arvalid && arready)) fail("read held back by a write address without data");
+    arvalid <= 1'b0;
+    rready  <= 1'b1;
+    do @(posedge clk); while (!(rvalid && rready));
+    rready <= 1'b0;
+    wvalid <= 1'b1;
+    wdata  <= value;
+    wstrb  <= 4'hf;
+    do @(posedge clk); while (!(awvalid && awready));
+    awvalid <= 1'b0;
+    wvalid  <= 1'b0;
+    bready  <= 1'b1;
+    do @(posedge clk); while (!(bvalid && bready));
+    bready <= 1'b0;
+    expect_reg(RegDringTail, value, "write whose data followed a read");
   endtask
 
   initial begin
@@ -696,6 +731,7 @@ module tb_regs;
     if ($test$plusargs("split")) begin
       apply_reset(3);
       test_split_same_cycle();
+      test_write_data_after_read();
     end else begin
       test_first_cycle();
       apply_reset(3);
