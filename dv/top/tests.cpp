@@ -118,7 +118,8 @@ uint64_t budget(const Host& host) {
     beats += uint64_t{x.batch.config.height} * kCells * cell_bytes(x.batch.config.field) / 32 + 300 +
              x.batch.entries.size() * 40;
   }
-  return 4 * beats + 20000;
+  // +budget_scale=N stretches it for very slow memory models
+  return (4 * beats + 20000) * g_args.num("budget_scale", 1);
 }
 
 // Runs the posted batches to completion with one doorbell
@@ -553,6 +554,41 @@ const Expected& run_one(Harness& h, Stimulus& s, const std::vector<Desc>& descs,
   if (x.batch.status != kStatusOk) check_err_log(h, i, x);
   (void)s;
   return x;
+}
+
+// Batch shapes: one message of each +blocks count, padded by each +extras
+// row count, so the last tile meets every row count mod 16 with and without
+// padding-only tiles. Batches go +per_doorbell (8) to a doorbell.
+std::vector<uint64_t> list_arg(const std::string& key, const std::string& def) {
+  std::vector<uint64_t> out;
+  std::istringstream list(g_args.get(key, def));
+  for (std::string item; std::getline(list, item, ',');) out.push_back(std::stoull(item));
+  return out;
+}
+
+void test_shapes(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  const std::vector<uint64_t> blocks = list_arg("blocks", "0,1,2,3,4");
+  const std::vector<uint64_t> extras = list_arg("extras", "0,1,2,3,4,5,6,7,8,9,10,11,12,13,14,15,16,31,47");
+  unsigned batches = 0, queued = 0;
+  for (uint64_t n : blocks) {
+    for (uint64_t extra : extras) {
+      BatchSpec spec = spec_of({}, kColMajor);
+      if (n > 0) spec.entries.push_back(message(64 * n - 9 - s.random(0, 54)));
+      spec.height = static_cast<int64_t>(std::max<uint64_t>(kMinHeight, n * kBlockRows + extra));
+      host.post(s.build(spec));
+      batches++;
+      if (++queued == g_args.num("per_doorbell", 8)) {
+        run_posted(h);
+        queued = 0;
+      }
+    }
+  }
+  if (queued > 0) run_posted(h);
+  check_counters(h);
+  h.pass(std::to_string(batches) + " batch shapes");
 }
 
 void expect_status(const Expected& x, uint8_t status, uint8_t reason = 0) {
@@ -1034,7 +1070,7 @@ void test_errors_random(Harness& h) {
   for (unsigned round = 0; round < rounds; round++) {
     const unsigned kind = kind_list[round % kind_list.size()];
     if (kind >= kKinds) fail("unknown error kind " + std::to_string(kind));
-    BatchSpec spec = s.random_spec(1, static_cast<int>(g_args.num("entries", 6)), 600, kRowMajor,
+    BatchSpec spec = s.random_spec(1, static_cast<int>(g_args.num("entries", 6)), 600, layout_arg(kRowMajor),
                                    field_arg(kBabyBear), mont_arg(), 0.2);
     if (kind == 6 || kind == 10) {
       // Room for an entry to fail, and a continuation for its chaining state
@@ -1123,8 +1159,17 @@ void test_errors_random(Harness& h) {
     h.watchdog = h.cycle + budget(host) + 20000;
     host.doorbell();
     if (injection.abort) {
-      const uint64_t target = h.writer(0).beats + s.random(10, 1000);
-      h.run_until([&] { return h.writer(0).beats >= target; }, 100000, "W beats before the abort");
+      // +abort_span: the abort lands anywhere up to 40 beats before the
+      // batch's last W beat, so it also meets the padding rows and the table
+      uint64_t span = 1000;
+      if (g_args.has("abort_span")) {
+        const uint64_t beats = uint64_t{config.height} * kCells * cell_bytes(config.field) / 32 +
+                               kTableEntries * cell_bytes(config.field) / 32 + spec.entries.size();
+        span = std::max<uint64_t>(beats, 60) - 40;
+      }
+      const uint64_t target = h.writer(0).beats + s.random(10, span);
+      h.run_until([&] { return h.writer(0).beats >= target; }, g_args.has("abort_span") ? budget(host) : 100000,
+                  "W beats before the abort");
       h.write_reg(0, kRegCtrl, kCtrlEnable | kCtrlAbort);
     }
     host.drain(budget(host));
@@ -1158,7 +1203,7 @@ void test_errors_random(Harness& h) {
         if (host.done[k].batch.status != kStatusOk) fail("batch after restart", host.done[k].stimulus);
       }
     }
-    run_one(h, s, s.build(s.random_spec(1, 4, 300, kRowMajor, field_arg(kBabyBear), mont_arg())));
+    run_one(h, s, s.build(s.random_spec(1, 4, 300, layout_arg(kRowMajor), field_arg(kBabyBear), mont_arg())));
   }
   h.writer(0).bresp = nullptr;
   check_counters(h);
@@ -2104,6 +2149,7 @@ const std::map<std::string, Test> kTests = {
     {"malformed_rank", {test_malformed_rank, 1}},
     {"dr16_digest_wait", {test_digest_wait, 1}},
     {"dr17_desc_interleave", {test_desc_interleave, 1}},
+    {"shapes", {test_shapes, 1}},
 };
 
 }  // namespace

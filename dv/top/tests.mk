@@ -38,7 +38,10 @@ TOP_TESTS := accept accept_mont lengths page_cross exact_fill exact_fill_col one
              search_tail_halt irq_clear errors_random_desc_read errors_random_check errors_random_chain \
              dr16_digest_wait dr16_digest_wait_goldilocks dr17_desc_interleave malformed_rank \
              doorbell_in_fetch \
-             write_outstanding write_outstanding_goldilocks
+             write_outstanding write_outstanding_goldilocks \
+             errors_random_col errors_random_col_goldilocks errors_random_abort_mont \
+             errors_random_abort_col errors_random_abort_goldilocks \
+             shapes_col shapes_col_koalabear_mont shapes_col_goldilocks shapes_row_goldilocks
 
 top_accept_ARGS             := +test=accept +seed=101 +batch=1:200:96 +batch=1:6:4096 +batch=1:3:1024
 top_accept_mont_ARGS        := +test=accept +seed=102 +mont +batch=1:200:96 +batch=1:6:4096 +tag=_mont
@@ -106,6 +109,22 @@ top_write_outstanding_ARGS       := +test=accept +seed=152 +batch=2:2:1800 +b_de
                                     +writes=32 +tag=_write_outstanding
 top_write_outstanding_goldilocks_ARGS := +test=accept +seed=153 +batch=2:2:1800 +b_delay=100:120 +w_ready=1 \
                                          +field=goldilocks +writes=32 +tag=_write_outstanding_goldilocks
+top_errors_random_col_ARGS       := +test=errors_random +seed=155 +rounds=12 +layout=col +tag=_col
+top_errors_random_col_goldilocks_ARGS := +test=errors_random +seed=156 +rounds=10 +layout=col +field=goldilocks \
+                                         +tag=_col_goldilocks
+top_errors_random_abort_mont_ARGS := +test=errors_random +seed=157 +rounds=16 +kinds=2,1 +mont +abort_span \
+                                     +tag=_abort_mont
+top_errors_random_abort_col_ARGS  := +test=errors_random +seed=158 +rounds=12 +kinds=2,1 +layout=col \
+                                     +field=koalabear +mont +abort_span +tag=_abort_col
+top_errors_random_abort_goldilocks_ARGS := +test=errors_random +seed=159 +rounds=12 +kinds=2,1 \
+                                           +field=goldilocks +abort_span +tag=_abort_goldilocks
+top_shapes_col_ARGS              := +test=shapes +seed=160 +layout=col +tag=_col
+top_shapes_col_koalabear_mont_ARGS := +test=shapes +seed=161 +layout=col +field=koalabear +mont \
+                                      +blocks=1,2,9,12 +tag=_col_koalabear_mont
+top_shapes_col_goldilocks_ARGS   := +test=shapes +seed=162 +layout=col +field=goldilocks \
+                                    +blocks=0,1,2,3,4,9,10,11,12 +tag=_col_goldilocks
+top_shapes_row_goldilocks_ARGS   := +test=shapes +seed=163 +layout=row +field=goldilocks +blocks=0,1,2 \
+                                    +extras=0,1,17,18,19,40 +tag=_row_goldilocks
 
 TESTS += $(addprefix top_,$(TOP_TESTS))
 
