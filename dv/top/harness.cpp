@@ -171,8 +171,8 @@ void WriteSlave::drive(uint64_t cycle) {
     *port_.bvalid = 0;
     return;
   }
-  aw_ready_ = timing_.fixed || chance(timing_.w_ready);
-  w_ready_ = timing_.fixed || chance(timing_.w_ready);
+  aw_ready_ = (timing_.fixed || chance(timing_.w_ready)) && !(hold_aw && hold_aw());
+  w_ready_ = (timing_.fixed || chance(timing_.w_ready)) && !(hold_w && hold_w());
   if (!b_valid_ && !bursts_.empty()) {
     const Burst& b = bursts_.front();
     if (b.beats == b.len + 1u && b.due <= cycle && cycle > b.last_beat && !(hold_b && hold_b()) &&

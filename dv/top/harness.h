@@ -152,6 +152,9 @@ class WriteSlave {
   std::function<uint8_t(const Burst&)> bresp;
   // Holds B back while true, so AWs pile up
   std::function<bool()> hold_b;
+  // Hold AWREADY or WREADY low while true
+  std::function<bool()> hold_aw;
+  std::function<bool()> hold_w;
   // Observers of every AW and W handshake, called before the host sees them
   std::function<void(const Burst&, uint64_t cycle)> watch_aw;
   std::function<void(uint64_t addr, const uint32_t* data, uint32_t strb, uint64_t cycle)> watch_w;

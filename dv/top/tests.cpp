@@ -1212,6 +1212,56 @@ void test_errors_random(Harness& h) {
   h.pass(summary);
 }
 
+// WREADY or AWREADY held low for thousands of cycles in mid-batch, alone and
+// with an abort during the hold. Each batch and a batch after it are checked.
+void test_hold_channels(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  WriteSlave& writer = h.writer(0);
+  bool hold_aw = false;
+  bool hold_w = false;
+  writer.hold_aw = [&hold_aw] { return hold_aw; };
+  writer.hold_w = [&hold_w] { return hold_w; };
+  const unsigned rounds = static_cast<unsigned>(g_args.num("rounds", 8));
+  const uint64_t hold = g_args.num("hold", 5000);
+  unsigned aborted = 0;
+  for (unsigned round = 0; round < rounds; round++) {
+    const bool on_w = round % 2 == 0;
+    Injection injection;
+    injection.abort = round % 4 >= 2;
+    BatchConfig config;
+    BatchSpec spec = s.random_spec(1, 4, 600, layout_arg(kRowMajor), field_arg(kBabyBear), mont_arg());
+    host.post(s.build(spec, &config), injection);
+    const uint64_t trace_beats = uint64_t{config.height} * kCells * cell_bytes(config.field) / 32;
+    h.watchdog = h.cycle + budget(host) + hold + 20000;
+    host.doorbell();
+    const uint64_t target = writer.beats + s.random(1, std::max<uint64_t>(trace_beats, 60) - 40);
+    h.run_until([&] { return writer.beats >= target; }, budget(host), "W beats before the hold");
+    std::printf("round %u: %s held at cycle %llu after %llu W beats%s\n", round, on_w ? "WREADY" : "AWREADY",
+                static_cast<unsigned long long>(h.cycle), static_cast<unsigned long long>(writer.beats),
+                injection.abort ? ", abort in the hold" : "");
+    (on_w ? hold_w : hold_aw) = true;
+    h.run(hold / 2);
+    if (injection.abort) h.write_reg(0, kRegCtrl, kCtrlEnable | kCtrlAbort);
+    h.run(hold - hold / 2);
+    hold_aw = false;
+    hold_w = false;
+    host.drain(budget(host));
+    const Expected& x = host.done.back();
+    if (x.batch.status != kStatusOk) {
+      check_err_log(h, 0, x);
+      aborted++;
+    }
+    run_one(h, s, s.build(s.random_spec(1, 3, 300, layout_arg(kRowMajor), field_arg(kBabyBear), mont_arg())));
+  }
+  writer.hold_aw = nullptr;
+  writer.hold_w = nullptr;
+  check_counters(h);
+  h.pass(std::to_string(rounds) + " holds of " + std::to_string(hold) + " cycles, " + std::to_string(aborted) +
+         " aborted");
+}
+
 // Two instances on one memory with interleaved batches, and an abort on one
 // while the other keeps running
 void test_two_instances(Harness& h) {
@@ -2150,6 +2200,7 @@ const std::map<std::string, Test> kTests = {
     {"dr16_digest_wait", {test_digest_wait, 1}},
     {"dr17_desc_interleave", {test_desc_interleave, 1}},
     {"shapes", {test_shapes, 1}},
+    {"hold_channels", {test_hold_channels, 1}},
 };
 
 }  // namespace

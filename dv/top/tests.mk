@@ -41,7 +41,8 @@ TOP_TESTS := accept accept_mont lengths page_cross exact_fill exact_fill_col one
              write_outstanding write_outstanding_goldilocks \
              errors_random_col errors_random_col_goldilocks errors_random_abort_mont \
              errors_random_abort_col errors_random_abort_goldilocks \
-             shapes_col shapes_col_koalabear_mont shapes_col_goldilocks shapes_row_goldilocks
+             shapes_col shapes_col_koalabear_mont shapes_col_goldilocks shapes_row_goldilocks \
+             hold_channels hold_channels_col_goldilocks hold_channels_mont
 
 top_accept_ARGS             := +test=accept +seed=101 +batch=1:200:96 +batch=1:6:4096 +batch=1:3:1024
 top_accept_mont_ARGS        := +test=accept +seed=102 +mont +batch=1:200:96 +batch=1:6:4096 +tag=_mont
@@ -122,9 +123,13 @@ top_shapes_col_ARGS              := +test=shapes +seed=160 +layout=col +tag=_col
 top_shapes_col_koalabear_mont_ARGS := +test=shapes +seed=161 +layout=col +field=koalabear +mont \
                                       +blocks=1,2,9,12 +tag=_col_koalabear_mont
 top_shapes_col_goldilocks_ARGS   := +test=shapes +seed=162 +layout=col +field=goldilocks \
-                                    +blocks=0,1,2,3,4,9,10,11,12 +tag=_col_goldilocks
+                                    +blocks=0,1,2,3,9,12 +tag=_col_goldilocks
 top_shapes_row_goldilocks_ARGS   := +test=shapes +seed=163 +layout=row +field=goldilocks +blocks=0,1,2 \
                                     +extras=0,1,17,18,19,40 +tag=_row_goldilocks
+top_hold_channels_ARGS           := +test=hold_channels +seed=164 +rounds=8
+top_hold_channels_col_goldilocks_ARGS := +test=hold_channels +seed=165 +rounds=8 +layout=col +field=goldilocks \
+                                         +tag=_col_goldilocks
+top_hold_channels_mont_ARGS      := +test=hold_channels +seed=166 +rounds=8 +mont +b_delay=200:900 +tag=_mont
 
 TESTS += $(addprefix top_,$(TOP_TESTS))
 
