@@ -220,6 +220,14 @@ test                                   case
                                        for B latency alone to keep 32 bursts outstanding, so the test
                                        fails unless the trace AWs run ahead of their data up to the
                                        writer's limit. The test prints the most bursts outstanding.
+``top_shapes_col``,                    One message of 0 to 12 blocks under each padding count that
+``top_shapes_col_koalabear_mont``,     gives the last tile every row count mod 16, with and without
+``top_shapes_col_goldilocks``,         padding-only tiles, in column-major BabyBear, KoalaBear
+``top_shapes_row_goldilocks``          Montgomery and Goldilocks, and around the 18 held-back padding
+                                       rows in row-major Goldilocks.
+``top_hold_channels``,                 AWREADY or WREADY held low for 5,000 cycles at a random point
+``top_hold_channels_col_goldilocks``,  of a batch, half of the holds with an abort inside them, each
+``top_hold_channels_mont``             followed by a good batch.
 =====================================  ===============================================================
 
 Error injection
@@ -227,44 +235,52 @@ Error injection
 
 Besides the random tests, each error path has a directed test.
 
-=================================  ===============================================================
-test                               case
-=================================  ===============================================================
-``top_read_error``                 SLVERR on a message beat in mid-block and on a chaining state,
-                                   each followed by a good batch.
-``top_write_error``                Error B on a trace burst and on a table burst, each followed
-                                   by a good batch.
-``top_start_error``                SLVERR on the batch-start beat, once (the re-read succeeds) and
-                                   twice (the ring halts and is restarted).
-``top_malformed``                  Goldilocks with Montgomery, a reserved bit, a count one short
-                                   and one long, a height below 64, an overflow, a chaining state
-                                   in the result region and a short column stride, each followed
-                                   by a good batch.
-``top_skip_cases``                 An undefined type where the batch-end should be, a count that
-                                   reaches the next batch's batch-end, a count one short and one
-                                   long. The next batch runs in every case.
-``top_abort_commit``               Aborts around the completion request and during the record's
-                                   write, swept over the cycles around the last B.
-``top_record_error``               An error B on the completion record, then restart and a good
-                                   batch.
-``top_cring_full``                 A host that reads completions slowly. No record is overwritten.
-``top_errors_random_desc_read``    Read errors on a random descriptor beat of a batch of up to 20
-                                   entries in a 32-entry ring: once in the check pass, once in the
-                                   run pass re-read of an entry's descriptor, and on every read, so
-                                   that the search halts the ring with ``DRING_HEAD`` at the
-                                   batch-start and the host restarts it there.
-``top_errors_random_check``        Rows over the height at a random entry, and random malformed
-                                   descriptors: no batch-start at the head, an undefined type, a
-                                   count one short and one above the ring size, a height below 64,
-                                   a batch-end inside the batch, an oversized entry, a short column
-                                   stride and a message where the batch-end belongs.
-``top_errors_random_chain``        Read errors on a continuation's chaining state and on message
-                                   data beats.
-``top_malformed_rank``             Descriptors with a count fault from their place and a lower
-                                   fault of their own (a batch-start or batch-end inside the batch,
-                                   an entry where the batch-end belongs). The lower reason is
-                                   reported, and the search resumes as the model predicts.
-=================================  ===============================================================
+=======================================  ===============================================================
+test                                     case
+=======================================  ===============================================================
+``top_read_error``                       SLVERR on a message beat in mid-block and on a chaining state,
+                                         each followed by a good batch.
+``top_write_error``                      Error B on a trace burst and on a table burst, each followed
+                                         by a good batch.
+``top_start_error``                      SLVERR on the batch-start beat, once (the re-read succeeds) and
+                                         twice (the ring halts and is restarted).
+``top_malformed``                        Goldilocks with Montgomery, a reserved bit, a count one short
+                                         and one long, a height below 64, an overflow, a chaining state
+                                         in the result region and a short column stride, each followed
+                                         by a good batch.
+``top_skip_cases``                       An undefined type where the batch-end should be, a count that
+                                         reaches the next batch's batch-end, a count one short and one
+                                         long. The next batch runs in every case.
+``top_abort_commit``                     Aborts around the completion request and during the record's
+                                         write, swept over the cycles around the last B.
+``top_record_error``                     An error B on the completion record, then restart and a good
+                                         batch.
+``top_cring_full``                       A host that reads completions slowly. No record is overwritten.
+``top_errors_random_desc_read``          Read errors on a random descriptor beat of a batch of up to 20
+                                         entries in a 32-entry ring: once in the check pass, once in the
+                                         run pass re-read of an entry's descriptor, and on every read, so
+                                         that the search halts the ring with ``DRING_HEAD`` at the
+                                         batch-start and the host restarts it there.
+``top_errors_random_check``              Rows over the height at a random entry, and random malformed
+                                         descriptors: no batch-start at the head, an undefined type, a
+                                         count one short and one above the ring size, a height below 64,
+                                         a batch-end inside the batch, an oversized entry, a short column
+                                         stride and a message where the batch-end belongs.
+``top_errors_random_chain``              Read errors on a continuation's chaining state and on message
+                                         data beats.
+``top_errors_random_col``,               The random error rounds (message read errors, error B,
+``top_errors_random_col_goldilocks``     aborts and reserved bits) in column-major BabyBear and
+                                         Goldilocks.
+``top_errors_random_abort_mont``,        Aborts and error B only, with the abort placed anywhere up to
+``top_errors_random_abort_col``,         40 beats before the end of the batch, so that it also meets
+``top_errors_random_abort_goldilocks``   the held-back padding rows, the count encoding pass and the
+                                         table flush. Row-major Montgomery, column-major KoalaBear
+                                         Montgomery and row-major Goldilocks.
+``top_malformed_rank``                   Descriptors with a count fault from their place and a lower
+                                         fault of their own (a batch-start or batch-end inside the batch,
+                                         an entry where the batch-end belongs). The lower reason is
+                                         reported, and the search resumes as the model predicts.
+=======================================  ===============================================================
 
 Each ``top_errors_random`` run checks ``DRING_HEAD`` and ``STATUS.HALTED``
 against the model once the instance is idle after every error round.
