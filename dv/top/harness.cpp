@@ -450,9 +450,10 @@ void Host::on_write(uint64_t addr, const uint32_t* data, uint32_t strb, uint64_t
     k = end;
   }
 
+  // Every byte is written at most once, in a batch that fails as well
   const int64_t again = written_.set(addr, strb);
   const bool ok_expected = x.batch.status == kStatusOk;
-  if (again >= 0 && ok_expected) {
+  if (again >= 0) {
     fail("byte written twice in one batch", x.stimulus, x.batch.describe(), "byte " + hex(again));
   }
   if (addr == x.batch.record_addr) {
