@@ -42,7 +42,8 @@ TOP_TESTS := accept accept_mont lengths page_cross exact_fill exact_fill_col one
              errors_random_col errors_random_col_goldilocks errors_random_abort_mont \
              errors_random_abort_col errors_random_abort_goldilocks \
              shapes_col shapes_col_koalabear_mont shapes_col_goldilocks shapes_row_goldilocks \
-             hold_channels hold_channels_col_goldilocks hold_channels_mont
+             hold_channels hold_channels_col_goldilocks hold_channels_mont \
+             latency_col_mont latency_col_goldilocks
 
 top_accept_ARGS             := +test=accept +seed=101 +batch=1:200:96 +batch=1:6:4096 +batch=1:3:1024
 top_accept_mont_ARGS        := +test=accept +seed=102 +mont +batch=1:200:96 +batch=1:6:4096 +tag=_mont
@@ -130,6 +131,9 @@ top_hold_channels_ARGS           := +test=hold_channels +seed=164 +rounds=8
 top_hold_channels_col_goldilocks_ARGS := +test=hold_channels +seed=165 +rounds=8 +layout=col +field=goldilocks \
                                          +tag=_col_goldilocks
 top_hold_channels_mont_ARGS      := +test=hold_channels +seed=166 +rounds=8 +mont +b_delay=200:900 +tag=_mont
+top_latency_col_mont_ARGS        := +test=latency +seed=167 +fixed +layout=col +mont +tag=_col_mont
+top_latency_col_goldilocks_ARGS  := +test=latency +seed=168 +fixed +layout=col +field=goldilocks \
+                                    +tag=_col_goldilocks
 
 TESTS += $(addprefix top_,$(TOP_TESTS))
 
