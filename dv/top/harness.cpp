@@ -175,8 +175,8 @@ void WriteSlave::drive(uint64_t cycle) {
     *port_.bvalid = 0;
     return;
   }
-  aw_ready_ = timing_.fixed || chance(timing_.w_ready);
-  w_ready_ = timing_.fixed || chance(timing_.w_ready);
+  aw_ready_ = (timing_.fixed || chance(timing_.w_ready)) && !(hold_aw && hold_aw());
+  w_ready_ = (timing_.fixed || chance(timing_.w_ready)) && !(hold_w && hold_w());
   if (!b_valid_ && !bursts_.empty()) {
     const Burst& b = bursts_.front();
     if (b.beats == b.len + 1u && b.due <= cycle && cycle > b.last_beat && !(hold_b && hold_b()) &&
@@ -456,9 +456,10 @@ void Host::on_write(uint64_t addr, const uint32_t* data, uint32_t strb, uint64_t
     k = end;
   }
 
+  // Every byte is written at most once, in a batch that fails as well
   const int64_t again = written_.set(addr, strb);
   const bool ok_expected = x.batch.status == kStatusOk;
-  if (again >= 0 && ok_expected) {
+  if (again >= 0) {
     fail("byte written twice in one batch", x.stimulus, x.batch.describe(), "byte " + hex(again));
   }
   if (addr == x.batch.record_addr) {

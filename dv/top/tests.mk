@@ -40,7 +40,12 @@ TOP_TESTS := accept accept_mont lengths page_cross exact_fill exact_fill_col one
              doorbell_in_fetch abort_check abort_error two_faults dr17_desc_outstanding \
              write_outstanding write_outstanding_goldilocks rate_col_pad rate_read rate_skew \
              abort_sweep abort_sweep_random ring_full ring_full_two read_ranges ring_max desc_page_split \
-             chain_region_edges read_ranges_ring8
+             chain_region_edges read_ranges_ring8 \
+             errors_random_col errors_random_col_goldilocks errors_random_abort_mont \
+             errors_random_abort_col errors_random_abort_goldilocks \
+             shapes_col shapes_col_koalabear_mont shapes_col_goldilocks shapes_row_goldilocks \
+             hold_channels hold_channels_col_goldilocks hold_channels_mont \
+             latency_col_mont latency_col_goldilocks
 
 top_accept_ARGS             := +test=accept +seed=101 +batch=1:200:96 +batch=1:6:4096 +batch=1:3:1024
 top_accept_mont_ARGS        := +test=accept +seed=102 +mont +batch=1:200:96 +batch=1:6:4096 +tag=_mont
@@ -124,6 +129,29 @@ top_ring_max_ARGS                := +test=ring_max +seed=170 +r_delay=1:200
 top_desc_page_split_ARGS         := +test=desc_page_split +seed=171 +r_delay=1:150
 top_chain_region_edges_ARGS      := +test=chain_region_edges +seed=172
 top_read_ranges_ring8_ARGS       := +test=read_ranges +seed=173 +rounds=16 +dring_log2=3 +tag=_ring8
+top_errors_random_col_ARGS       := +test=errors_random +seed=181 +rounds=12 +layout=col +tag=_col
+top_errors_random_col_goldilocks_ARGS := +test=errors_random +seed=182 +rounds=10 +layout=col +field=goldilocks \
+                                         +tag=_col_goldilocks
+top_errors_random_abort_mont_ARGS := +test=errors_random +seed=183 +rounds=16 +kinds=2,1 +mont +abort_span \
+                                     +tag=_abort_mont
+top_errors_random_abort_col_ARGS  := +test=errors_random +seed=184 +rounds=12 +kinds=2,1 +layout=col \
+                                     +field=koalabear +mont +abort_span +tag=_abort_col
+top_errors_random_abort_goldilocks_ARGS := +test=errors_random +seed=185 +rounds=12 +kinds=2,1 \
+                                           +field=goldilocks +abort_span +tag=_abort_goldilocks
+top_shapes_col_ARGS              := +test=shapes +seed=186 +layout=col +tag=_col
+top_shapes_col_koalabear_mont_ARGS := +test=shapes +seed=187 +layout=col +field=koalabear +mont \
+                                      +blocks=1,2,9,12 +tag=_col_koalabear_mont
+top_shapes_col_goldilocks_ARGS   := +test=shapes +seed=188 +layout=col +field=goldilocks \
+                                    +blocks=0,1,2,3,9,12 +tag=_col_goldilocks
+top_shapes_row_goldilocks_ARGS   := +test=shapes +seed=189 +layout=row +field=goldilocks +blocks=0,1,2 \
+                                    +extras=0,1,17,18,19,40 +tag=_row_goldilocks
+top_hold_channels_ARGS           := +test=hold_channels +seed=190 +rounds=8
+top_hold_channels_col_goldilocks_ARGS := +test=hold_channels +seed=191 +rounds=8 +layout=col +field=goldilocks \
+                                         +tag=_col_goldilocks
+top_hold_channels_mont_ARGS      := +test=hold_channels +seed=192 +rounds=8 +mont +b_delay=200:900 +tag=_mont
+top_latency_col_mont_ARGS        := +test=latency +seed=193 +fixed +layout=col +mont +tag=_col_mont
+top_latency_col_goldilocks_ARGS  := +test=latency +seed=194 +fixed +layout=col +field=goldilocks \
+                                    +tag=_col_goldilocks
 
 TESTS += $(addprefix top_,$(TOP_TESTS))
 
