@@ -646,10 +646,10 @@ rows over the height                            4       in the check pass
 ==============================================  ======  ======================
 
 A batch runs from the AR that reads its batch-start until its completion
-record has been requested (see Abort for the exact cycle). Malformed and overflow batches end in
-the check pass and write nothing but their record. A read error on a
-descriptor past the batch-end is dropped, since the descriptor belongs to
-another batch.
+record has been requested (see Abort for the exact cycle). Malformed and
+overflow batches end in the check pass and write nothing but their record. A
+read error on a descriptor past the batch-end is dropped, since the
+descriptor belongs to another batch.
 
 Batch stop
 ~~~~~~~~~~
@@ -682,10 +682,11 @@ commit point. Where a 4 KiB boundary splits that read in two bursts, the
 second AR counts. An abort whose ``CTRL`` write completes (the later of the
 AW and W handshakes) in that AR's cycle or later ends the batch, and one that
 completes earlier finds no batch. An abort has no effect when no batch is
-running, when batch stop is already high, or after the commit point. In particular, an abort written while a committed record's
-B is outstanding is dropped and does not carry over to the next batch, which
-is fetched only after that B. How many cycles pass between the ``CTRL``
-write and the stop is not specified.
+running, when batch stop is already high, or after the commit point. In
+particular, an abort written while a committed record's B is outstanding is
+dropped and does not carry over to the next batch, which is fetched only
+after that B. How many cycles pass between the ``CTRL`` write and the stop
+is not specified.
 
 Commit point
 ~~~~~~~~~~~~

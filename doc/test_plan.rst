@@ -386,7 +386,8 @@ time from the ``CTRL`` write to the stop open. We read it at the ports, as
 follows. An abort happens in the cycle of its AXI4-Lite write handshake (the
 later of AW and W), a read error in the cycle of the failing R beat's
 handshake and a write error in the cycle of the failing B's handshake. A
-batch is running from the cycle after its batch-start's R beat.
+batch is running from the AR handshake of the read that carries its
+batch-start, as the Abort section of the specification gives it.
 
 * ``top_abort_error`` holds the failing R beat or B and releases it, so that
   the abort's handshake A falls from 24 cycles before to 6 cycles after the
