@@ -35,13 +35,13 @@ $(REGS_SIM): rtl/gw_pkg.sv rtl/if/gw_ctl_if.sv rtl/gw_regs.sv rtl/chk/gw_regs_ch
 
 .PHONY: $(addprefix test-,$(DESC_TESTS))
 
-test-desc_regs: $(REGS_SIM)
-	$(REGS_SIM)
+# The tests run in parallel, so each shared build is made under a lock
+test-desc_regs test-desc_regs_split:
+	mkdir -p $(DESC_DIR)
+	flock $(DESC_DIR)/.regs.lock $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
+	  $(REGS_SIM)
+	$(REGS_SIM) $(if $(filter test-desc_regs_split,$@),+split)
 
-test-desc_regs_split: $(REGS_SIM)
-	$(REGS_SIM) +split
-
-# The tests run in parallel, so the shared build is made under a lock
 test-desc_batches test-desc_errors test-desc_random: test-desc_%:
 	mkdir -p $(DESC_DIR)
 	flock $(DESC_DIR)/.lock $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
