@@ -651,6 +651,8 @@ module tb_regs;
   // old value.
   task automatic test_split_same_cycle();
     logic [31:0] old_value;
+    logic [31:0] seen;
+    int unsigned accepted;
     wr(RegDringSize, 32'h8);
     for (int lead = 0; lead < 2; lead++) begin
       logic [31:0] value = 32'h50 + 32'(lead);
@@ -668,27 +670,11 @@ module tb_regs;
             wstrb  <= 4'hf;
           end
           repeat (2) @(posedge clk);
-          awvalid <= 1'b1;
-          awaddr  <= RegDringTail;
-          wvalid  <= 1'b1;
-          wdata   <= value;
-          wstrb   <= 4'hf;
-          do @(posedge clk); while (!(awvalid && awready));
-          awvalid <= 1'b0;
-          wvalid  <= 1'b0;
-          bready  <= 1'b1;
-          do @(posedge clk); while (!(bvalid && bready));
-          bready <= 1'b0;
+          write_reg(RegDringTail, value, 4'hf, accepted);
         end
         begin
-          arvalid <= 1'b1;
-          araddr  <= RegDringTail;
-          do @(posedge clk); while (!(arvalid && arready));
-          arvalid <= 1'b0;
-          rready  <= 1'b1;
-          do @(posedge clk); while (!(rvalid && rready));
-          rready <= 1'b0;
-          expect_value(rdata, old_value, what);
+          rd(RegDringTail, seen);
+          expect_value(seen, old_value, what);
         end
       join
       expect_reg(RegDringTail, value, {what, ", then read back"});
@@ -698,7 +684,7 @@ module tb_regs;
   // A host that holds write data back until its read returns. The port must
   // not wait for the data before it takes the read.
   task automatic test_write_data_after_read();
-    logic [31:0] value = 32'h5c;
+    int unsigned accepted;
     int unsigned waited = 0;
     awvalid <= 1'b1;
     awaddr  <= RegDringTail;
@@ -714,16 +700,8 @@ module tb_regs;
     rready  <= 1'b1;
     do @(posedge clk); while (!(rvalid && rready));
     rready <= 1'b0;
-    wvalid <= 1'b1;
-    wdata  <= value;
-    wstrb  <= 4'hf;
-    do @(posedge clk); while (!(awvalid && awready));
-    awvalid <= 1'b0;
-    wvalid  <= 1'b0;
-    bready  <= 1'b1;
-    do @(posedge clk); while (!(bvalid && bready));
-    bready <= 1'b0;
-    expect_reg(RegDringTail, value, "write whose data followed a read");
+    write_reg(RegDringTail, 32'h5c, 4'hf, accepted);
+    expect_reg(RegDringTail, 32'h5c, "write whose data followed a read");
   endtask
 
   initial begin
