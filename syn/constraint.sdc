@@ -9,14 +9,15 @@ set inputs [delete_from_list [all_inputs] [get_ports clk]]
 
 # Port delays count from the clock edge at a flop beside the AXI ports, not
 # at the clock pin. The chip's clock tree brings its AXI flops to the same
-# insertion delay as ours, so once our tree is built (about 600 ps here) an
-# ideal edge at the pin would move every port path by that much. Before the
-# clock tree the reference pin sees the ideal edge, as the clock pin does.
+# insertion delay as ours, so once our tree is built (331 to 746 ps in the
+# first layout of gw_top) an ideal edge at the pin would move every port path
+# by that much. Before the clock tree the reference pin sees the ideal edge,
+# as the clock pin does.
 set io_ref [get_pins -quiet {u_rdma.ar_pending*/CLK}]
 if {[llength $io_ref] == 1} {
   set io_clock [list -clock core_clock -reference_pin $io_ref]
 } elseif {[llength [get_cells -quiet {u_rdma.*}]] == 0} {
-  # A unit laid out as its own top has no gw_rdma inside
+  # A unit laid out as its own top has no u_rdma instance
   set io_clock [list -clock core_clock]
 } else {
   error "constraint.sdc: no single AR valid flop in u_rdma for the port reference"

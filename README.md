@@ -9,8 +9,9 @@ every lookup the rows make into an 824-entry multiplicity table, writes the
 table and each message's digest, and posts a completion record. A chip carries
 eight identical instances; the `INSTANCE_ID` parameter is the only difference.
 
-The specification is in `doc/` (reStructuredText), starting at
-`doc/index.rst`. Software includes `sw/include/gw_regs.h`.
+This is release 1.0 of the block, and `ID.VERSION` reads 0x10. The
+specification is in `doc/` (reStructuredText), starting at `doc/index.rst`.
+Software includes `sw/include/gw_regs.h`.
 
 ```
  s_axil ──► gw_regs ◄──► gw_desc ──────────── completion record ──────────┐
@@ -33,20 +34,28 @@ The specification is in `doc/` (reStructuredText), starting at
  m_axi_aw/w/b ◄───────────────────────────────────────────── gw_wdma ◄────┘
 ```
 
-## What works today
+## Features
 
-- The whole path from doorbell to completion record, in row-major and
-  column-major layout, in BabyBear and KoalaBear (canonical and Montgomery)
-  and in Goldilocks (canonical). That covers descriptor fetch and the check
-  pass, message reads at any byte alignment and across 4 KiB pages, SHA-256
-  padding and continuation entries, the 49-group trace rows of the
-  specification, padding rows up to the height, result slots, the
-  multiplicity table, and the completion ring with its interrupt.
+- A 256-bit AXI4 read master with up to 8 reads outstanding, a 256-bit AXI4
+  write master with up to 32 write bursts outstanding, the AXI4-Lite
+  register map of `doc/interface.rst` and one interrupt, all on one clock.
+- Batches from a descriptor ring in memory, checked in full before anything
+  is written. Message entries are read at any byte alignment and across
+  4 KiB pages and padded as SHA-256 requires. Continuation entries start
+  from a chaining state in memory and leave the new one in their result slot.
+- 65 trace rows per 64-byte block in the 49-group row layout of
+  `doc/trace.rst`, padding rows up to a height of 2^6 to 2^22 rows, in
+  row-major or column-major layout.
+- Cells in BabyBear or KoalaBear, canonical or Montgomery, or in Goldilocks
+  (canonical).
+- Each message's digest in its result slot, the 824-entry lookup
+  multiplicity table, and a completion record per batch in a completion ring
+  with its interrupt.
 - Read and write errors, malformed descriptors, height overflow and abort.
   Each ends the batch with a status code, drains every transfer, and the next
   batch runs.
-- The AXI4-Lite register map of `doc/interface.rst`.
-- Two instances on one shared memory, in the top-level test.
+- Eight instances on one chip, told apart by `INSTANCE_ID` only. The
+  top-level test runs two on one shared memory.
 
 ## Build and test
 
@@ -62,11 +71,12 @@ make lint elab test coverage mutants formal
   checkers. Every waiver is in `rtl/lint/` with its reason.
 - `make elab` has Yosys read the whole design and fails on any latch,
   combinational loop, undriven or multiply driven net.
-- `make test` runs the unit testbenches and the top-level tests under the
-  C++ Verilator harness (reference model, constraint checker, OpenSSL digests,
-  AXI memory models with random delays and error injection) and ends with the
-  line `N passed, N failed`. Tests listed in `dv/known_failures.txt` still run
-  and are reported on their own line.
+- `make test` runs the 117 unit and top-level tests, the top-level ones
+  under the C++ Verilator harness (reference model, constraint checker,
+  OpenSSL digests, AXI memory models with random delays and error
+  injection), and ends with the line `N passed, N failed`. Tests listed in
+  `dv/known_failures.txt` still run and are reported on their own line. The
+  list is empty in this release.
 - `make coverage` rebuilds the top-level harness with line, branch and cover
   point coverage and fails below 90% or on a cover point never hit.
   Exclusions and their reasons are in `dv/coverage/exclusions.txt`.
@@ -79,7 +89,8 @@ make lint elab test coverage mutants formal
   k-induction, not as bounded runs.
 - `make test-top_long` runs the acceptance test over its full range (1 to
   200 messages of 0 to 4 KiB, ten fixed seeds across the encodings,
-  layouts and fields). It takes well over an hour and stays outside CI.
+  layouts and fields). Its runs take about an hour one after another, and
+  it stays outside CI.
 - `make synth`, `make sta`, `make pnr` and `make gate` run the OpenROAD flow
   on ASAP7 and the gate-level checks. They are not part of CI (see below).
 
@@ -89,9 +100,15 @@ These targets use the stock OpenROAD flow in `$FLOW_HOME` (default
 `/opt/orfs/flow`), OpenSTA and Icarus Verilog, with one configuration,
 `syn/config.mk`, and one constraint file, `syn/constraint.sdc`. The SDC gives
 every port except the clock a maximum delay of 30% and a minimum delay of 5%
-of the 2,083 ps period, on inputs and outputs. Every run has its own work folder under
-`build/flow`, and synthesis always starts from scratch because the flow does
-not track changes to the configuration.
+of the 2,083 ps period, on inputs and outputs. The port delays count from
+the clock edge at the clock pin of gw_rdma's AR valid flop rather than at
+the `clk` port. Once the clock tree is built, that edge comes as late as the
+chip's own tree brings it to the AXI interconnect's flops, where an ideal
+edge at the `clk` port would shift every port path by the whole insertion
+delay (331 to 746 ps in the first layout of gw_top). Before the clock tree
+the two are the same. Every run has its own work folder under `build/flow`,
+and synthesis always starts from scratch because the flow does not track
+changes to the configuration.
 
 | target | what it runs | fails on |
 |---|---|---|
@@ -109,13 +126,15 @@ Make variables select a part of a run:
 | `NUM_CORES` | 2 | cores given to the flow |
 | `GATE_ARGS` | a row-major BabyBear batch of two messages | harness arguments of the gate-level test |
 
-`make pnr` on gw_top lays out the netlist of `make synth` and takes hours and
-about 18 GB. The requirements allow layout unit by unit past 40,000 cells, and
-`PNR_TOPS=units` synthesizes and lays out each unit on its own from the same
-configuration and SDC. slang accepts a unit with interface ports as the top
-(`--allow-toplevel-iface-ports`) and gives it one port per interface member,
-named for example `cfg.start`. The SDC then budgets 30% of the period outside
-the unit on each of those ports.
+`make pnr` on gw_top lays out the netlist of `make synth`. It has not run to
+the end (see Known issues), and through placement it took about 16 minutes
+and 1.3 GB. The requirements allow layout unit by unit past 40,000 cells,
+and `PNR_TOPS=units` synthesizes and lays out each unit on its own from the
+same configuration and SDC. slang accepts a unit with interface ports as the
+top (`--allow-toplevel-iface-ports`) and gives it one port per interface
+member, named for example `cfg.start`. A unit taken as the top has no
+`u_rdma` instance, so the SDC counts its port delays from the `clk` port and
+budgets 30% of the period outside the unit on each of those ports.
 
 The gate-level runs take the platform's cell models (`*RVT*.v` and `empty.v`
 in `platforms/asap7/verilog/stdcell`) and the macro models in `dv/macros`.
@@ -137,22 +156,26 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | the same, KoalaBear Montgomery | 6,677 | 6,496 | `make test` (`top_latency_koalabear`) |
 | the same, column-major BabyBear | 6,677 | 6,560 | `make test` (`top_latency_col`) |
 | the same, Goldilocks | 13,052 | 12,853 | `make test` (`top_latency_goldilocks`) |
+| the same, column-major BabyBear Montgomery | 6,677 | 6,562 | `make test` (`top_latency_col_mont`) |
+| the same, column-major Goldilocks | 13,052 | 12,857 | `make test` (`top_latency_col_goldilocks`) |
 | W occupancy, 64 KiB message, row-major | at least 90% | 99.54% | `make test` (`top_occupancy_row`) |
 | W occupancy, 64 KiB message, column-major BabyBear | at least 80% | 96.96% | `make test` (`top_occupancy_col`) |
 | write bursts outstanding, row-major, B 100 to 120 cycles | 32 | 32, BabyBear and Goldilocks | `make test` (`top_write_outstanding`, `top_write_outstanding_goldilocks`) |
-| standard cells per instance, flat synthesis | under 50,000 | 44,366 | `make synth` |
+| standard cells per instance, flat synthesis | under 50,000 | 44,628 | `make synth` |
 | SRAM macros | at most 64 KiB | 49,128 bytes in 54 macros | `make synth` |
-| worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | +535.6 ps | `make sta` |
-| RTL line and branch coverage | at least 90% | 99.7% lines, 98.8% branches, 64 of 64 cover points | `make coverage` |
+| worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | +480.4 ps | `make sta` |
+| RTL line and branch coverage | at least 90% | 100.0% lines, 99.2% branches, 64 of 64 cover points | `make coverage` |
 | formal proofs | pass | 2 of 2, by k-induction (gw_mult all eight banks, gw_wdma) | `make formal` |
 | mutants killed | every one, at most two waived | 29 of 30 killed, 1 waived as equivalent (m09) | `make mutants` |
-| acceptance, 1 to 200 messages of 0 to 4 KiB | pass | 10 of 10 runs pass, 2,688 messages: seeds 1 to 4 canonical with continuations and in Montgomery form, seed 5 column-major, seed 6 Goldilocks. 6,336 s of run time in all, three runs at a time. Run on the design before the last gw_rdma timing change | `make test-top_long` |
+| acceptance, 1 to 200 messages of 0 to 4 KiB | pass | 10 of 10 runs pass, 2,688 messages: seeds 1 to 4 canonical with continuations and in Montgomery form, seed 5 column-major, seed 6 Goldilocks. 3,524 s of run time in all, 1,213 s with three runs at a time | `make test-top_long` |
 | gate level | one batch passes, controls known after reset from X | pass: a row-major BabyBear batch of two messages on the flat netlist in Verilator (23,578 cycles), and 11 control outputs known for 200 cycles after reset from X in Icarus | `make gate` |
-| layout | every net routed, no DRC, no negative slack at WC and BC | 8 of 11 units laid out each as its own top, all pass, gw_sched with the 20 ps hold repair margin that is now in the configuration; the whole instance not run | `make pnr PNR_TOPS=<unit>` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | missed: 9 of 11 units pass, each laid out as its own top (table below); gw_tile and gw_wdma and the whole instance do not complete (Known issues) | `make pnr`, `make pnr PNR_TOPS=<unit>` |
 
 The latency tests use the fixed-latency memory model (64 cycles from AR to R
 and from AW to B, no stalls) and run the batch first after reset with the
-doorbell in the first cycles.
+doorbell in the first cycles. `doc/performance.rst` gives the rates that the
+targets do not cover (short padding-only tiles, continuation entries,
+lookups crowded into one counter bank), measured by `make test`.
 
 The flat synthesis is the figure that counts. `make synth` also runs a
 synthesis with every unit kept and no pass-through buffers, which gives
@@ -161,72 +184,130 @@ the breakdown below. It is a guide only, and the same RTL moves by 100 to
 
 | unit | cells | flops | target |
 |---|---|---|---|
-| gw_regs | 2,145 | 407 | 2,000 |
-| gw_desc | 6,023 | 750 | 4,000 |
-| gw_rdma | 3,044 | 356 | 3,000 |
+| gw_regs | 2,122 | 407 | 2,000 |
+| gw_desc | 6,130 | 751 | 4,000 |
+| gw_rdma | 3,072 | 356 | 3,000 |
 | gw_pad | 852 | 159 | 1,300 |
 | gw_sched | 1,294 | 199 | 1,800 |
-| gw_round | 4,154 | 317 | 4,000 |
-| gw_decomp | 4,642 | 563 | 4,300 |
-| gw_mult | 8,305 | 887 | 8,500 |
+| gw_round | 4,278 | 317 | 4,000 |
+| gw_decomp | 4,533 | 563 | 4,300 |
+| gw_mult | 8,371 | 887 | 8,500 |
 | gw_fenc | 8,461 | 514 | 9,900 |
-| gw_tile | 4,766 | 340 | 4,500 |
-| gw_wdma | 3,639 | 673 | 4,000 |
-| total | 47,327 | 5,165 | 47,300 |
+| gw_tile | 4,840 | 340 | 4,500 |
+| gw_wdma | 3,554 | 673 | 4,000 |
+| total | 47,509 | 5,166 | 47,300 |
+
+Unit layouts on the final design, each unit as its own top from the same
+configuration and SDC (`make pnr PNR_TOPS=<unit>`). Slack is the worst at
+the corner, in ps. Every passing unit has every net routed and no router DRC
+violation.
+
+| unit | WC setup | WC hold | BC setup | BC hold | result |
+|---|---|---|---|---|---|
+| gw_regs | 495.1 | 29.8 | 671.8 | 52.4 | pass |
+| gw_desc | 18.2 | 38.0 | 455.7 | 33.2 | pass |
+| gw_rdma | 464.7 | 23.3 | 676.4 | 31.2 | pass |
+| gw_pad | 621.7 | 29.6 | 737.2 | 51.5 | pass |
+| gw_sched | 655.8 | 27.5 | 753.3 | 15.7 | pass |
+| gw_round | 481.2 | 53.9 | 707.4 | 22.0 | pass |
+| gw_decomp | 742.2 | 28.0 | 789.8 | 51.0 | pass |
+| gw_mult | 86.5 | 32.3 | 495.5 | 23.3 | pass |
+| gw_fenc | 270.0 | 36.0 | 570.2 | 32.9 | pass |
+| gw_tile | - | - | - | - | fails in detailed placement after the clock tree |
+| gw_wdma | - | - | - | - | fails in pin placement |
 
 ## Known issues
 
-- Layout: the whole instance has not been laid out. Eight units were laid
-  out each as its own top from the same configuration and SDC, on the
-  design before the last gw_rdma timing change (AR registered at the grant):
-  every net routed, no router DRC violation and no negative setup or hold
-  slack at WC and BC, except gw_sched, which missed hold at BC by 1.1 ps
-  (a flop driving a register-file write address) until the hold repair
-  margin of 20 ps went into the configuration. gw_tile, gw_desc and gw_wdma
-  were not laid out. Setup slack at WC was thinnest in gw_rdma (74 ps) and
-  gw_mult (100 ps), and hold slack under 10 ps in gw_round, gw_regs and
-  gw_sched before the margin. The unit runs give each port the generic 30%
-  and 5% budgets, not budgets derived from gw_top, and do not time the wires
-  between units.
+None of the issues below loses or corrupts data or hangs the block.
+
+- Layout misses its target. The whole instance was laid out twice with
+  `make pnr` and neither run completed. In the first, the port delays
+  counted from the `clk` port. Once the clock tree was built (insertion
+  delay 331 to 746 ps), W data missed setup by up to 351 ps (108 ps after
+  repair) and the inputs into gw_rdma's read buffer macro missed hold by up
+  to 501 ps on 2,660 endpoints, and the run was stopped in hold repair. The
+  SDC has since counted port delays from gw_rdma's AR valid flop. Timed that
+  way on the same placement and clock tree, before repair, the worst port
+  slack is +205 ps setup at W data and +26 ps hold at the inputs, and the
+  worst internal hold slack is -132 ps at a gw_round register file, for
+  repair. The second run, with that SDC, stopped in detailed placement: 53
+  cells, 34 of them buffers at the pins of a gw_round register file, found
+  no legal site in the 4 µm channels between the macros along the core's
+  lower edge. Unit by unit, nine units pass (table above). gw_tile fails
+  after the clock tree: its hold repair inserts 935 buffers, and 5 of them,
+  at the pins of a macro in the two rows of its 32 tile macros along the core
+  edge, find no legal site within the placer's reach. A 3 µm macro blockage
+  halo gave the same 5, and a 5 µm macro halo left no room for the macros,
+  so the configuration keeps its 2 µm halo. gw_wdma on its own has 2,146
+  port bits and its die edge has room for 1,856 pins. The unit runs time
+  each port against the generic 30% and 5% budgets, not budgets derived
+  from gw_top, and do not time the wires between units. The thinnest setup
+  slack at WC is 18.2 ps in gw_desc and 86.5 ps in gw_mult.
 - Unit targets: the flat total is under the limit, but gw_desc stays at
-  about 6,000 cells against its guide of 4,000, and gw_regs, gw_round,
-  gw_decomp and gw_tile are a few percent over theirs (breakdown above).
+  about 6,100 cells against its guide of 4,000, and gw_regs, gw_rdma,
+  gw_round, gw_decomp and gw_tile are a few percent over theirs (breakdown
+  above).
 - The hash core keeps its eight state words in eight 32 x 46 register-file
   macros and its H_out and result in two one-entry 64 x 256 macros. That
-  takes more silicon than the flops it replaces, and how the eleven macros
-  place is not known until the instance is laid out.
-- gw_round now delivers the finalization record 21 cycles after round 63,
-  where gw_decomp allows 28 in BabyBear. The core testbench's decomposer
-  model is looser than that, so only the top-level latency and occupancy
-  tests would see a regression there.
-- gw_mult no longer buffers whole groups ahead of its queues, so gw_decomp
+  takes more silicon than the flops it replaces.
+- gw_round delivers the finalization record 21 cycles after round 63, where
+  gw_decomp allows 28 in BabyBear. The core testbench's decomposer model is
+  looser than that, so only the top-level latency and occupancy tests would
+  see a regression there.
+- gw_mult does not buffer whole groups ahead of its queues, so gw_decomp
   waits while a lane finds room, and `lkp.ready` depends on the offered
-  group. Row-major occupancy went from 99.99% to 99.54%.
-- Since the tile skid went, the ready path from gw_wdma through gw_fenc and
-  gw_tile to gw_decomp and the tile macro address pins is combinational.
-  It meets timing before placement with the slack above.
+  group. Row-major occupancy is 99.54% where group buffering gave 99.99%.
+- The ready path from gw_wdma through gw_fenc and gw_tile to gw_decomp and
+  the tile macro address pins is combinational.
+- m_axi_wdata comes from gw_wdma's source select, which follows the W order
+  queue's register-file read data, not from a flop. It is the worst setup
+  path at the ports after the clock tree.
 - Message read bursts are at most 7 beats (descriptor bursts 8), and a
-  continuation's block read starts only once its chaining state has
-  arrived. No test measures that cost.
+  continuation's block read starts only once its chaining state has arrived.
+  Over 128 blocks in row-major BabyBear, one-block continuation entries take
+  36.4 cycles each beyond their write beats, against 26.3 for one-block
+  messages, with W occupancy 99.26% against 99.52% for one message
+  (`make test`, `top_rate_read`).
 - Row-major trace commands cover one row each, so a 49-beat row mostly
   leaves as bursts of 16, 16, 16 and 1 beats, and a Goldilocks row as six
   of 16 and one of 2.
+- In column-major layout, a short padding-only tile of 1 to 8 rows goes out
+  as one-beat column bursts at 48.57% W occupancy over that tile (52.62%
+  behind full padding-only tiles). Written first, it hides behind the first
+  block's read and hash. Behind full padding-only tiles it costs about 350
+  cycles once per batch. A 64 KiB column-major batch with such a tile keeps
+  96.95% (`make test`, `top_rate_col_pad`).
+- Lookup content that sends many groups' lookups to one counter bank slows
+  the row stream (gw_mult stalls gw_decomp), though no count is lost.
+  Message bytes can steer only rows 0 to 16 of a block. The worst content
+  built so far gives 97.69% row-major W occupancy against 99.29% for random
+  content in the same form (`make test`, `top_rate_skew`). The occupancy
+  targets assume random message bytes. The specification does not give the
+  mapping of table entries to counter banks, which this test takes from the
+  architecture.
 - The formal proofs name internal signals of gw_mult and gw_wdma in their
   induction invariants, so a rework of either unit needs the invariants
   updated. They do not cover a reset in mid-run, the W data values, the AW
   address values beyond page bounds, or gw_wdma's one-bit owed counts,
   which only the simulation checker watches.
-- `top_dr17_desc_interleave` never issues a descriptor read while a message
-  read burst is still outstanding, so that part of DR-17 is covered only by
-  the unit test `rdma_stall`. No test puts an abort in the check pass, an
-  abort and an error in the same cycle, or two faults in one batch.
-- Lookup content that sends every lookup of many groups to one counter bank
-  slows the row stream (gw_mult stalls gw_decomp), though no count is lost.
-  Throughput figures assume random message bytes.
-- In column-major layout, a padding-only region of eight rows or fewer per
-  column gave one-beat commands at about half the W rate over that region.
-  That was measured before the gw_tile rework and has not been measured
-  since.
+- Descriptor reads while a data burst is outstanding (DR-17) occur at the
+  top level only behind runs of continuations that cross a descriptor line
+  (5 of 26 descriptor reads in `top_dr17_desc_outstanding`). No setting
+  tried put one beside a plain message burst, which the unit test
+  `rdma_stall` covers.
+- In gw_wdma, a source's error flag is not cleared when batch stop cuts its
+  command short, and a zero-beat command would leave as a 16-beat burst.
+  Neither can be seen today. Only gw_desc uses a done and error, those of
+  the completion record, which batch stop never cuts short, and no source
+  issues a zero-beat command (the checker asserts it).
 - `ERR_LOG` keeps the first error until cleared, so a completion write error
   that follows an uncleared error is visible only through `IRQ_STATUS`
   (ERROR and HALT) and `STATUS.HALTED`.
+- Test limits: no test runs a height of 2^22 rows or the largest column
+  stride, because the memory model would need gigabytes, so those widths
+  were checked by reading only. The top-level harness allows 4 cycles per
+  trace beat, which is too few when W is ready less than about half the
+  time in column-major Goldilocks (`+budget_scale` raises it).
+  `top_abort_commit` expects its sweep outcomes in order, which holds only
+  with the fixed-latency memory model it runs with. The host model waits
+  forever for ring room when a batch has more descriptors than the ring.
