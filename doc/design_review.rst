@@ -197,7 +197,8 @@ cover each fault. Where a run does not exist yet, the entry says so.
        (messages of about 4 KiB and short ones at odd offsets in batches of
        18 to 25 entries behind one doorbell, random R delays, W ready half
        the time and slow B, with descriptor lines read between message
-       reads)
+       reads), ``top_dr17_desc_outstanding`` (descriptor lines read while
+       continuation data bursts are still outstanding, counted and required)
 
 Two notes from the review are not faults. Heights below 65 hold only an
 empty batch, and the column-major write ceiling with two-beat bursts is about
