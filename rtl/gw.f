@@ -8,6 +8,7 @@ rtl/if/gw_job_if.sv
 rtl/if/gw_blk_if.sv
 rtl/if/gw_sched_if.sv
 rtl/if/gw_row_if.sv
+rtl/if/gw_digest_if.sv
 rtl/if/gw_cell_if.sv
 rtl/if/gw_lkp_if.sv
 rtl/if/gw_redc_if.sv
@@ -26,6 +27,7 @@ rtl/gw_rdma.sv
 rtl/gw_pad.sv
 rtl/gw_sched.sv
 rtl/gw_round.sv
+rtl/gw_result.sv
 rtl/gw_decomp.sv
 rtl/gw_mult_bank.sv
 rtl/gw_mult.sv

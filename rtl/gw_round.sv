@@ -1,57 +1,43 @@
 // Compression rounds and chaining update of the hash core. A round feeds its
 // terms one per cycle into a carry-save accumulator and resolves new_e and
 // new_a on a two-lane carry-propagate adder in two passes, so ce and ca come
-// out per half as the trace needs them. The state sits in eight one-word
-// register files (slices) that a round rewrites at a new address, and each
-// half of them also keeps the other half's H_in, so after round 63 the two
-// halves give the operands of H_out = H_in + state word by word. H_out is
-// gathered into a macro for the finalization record, and the last block of an
-// entry copies it into a one-entry result macro that holds the result slot's
-// beat while the next entry goes on.
+// out per half as the trace needs them. After round 63 the same adder forms
+// H_out = H_in + state word by word while the working and chaining registers
+// rotate, which leaves H_in in the working registers and H_out in the
+// chaining registers for the finalization record. The last block of an entry
+// hands H_out to gw_result, and the next entry loads no chaining word until
+// gw_result has taken it.
 module gw_round
   import gw_pkg::*;
 (
-  input  logic           clk,
-  input  logic           rst_n,
-         gw_cfg_if.dst   cfg,
-         gw_sched_if.dst sched,
-         gw_row_if.src   row,
-         gw_wsrc_if.src  res,
-  output logic           block_done,
-  output logic           empty
+  input  logic            clk,
+  input  logic            rst_n,
+         gw_cfg_if.dst    cfg,
+         gw_sched_if.dst  sched,
+         gw_row_if.src    row,
+         gw_digest_if.src digest,
+  output logic            block_done,
+  output logic            empty
 );
 
   localparam int unsigned StateWords = 8;
-  localparam int unsigned StateW = 32 * StateWords;
-  localparam int unsigned RamDepth = 64;
-  localparam int unsigned RamAddrW = $clog2(RamDepth);
-  localparam int unsigned SliceDepth = 32;
-  localparam int unsigned SliceAddrW = $clog2(SliceDepth);
-  localparam int unsigned Halves = 2;
-  localparam int unsigned HalfWords = StateWords / Halves;
-  localparam logic [SliceAddrW-1:0] ZeroAddr = SliceAddrW'(6);
   localparam int unsigned LaneW = CellW + CarryW;
   localparam int unsigned Lanes = 2;
-  localparam int unsigned ResultShift = 5;
   localparam logic [4:0] RoundNewEStep = 5'd7;
   localparam logic [4:0] RoundLastStep = 5'd16;
-  localparam logic [4:0] FinalSwapStep = 5'd6;
   localparam logic [4:0] FinalLastStep = 5'd15;
 
   typedef logic [LaneW-1:0] lane_t;
   typedef lane_t [Lanes-1:0] lanes_t;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     StIdle,
     StChain,
+    StCopy,
     StWait,
     StRound,
     StRoundOut,
-    StSettle,
     StFinal,
-    StFinalRead,
-    StFinalWrite,
-    StFinalLoad,
     StFinalOut
   } state_e;
 
@@ -82,21 +68,6 @@ module gw_round
     return (x >> r) | (x << (32 - r));
   endfunction
 
-  // Slice addresses. The state alternates between 0 and 1. H_in and H_out
-  // swap between 2 and 3 at every block, their rotated copies between 4 and
-  // 5, and 6 holds zero.
-  function automatic logic [SliceAddrW-1:0] next_state_addr(input logic [SliceAddrW-1:0] x);
-    return (x == SliceAddrW'(0)) ? SliceAddrW'(1) : SliceAddrW'(0);
-  endfunction
-
-  function automatic logic [SliceAddrW-1:0] chain_addr(input logic sel);
-    return SliceAddrW'({2'b01, sel});
-  endfunction
-
-  function automatic logic [SliceAddrW-1:0] rotated_addr(input logic sel);
-    return SliceAddrW'({2'b10, sel});
-  endfunction
-
   function automatic lanes_t to_lanes(input logic [31:0] x);
     lanes_t y;
     y[0] = lane_t'(x[15:0]);
@@ -108,8 +79,8 @@ module gw_round
   logic [4:0] step_q;
   logic [5:0] round_q;
   logic [2:0] chain_count_q;
-  logic [SliceAddrW-1:0] read_addr_q[Halves];
-  logic hin_sel_q;
+  logic [31:0] work_q[StateWords];
+  logic [31:0] chain_q[StateWords];
   logic [31:0] new_a_q;
   logic [31:0] new_e_q;
   logic [CarryW-1:0] carry_q[RecCarries];
@@ -120,9 +91,7 @@ module gw_round
   logic cont_q;
   logic batch_last_q;
   slot_t slot_q;
-  logic res_cmd_q;
-  logic res_data_q;
-  logic [AddrW-1:ResultShift] res_addr_q;
+  logic digest_owed_q;
 
   logic [31:0] a;
   logic [31:0] b;
@@ -151,44 +120,24 @@ module gw_round
   logic [CarryW-1:0] cpa_carry_lo;
   logic [CarryW-1:0] cpa_carry_hi;
 
-  logic [31:0] work[StateWords];
-  logic [StateWords-1:0] slice_write;
-  logic [SliceAddrW-1:0] slice_addr[Halves];
-  logic [31:0] slice_word[StateWords];
-  logic insert;
-  logic zero_write;
-  logic final_read;
-  logic [1:0] pick;
-  logic [SliceAddrW-1:0] slice_read_addr[StateWords];
-  logic insert_sel;
-  logic [31:0] insert_word;
-  logic [StateW-1:0] state_word;
-  logic hout_write;
-  logic [StateW-1:0] hout_word;
-  logic [2:0] word_index;
-  logic [31:0] low_half_word;
-  logic [31:0] high_half_word;
-  logic result_write;
-  data_t result_beat;
-
-  logic result_busy;
   logic row_valid;
   logic row_fire;
   logic round_fire;
   logic final_fire;
   logic chain_fire;
   logic final_carry;
+  logic rotate;
   row_rec_t rec;
 
   // Working state names
-  assign a = work[0];
-  assign b = work[1];
-  assign c = work[2];
-  assign d = work[3];
-  assign e = work[4];
-  assign f = work[5];
-  assign g = work[6];
-  assign h = work[7];
+  assign a = work_q[0];
+  assign b = work_q[1];
+  assign c = work_q[2];
+  assign d = work_q[3];
+  assign e = work_q[4];
+  assign f = work_q[5];
+  assign g = work_q[6];
+  assign h = work_q[7];
 
   assign big_sigma0 = rotr(a, 2) ^ rotr(a, 13) ^ rotr(a, 22);
   assign big_sigma1 = rotr(e, 6) ^ rotr(e, 11) ^ rotr(e, 25);
@@ -196,31 +145,29 @@ module gw_round
   assign majority = (a & b) ^ (a & c) ^ (b & c);
   assign round_k = ShaK[round_q];
 
-  // Round micro-steps: new_e from K, d, h, S1, Ch, W, then new_a from h, S1,
-  // Ch, K, S0, Maj, W. K goes first because the state read after the round
-  // update is not back until the second step, and W goes last in each sum to
-  // give gw_sched time.
+  // Round micro-steps: new_e from d, h, S1, Ch, K, W, then new_a from h, S1,
+  // Ch, K, S0, Maj, W. W goes last in each sum to give gw_sched time.
   always_comb begin
-    term = TermK;
+    term = TermD;
     csa_op = CsaHold;
     cpa_op = CpaNone;
     if (state_q == StRound) begin
       case (step_q)
         5'd0: csa_op = CsaLoad;
         5'd1: begin
-          term = TermD;
-          csa_op = CsaAdd;
-        end
-        5'd2: begin
           term = TermH;
           csa_op = CsaAdd;
         end
-        5'd3: begin
+        5'd2: begin
           term = TermSigma1;
           csa_op = CsaAdd;
         end
-        5'd4: begin
+        5'd3: begin
           term = TermCh;
+          csa_op = CsaAdd;
+        end
+        5'd4: begin
+          term = TermK;
           csa_op = CsaAdd;
         end
         5'd5: begin
@@ -290,8 +237,8 @@ module gw_round
   // pass then adds it in, so no stage chains the two lanes.
   always_comb begin
     if ((state_q == StFinal) && (cpa_op == CpaSplit)) begin
-      cpa_x = to_lanes(low_half_word);
-      cpa_y = to_lanes(high_half_word);
+      cpa_x = to_lanes(chain_q[0]);
+      cpa_y = to_lanes(work_q[0]);
     end else begin
       cpa_x = csa_sum_q;
       cpa_y = csa_carry_q;
@@ -331,18 +278,17 @@ module gw_round
   end
 
   // Handshakes
-  assign result_busy = res_cmd_q || res_data_q;
-  assign row_valid = !cfg.stop && ((state_q == StRoundOut) ||
-      ((state_q == StFinalOut) && !(last_q && result_busy)));
+  assign row_valid = !cfg.stop && (state_q inside {StRoundOut, StFinalOut});
   assign row_fire = row_valid && row.ready;
   assign round_fire = row_fire && (state_q == StRoundOut);
   assign final_fire = row_fire && (state_q == StFinalOut);
 
-  assign sched.chain_ready = cfg.stop || (state_q inside {StIdle, StChain});
+  assign sched.chain_ready = cfg.stop || ((state_q inside {StIdle, StChain}) && !digest_owed_q);
   assign chain_fire = sched.chain_valid && sched.chain_ready && !cfg.stop;
   assign sched.ready = cfg.stop || round_fire;
 
   assign final_carry = (state_q == StFinal) && (cpa_op == CpaCarry);
+  assign rotate = final_carry || (state_q == StCopy);
 
   // Sequencing
   always_ff @(posedge clk) begin
@@ -357,6 +303,12 @@ module gw_round
           if (chain_fire) begin
             chain_count_q <= chain_count_q + 3'd1;
             state_q <= (chain_count_q == 3'(StateWords - 1)) ? StWait : StChain;
+          end
+        end
+        StCopy: begin
+          chain_count_q <= chain_count_q + 3'd1;
+          if (chain_count_q == 3'(StateWords - 1)) begin
+            state_q <= StWait;
           end
         end
         StWait: begin
@@ -377,22 +329,18 @@ module gw_round
           if (round_fire) begin
             step_q <= '0;
             round_q <= round_q + 6'd1;
-            state_q <= (round_q == 6'(RoundRows - 1)) ? StSettle : StRound;
+            state_q <= (round_q == 6'(RoundRows - 1)) ? StFinal : StRound;
           end
         end
-        StSettle: state_q <= StFinal;
         StFinal: begin
           step_q <= step_q + 5'd1;
           if (step_q == FinalLastStep) begin
-            state_q <= StFinalRead;
+            state_q <= StFinalOut;
           end
         end
-        StFinalRead: state_q <= StFinalWrite;
-        StFinalWrite: state_q <= StFinalLoad;
-        StFinalLoad: state_q <= StFinalOut;
         StFinalOut: begin
           if (final_fire) begin
-            state_q <= last_q ? StIdle : StWait;
+            state_q <= last_q ? StIdle : StCopy;
           end
         end
       endcase
@@ -410,129 +358,45 @@ module gw_round
     end
   end
 
-  // Slice read addresses, one per half: the state during rounds, the state
-  // and rotated H_in during the finalization, then H_out once it is complete,
-  // and H_in for the finalization record and the next block. Word i of the
-  // finalization reads the state in its own half and H_in from the other.
+  // Working state: the round update, a chaining word, or a rotation that
+  // takes in the next chaining register word
   always_ff @(posedge clk) begin
-    if (!rst_n || cfg.stop) begin
-      read_addr_q <= '{default: chain_addr(1'b0)};
-      hin_sel_q <= 1'b0;
-    end else if (round_fire && (round_q == 6'(RoundRows - 1))) begin
-      read_addr_q[0] <= next_state_addr(read_addr_q[0]);
-      read_addr_q[1] <= rotated_addr(hin_sel_q);
-    end else if (round_fire) begin
-      read_addr_q <= '{default: next_state_addr(read_addr_q[0])};
-    end else if ((state_q == StFinal) && (step_q == FinalSwapStep)) begin
-      read_addr_q[0] <= rotated_addr(hin_sel_q);
-      read_addr_q[1] <= read_addr_q[0];
-    end else if ((state_q == StFinal) && (step_q == FinalLastStep)) begin
-      read_addr_q <= '{default: chain_addr(!hin_sel_q)};
-    end else if (state_q == StFinalWrite) begin
-      read_addr_q <= '{default: chain_addr(hin_sel_q)};
-    end else if (final_fire) begin
-      read_addr_q <= '{default: chain_addr(!hin_sel_q)};
-      hin_sel_q <= !hin_sel_q;
-    end
-  end
-
-  // Only the two files that hold the next finalization word read the half's
-  // address, and the others read zero, so each half gives its word through
-  // an OR. The word is picked a cycle ahead of its step.
-  assign final_read = state_q inside {StSettle, StFinal};
-  assign pick = step_q[2:1] + 2'(step_q[0]);
-
-  always_comb begin
-    for (int i = 0; i < StateWords; i++) begin
-      slice_read_addr[i] = read_addr_q[i/HalfWords];
-      if (final_read && (2'(i) != pick)) begin
-        slice_read_addr[i] = ZeroAddr;
-      end
-    end
-  end
-
-  // Slice writes: the whole state after a round, a chaining word or H_out
-  // word written in place in its own half and rotated into the other, or the
-  // zero word while a block waits for its first round. Every write goes to an
-  // address the slices are not reading.
-  assign word_index = (state_q == StFinal) ? step_q[3:1] : chain_count_q;
-  assign insert = chain_fire || final_carry;
-  assign zero_write = (state_q == StWait);
-  assign insert_sel = chain_fire ? hin_sel_q : !hin_sel_q;
-
-  always_comb begin
-    insert_word = cpa_word;
-    if (zero_write) begin
-      insert_word = '0;
-    end else if (chain_fire) begin
-      insert_word = sched.chain_word;
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < Halves; i++) begin
-      if (round_fire) begin
-        slice_addr[i] = next_state_addr(read_addr_q[0]);
-      end else if (zero_write) begin
-        slice_addr[i] = ZeroAddr;
-      end else if (word_index[2] == 1'(i)) begin
-        slice_addr[i] = chain_addr(insert_sel);
-      end else begin
-        slice_addr[i] = rotated_addr(insert_sel);
-      end
-    end
-    for (int i = 0; i < StateWords; i++) begin
-      slice_write[i] = round_fire || zero_write || (insert && (word_index[1:0] == 2'(i)));
-      slice_word[i] = insert_word;
-    end
     if (round_fire) begin
-      slice_word[0] = new_a_q;
-      slice_word[1] = a;
-      slice_word[2] = b;
-      slice_word[3] = c;
-      slice_word[4] = new_e_q;
-      slice_word[5] = e;
-      slice_word[6] = f;
-      slice_word[7] = g;
+      work_q[0] <= new_a_q;
+      work_q[1] <= a;
+      work_q[2] <= b;
+      work_q[3] <= c;
+      work_q[4] <= new_e_q;
+      work_q[5] <= e;
+      work_q[6] <= f;
+      work_q[7] <= g;
+    end else if (chain_fire || rotate) begin
+      for (int i = 0; i < StateWords - 1; i++) begin
+        work_q[i] <= work_q[i+1];
+      end
+      work_q[StateWords-1] <= chain_fire ? sched.chain_word : chain_q[0];
     end
   end
 
-  for (genvar i = 0; i < StateWords; i++) begin : g_slice
-    gw_ram_1r1w #(
-      .DEPTH      (SliceDepth),
-      .WIDTH      (32),
-      .FORCE_MACRO(1'b1)
-    ) u_slice (
-      .clk  (clk),
-      .we   (slice_write[i]),
-      .waddr(slice_addr[i/HalfWords]),
-      .wdata(slice_word[i]),
-      .re   (1'b1),
-      .raddr(slice_read_addr[i]),
-      .rdata(work[i])
-    );
-
-    assign state_word[32*i+:32] = work[i];
+  // Chaining state. Chaining words shift into it alongside the working
+  // registers, so it holds the block's start state without a copy at round
+  // 0, and it takes H_out during the finalization. A following block of the
+  // same entry copies H_out back into the working registers by rotating both
+  // sets once more, which leaves H_out here as that block's start state.
+  always_ff @(posedge clk) begin
+    if (chain_fire || rotate) begin
+      for (int i = 0; i < StateWords - 1; i++) begin
+        chain_q[i] <= chain_q[i+1];
+      end
+      if (chain_fire) begin
+        chain_q[StateWords-1] <= sched.chain_word;
+      end else if (final_carry) begin
+        chain_q[StateWords-1] <= cpa_word;
+      end else begin
+        chain_q[StateWords-1] <= chain_q[0];
+      end
+    end
   end
-
-  assign low_half_word = work[0] | work[1] | work[2] | work[3];
-  assign high_half_word = work[4] | work[5] | work[6] | work[7];
-
-  // H_out for the finalization record, gathered from the slices once its last
-  // word is in. The macro is read in every cycle it is not written.
-  assign hout_write = (state_q == StFinalWrite);
-
-  gw_ram_sp #(
-    .DEPTH(RamDepth),
-    .WIDTH(StateW)
-  ) u_hout (
-    .clk  (clk),
-    .ce   (1'b1),
-    .we   (hout_write),
-    .addr (RamAddrW'(0)),
-    .wdata(state_word),
-    .rdata(hout_word)
-  );
 
   // New words and carries
   always_ff @(posedge clk) begin
@@ -566,11 +430,11 @@ module gw_round
     rec.ctrl.batch_last = batch_last_q;
     rec.ctrl.slot = slot_q;
     for (int i = 0; i < StateWords; i++) begin
-      rec.word[RecA+i] = work[i];
+      rec.word[RecA+i] = work_q[i];
     end
     if (state_q == StFinalOut) begin
       for (int i = 0; i < StateWords; i++) begin
-        rec.word[RecHOut+i] = hout_word[32*i+:32];
+        rec.word[RecHOut+i] = chain_q[i];
       end
       for (int i = 0; i < RecCarries; i++) begin
         rec.carry[i] = carry_q[i];
@@ -596,60 +460,29 @@ module gw_round
   assign row.valid = row_valid;
   assign row.rec = rec;
 
-  // Result slot write, command first and then its one beat. The beat waits
-  // in its own macro because gw_wdma can order it behind trace bursts that
-  // need rows of the next entry, so the rounds must go on while it waits.
-  // Only a second result waits for the first.
+  // The digest goes once the finalization record has been taken, straight
+  // from the chaining registers in big-endian byte order. They keep H_out
+  // until the next entry's chaining words come in, so only those wait for
+  // gw_result to take it.
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.stop) begin
-      res_cmd_q <= 1'b0;
-      res_data_q <= 1'b0;
+      digest_owed_q <= 1'b0;
     end else if (final_fire && last_q) begin
-      res_cmd_q <= 1'b1;
-    end else if (res.cmd_valid && res.cmd_ready) begin
-      res_cmd_q <= 1'b0;
-      res_data_q <= 1'b1;
-    end else if (res.valid && res.ready) begin
-      res_data_q <= 1'b0;
+      digest_owed_q <= 1'b1;
+    end else if (digest.ready) begin
+      digest_owed_q <= 1'b0;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (final_fire && last_q) begin
-      res_addr_q <= cfg.result_base[AddrW-1:ResultShift] + (AddrW - ResultShift)'(slot_q);
-    end
-  end
-
-  // H_out goes in big-endian byte order. The macro is read in every cycle
-  // the result is owed, so its output holds the beat until it is taken.
-  assign result_write = final_fire && last_q;
+  assign digest.valid = digest_owed_q && !cfg.stop;
 
   always_comb begin
     for (int i = 0; i < StateWords; i++) begin
       for (int j = 0; j < 4; j++) begin
-        result_beat[(4*i+j)*8+:8] = hout_word[32*i+31-8*j-:8];
+        digest.data[(4*i+j)*8+:8] = chain_q[i][31-8*j-:8];
       end
     end
   end
-
-  gw_ram_sp #(
-    .DEPTH(RamDepth),
-    .WIDTH(DataW)
-  ) u_result (
-    .clk  (clk),
-    .ce   (result_write || result_busy),
-    .we   (result_write),
-    .addr (RamAddrW'(0)),
-    .wdata(result_beat),
-    .rdata(res.data)
-  );
-
-  assign res.cmd_valid = res_cmd_q && !cfg.stop;
-  // The result base is 32-byte aligned, so only bits 47:5 are kept
-  assign res.cmd_addr = {res_addr_q, ResultShift'(0)};
-  assign res.cmd_beats = 32'd1;
-  assign res.valid = res_data_q && !cfg.stop;
-  assign res.strb = '1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -659,6 +492,6 @@ module gw_round
     end
   end
 
-  assign empty = (state_q == StIdle) && !result_busy;
+  assign empty = (state_q == StIdle) && !digest_owed_q;
 
 endmodule

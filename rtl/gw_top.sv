@@ -64,7 +64,7 @@ module gw_top
   output logic irq
 );
 
-  localparam int unsigned NumUnits = 9;
+  localparam int unsigned NumUnits = 10;
 
   gw_ctl_if    ctl ();
   gw_cfg_if    cfg ();
@@ -76,6 +76,7 @@ module gw_top
   gw_blk_if    blk ();
   gw_sched_if  sched ();
   gw_row_if    row ();
+  gw_digest_if digest ();
   gw_cell_if   decomp_cells ();
   gw_cell_if   tile_cells ();
   gw_lkp_if    lkp ();
@@ -106,6 +107,7 @@ module gw_top
   logic pad_empty;
   logic sched_empty;
   logic round_empty;
+  logic result_empty;
   logic decomp_empty;
   logic mult_empty;
   logic tile_empty;
@@ -114,8 +116,8 @@ module gw_top
   logic [NumUnits-1:0] unit_empty;
 
   assign unit_empty = {
-    rdma_empty, pad_empty, sched_empty, round_empty, decomp_empty,
-    mult_empty, tile_empty, fenc_empty, wdma_empty
+    rdma_empty, pad_empty, sched_empty, round_empty, result_empty,
+    decomp_empty, mult_empty, tile_empty, fenc_empty, wdma_empty
   };
 
   // Control path
@@ -238,9 +240,18 @@ module gw_top
     .cfg       (cfg),
     .sched     (sched),
     .row       (row),
-    .res       (result_src),
+    .digest    (digest),
     .block_done(cnt_block),
     .empty     (round_empty)
+  );
+
+  gw_result u_result (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .cfg  (cfg),
+    .sha  (digest),
+    .res  (result_src),
+    .empty(result_empty)
   );
 
   gw_decomp u_decomp (

@@ -1,4 +1,4 @@
-// Testbench for gw_sched and gw_round against a row model of the trace layout
+// Testbench for gw_sched, gw_round and gw_result against a row model of the trace layout
 #define OPENSSL_SUPPRESS_DEPRECATED
 #include <openssl/sha.h>
 
@@ -336,7 +336,7 @@ class Harness {
 
   bool drained() const {
     return blk_q_.empty() && row_q_.empty() && res_q_.empty() && top_->sched_empty &&
-           top_->round_empty;
+           top_->round_empty && top_->result_empty;
   }
 
   // Run until the batch is drained, failing at the watchdog limit
@@ -382,7 +382,7 @@ class Harness {
     return true;
   }
 
-  // Hold batch stop and check that both units drop everything
+  // Hold batch stop and check that every unit drops everything
   bool interrupt(unsigned stop_cycles) {
     top_->cfg_stop = 1;
     stopping_ = true;
@@ -391,7 +391,7 @@ class Harness {
       step();
       if (failed()) return false;
     }
-    if (!top_->sched_empty || !top_->round_empty) {
+    if (!top_->sched_empty || !top_->round_empty || !top_->result_empty) {
       printf("FAIL not empty after %u cycles of batch stop\n", stop_cycles);
       errors_++;
     }

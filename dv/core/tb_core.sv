@@ -1,4 +1,4 @@
-// gw_sched and gw_round with flat ports for the C++ harness
+// gw_sched, gw_round and gw_result with flat ports for the C++ harness
 module tb_core
   import gw_pkg::*;
 (
@@ -29,13 +29,15 @@ module tb_core
   output strb_t       res_strb,
   output logic        block_done,
   output logic        sched_empty,
-  output logic        round_empty
+  output logic        round_empty,
+  output logic        result_empty
 );
 
   gw_cfg_if cfg ();
   gw_blk_if blk ();
   gw_sched_if sched ();
   gw_row_if row ();
+  gw_digest_if digest ();
   gw_wsrc_if res ();
 
   assign cfg.start = cfg_start;
@@ -91,9 +93,18 @@ module tb_core
     .cfg       (cfg),
     .sched     (sched),
     .row       (row),
-    .res       (res),
+    .digest    (digest),
     .block_done(block_done),
     .empty     (round_empty)
+  );
+
+  gw_result u_result (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .cfg  (cfg),
+    .sha  (digest),
+    .res  (res),
+    .empty(result_empty)
   );
 
 endmodule

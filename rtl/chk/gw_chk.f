@@ -7,6 +7,7 @@ rtl/chk/gw_pad_chk.sv
 rtl/chk/gw_rdma_chk.sv
 rtl/chk/gw_regs_chk.sv
 rtl/chk/gw_round_chk.sv
+rtl/chk/gw_result_chk.sv
 rtl/chk/gw_sched_chk.sv
 rtl/chk/gw_tile_chk.sv
 rtl/chk/gw_wdma_chk.sv

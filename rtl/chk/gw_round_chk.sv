@@ -4,8 +4,8 @@ module gw_round_chk
 (
   input logic        clk,
   input logic        rst_n,
+  input logic        start,
   input logic        stop,
-  input addr_t       result_base,
   input logic        sched_valid,
   input logic        sched_ready,
   input logic [ 5:0] sched_round,
@@ -14,19 +14,11 @@ module gw_round_chk
   input logic        row_valid,
   input logic        row_ready,
   input row_rec_t    row_rec,
-  input logic        cmd_valid,
-  input logic        cmd_ready,
-  input addr_t       cmd_addr,
-  input logic [31:0] cmd_beats,
-  input logic        res_valid,
-  input logic        res_ready,
-  input data_t       res_data,
-  input strb_t       res_strb,
+  input logic        digest_valid,
+  input logic        digest_ready,
+  input data_t       digest_data,
   input logic        block_done,
-  input logic        empty,
-  input logic [ 7:0] slice_write,
-  input logic [ 4:0] slice_waddr [2],
-  input logic [ 4:0] slice_raddr [8]
+  input logic        empty
 );
 
   localparam int unsigned StateWords = 8;
@@ -56,13 +48,13 @@ module gw_round_chk
   endfunction
 
   logic row_fire;
-  logic cmd_fire;
-  logic data_fire;
+  logic digest_fire;
   logic is_final;
+  logic final_last;
   logic [6:0] row_index_q;
   logic entry_open_q;
-  logic [1:0] results_owed_q;
-  logic [1:0] beats_owed_q;
+  logic digest_owed_q;
+  slot_t digest_count_q;
   logic [RecWords-1:0][31:0] prev_word_q;
   row_ctrl_t prev_ctrl_q;
   logic [StateWords-1:0][31:0] h_in_q;
@@ -88,12 +80,12 @@ module gw_round_chk
   logic final_ok;
   logic chain_ok;
   logic [StateWords-1:0][31:0] prev_state;
-  logic [StateWords-1:0][31:0] result_word;
+  logic [StateWords-1:0][31:0] digest_word;
 
   assign row_fire = row_valid && row_ready;
-  assign cmd_fire = cmd_valid && cmd_ready;
-  assign data_fire = res_valid && res_ready;
+  assign digest_fire = digest_valid && digest_ready;
   assign is_final = row_rec.ctrl.final_row;
+  assign final_last = row_valid && is_final && row_rec.ctrl.last;
 
   // Round row arithmetic
   assign a = row_rec.word[RecA];
@@ -155,26 +147,35 @@ module gw_round_chk
   always_comb begin
     for (int i = 0; i < StateWords; i++) begin
       for (int j = 0; j < 4; j++) begin
-        result_word[i][31-8*j-:8] = res_data[(4*i+j)*8+:8];
+        digest_word[i][31-8*j-:8] = digest_data[(4*i+j)*8+:8];
       end
     end
   end
 
-  // Rows of the current block and results owed
+  // Rows of the current block and the digest of the last entry
   always_ff @(posedge clk) begin
     if (!rst_n || stop) begin
       row_index_q <= '0;
       entry_open_q <= 1'b0;
-      results_owed_q <= '0;
-      beats_owed_q <= '0;
+      digest_owed_q <= 1'b0;
     end else begin
       if (row_fire) begin
         row_index_q <= is_final ? '0 : row_index_q + 7'd1;
         entry_open_q <= !(is_final && row_rec.ctrl.last);
       end
-      results_owed_q <= results_owed_q + 2'(row_fire && is_final && row_rec.ctrl.last) -
-          2'(cmd_fire);
-      beats_owed_q <= beats_owed_q + 2'(cmd_fire) - 2'(data_fire);
+      if (row_fire && final_last) begin
+        digest_owed_q <= 1'b1;
+      end else if (digest_fire) begin
+        digest_owed_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      digest_count_q <= '0;
+    end else if (digest_fire) begin
+      digest_count_q <= digest_count_q + 1'b1;
     end
   end
 
@@ -210,24 +211,15 @@ module gw_round_chk
   assert property (row_valid && !row_ready ##1 !stop |-> row_valid && $stable(row_rec))
   else $error("row record changed before it was taken");
 
-  a_cmd_stable :
-  assert property (cmd_valid && !cmd_ready ##1 !stop |->
-      cmd_valid && $stable(cmd_addr) && $stable(cmd_beats))
-  else $error("result command changed before it was taken");
-
-  a_data_stable :
-  assert property (res_valid && !res_ready ##1 !stop |->
-      res_valid && $stable(res_data) && $stable(res_strb))
-  else $error("result beat changed before it was taken");
-
   a_sched_with_row :
   assert property (row_valid && !is_final |->
       sched_valid && (sched_round == row_rec.ctrl.round) && (sched_ready == row_ready))
   else $error("round record without its schedule record");
 
   a_chain_idle :
-  assert property (chain_valid && chain_ready && !stop |-> !entry_open_q && (row_index_q == '0))
-  else $error("chaining word taken inside an entry");
+  assert property (chain_valid && chain_ready && !stop |->
+      !entry_open_q && (row_index_q == '0) && !digest_owed_q)
+  else $error("chaining word taken inside an entry or over its digest");
 
   // Round counter
   a_row_index :
@@ -268,44 +260,39 @@ module gw_round_chk
   assert property (row_valid && is_final |-> final_ok)
   else $error("finalization record does not add up");
 
-  // One result per entry
-  a_result_order :
-  assert property (cmd_fire |-> (results_owed_q == 2'd1) && (beats_owed_q == '0))
-  else $error("result command without a finished entry");
+  // One digest per entry, after its finalization row
+  a_digest_due :
+  assert property (digest_valid |-> digest_owed_q)
+  else $error("digest offered without a finished entry");
 
-  a_result_beat :
-  assert property (data_fire |-> (beats_owed_q == 2'd1) && !cmd_valid)
-  else $error("result beat without its command");
+  a_digest_offered :
+  assert property (digest_owed_q && !stop |-> digest_valid)
+  else $error("finished entry without its digest on offer");
 
-  a_result_once :
-  assert property (row_fire && is_final && row_rec.ctrl.last |->
-      (results_owed_q == '0) && (beats_owed_q == '0))
-  else $error("entry finished with its previous result still owed");
+  a_digest_once :
+  assert property (row_fire && final_last |-> !digest_owed_q)
+  else $error("entry finished with the previous digest still owed");
 
-  a_result_content :
-  assert property (cmd_valid |->
-      (cmd_beats == 32'd1) && (cmd_addr == result_base + addr_t'({result_slot_q, 5'd0})))
-  else $error("result command to the wrong slot");
+  a_digest_stable :
+  assert property (digest_valid && !digest_ready ##1 !stop |->
+      digest_valid && $stable(digest_data))
+  else $error("digest changed before it was taken");
 
-  a_result_data :
-  assert property (res_valid |-> (res_strb == '1) && (result_word == result_q))
-  else $error("result beat is not the entry's H_out");
+  a_digest_content :
+  assert property (digest_valid |-> digest_word == result_q)
+  else $error("digest is not the entry's H_out");
+
+  a_digest_slot :
+  assert property (digest_fire |-> result_slot_q == digest_count_q)
+  else $error("digest out of slot order");
 
   a_block_done :
   assert property (block_done == $past(row_fire && is_final && !stop))
   else $error("block_done not one pulse per block");
 
-  // A slice's read data is undefined when a read meets a write to its
-  // address, which only the chaining load may do
-  for (genvar i = 0; i < StateWords; i++) begin : g_slice_hazard
-    a_slice_hazard :
-    assert property (slice_write[i] && !chain_ready |-> slice_waddr[i/4] != slice_raddr[i])
-    else $error("slice read meets the write to its address");
-  end
-
   // Batch stop
   a_stop_quiet :
-  assert property (stop |-> !row_valid && !cmd_valid && !res_valid && sched_ready && chain_ready)
+  assert property (stop |-> !row_valid && !digest_valid && sched_ready && chain_ready)
   else $error("hash core active during batch stop");
 
   a_stop_empty :
@@ -315,29 +302,21 @@ module gw_round_chk
 endmodule
 
 bind gw_round gw_round_chk u_gw_round_chk (
-  .clk        (clk),
-  .rst_n      (rst_n),
-  .stop       (cfg.stop),
-  .result_base(cfg.result_base),
-  .sched_valid(sched.valid),
-  .sched_ready(sched.ready),
-  .sched_round(sched.round),
-  .chain_valid(sched.chain_valid),
-  .chain_ready(sched.chain_ready),
-  .row_valid  (row.valid),
-  .row_ready  (row.ready),
-  .row_rec    (row.rec),
-  .cmd_valid  (res.cmd_valid),
-  .cmd_ready  (res.cmd_ready),
-  .cmd_addr   (res.cmd_addr),
-  .cmd_beats  (res.cmd_beats),
-  .res_valid  (res.valid),
-  .res_ready  (res.ready),
-  .res_data   (res.data),
-  .res_strb   (res.strb),
-  .block_done (block_done),
-  .empty      (empty),
-  .slice_write(slice_write),
-  .slice_waddr(slice_addr),
-  .slice_raddr(slice_read_addr)
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .start       (cfg.start),
+  .stop        (cfg.stop),
+  .sched_valid (sched.valid),
+  .sched_ready (sched.ready),
+  .sched_round (sched.round),
+  .chain_valid (sched.chain_valid),
+  .chain_ready (sched.chain_ready),
+  .row_valid   (row.valid),
+  .row_ready   (row.ready),
+  .row_rec     (row.rec),
+  .digest_valid(digest.valid),
+  .digest_ready(digest.ready),
+  .digest_data (digest.data),
+  .block_done  (block_done),
+  .empty       (empty)
 );
