@@ -31,6 +31,7 @@ TEST_OF = {
     "gw_rdma_align": "rdma_sweep",
     "gw_rdma_req": "rdma_sweep",
     "gw_regs": "desc_regs",
+    "gw_result": "core_rows",
     "gw_round": "core_rows",
     "gw_sched": "core_rows",
     "gw_skid": "tile_transpose",
