@@ -171,8 +171,8 @@ cover each fault. Where a run does not exist yet, the entry says so.
        or chaining state needs those registers) and the digest's W beat
        waits behind it, so the block hangs. Goldilocks is the same (6,370
        mod 16 = 2).
-     - The digest waits in its own one-entry buffer, never in the chaining
-       registers.
+     - The digest waits in its own one-entry buffer of flops in gw_result,
+       never in the chaining registers.
      - ``top_dr16_digest_wait``, ``top_dr16_digest_wait_goldilocks`` (two
        55-byte messages alone, then runs of short messages and
        continuations right after messages, B delayed 800 to 1,000 cycles

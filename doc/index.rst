@@ -31,43 +31,43 @@ Block diagram
 ::
 
   s_axil ---->+---------+  ring, doorbell, abort  +---------+
-  irq <-------| gw_regs |<----------------------->| gw_desc |-------------+
-              +---------+  pointers, events, log  +---------+  completion |
-                                                   ^  |    |   record     |
-                                 descriptor lines  |  |    | jobs         |
-                                                   |  v    v              |
-  m_axi_ar/r <------------------------------->+---------+ +--------+      |
-                                              | gw_rdma |>| gw_pad |      |
-                                              +---------+ +--------+      |
-                                                               | words    |
-                                                               v          |
-                                                          +-----------+   |
-                                                          | gw_sched  |   |
-                                                          +-----------+   |
-                                                               | W words  |
-                                                               v          |
-                                                          +-----------+   |
-                                                          | gw_round  |-->|
-                                                          +-----------+   |
-                                                               | row      | results
-                                                               v records  |
-                                +---------+  lookups      +-----------+   |
-                                | gw_mult |<--------------| gw_decomp |   |
-                                +---------+               +-----------+   |
-                                  |    ^                       | cells    |
-                                  |    |                       v          |
-                                  |    |                  +-----------+   |
-                                  |    |  count           |  gw_tile  |   |
-                                  |    |  encoding        +-----------+   |
-                                  |    v                       | cells    |
-                                  |  +---------------------------------+  |
-                                  |  |             gw_fenc             |  |
-                                  |  +---------------------------------+  |
-                                  | table                      | trace    |
-                                  v                            v beats    v
-                                +-----------------------------------------------+
-  m_axi_aw/w/b <----------------|                    gw_wdma                    |
-                                +-----------------------------------------------+
+  irq <-------| gw_regs |<----------------------->| gw_desc |-----------------------------+
+              +---------+  pointers, events, log  +---------+  completion                 |
+                                                   ^  |    |   record                     |
+                                 descriptor lines  |  |    | jobs                         |
+                                                   |  v    v                              |
+  m_axi_ar/r <------------------------------->+---------+ +--------+                      |
+                                              | gw_rdma |>| gw_pad |                      |
+                                              +---------+ +--------+                      |
+                                                               | words                    |
+                                                               v                          |
+                                                          +-----------+                   |
+                                                          | gw_sched  |                   |
+                                                          +-----------+                   |
+                                                               | W words                  |
+                                                               v                          |
+                                                          +-----------+   +-----------+   |
+                                                          | gw_round  |-->| gw_result |-->|
+                                                          +-----------+   +-----------+   |
+                                                               | row              results |
+                                                               v records                  |
+                                +---------+  lookups      +-----------+                   |
+                                | gw_mult |<--------------| gw_decomp |                   |
+                                +---------+               +-----------+                   |
+                                  |    ^                       | cells                    |
+                                  |    |                       v                          |
+                                  |    |                  +-----------+                   |
+                                  |    |  count           |  gw_tile  |                   |
+                                  |    |  encoding        +-----------+                   |
+                                  |    v                       | cells                    |
+                                  |  +---------------------------------+                  |
+                                  |  |             gw_fenc             |                  |
+                                  |  +---------------------------------+                  |
+                                  | table                      | trace                    |
+                                  v                            v beats                    v
+                                +---------------------------------------------------------------+
+  m_axi_aw/w/b <----------------|                            gw_wdma                            |
+                                +---------------------------------------------------------------+
 
 Units
 -----
@@ -86,9 +86,11 @@ gw_rdma       The AR and R channels. Descriptor lines, chaining states and
 gw_pad        SHA-256 padding and the length field, the initial chaining state
               of each entry, and continuation blocks passed through unpadded.
 gw_sched      The 16-word message schedule window with ``σ0`` and ``σ1``.
-gw_round      The working and chaining state. One shared 32-bit carry-save
-              adder and one carry-propagate adder, the row records and the
-              result slot writes.
+gw_round      The working and chaining state in flops. One shared 32-bit
+              carry-save adder and one carry-propagate adder, the row records
+              and each entry's digest.
+gw_result     The one-entry result buffer, the slot count and the result
+              slot writes.
 gw_decomp     The row record being emitted and the next one. It builds one
               group of 8 cells a cycle and the lookups that group makes.
 gw_mult       The 824 lookup counters in eight banks, the end-of-batch count
@@ -147,8 +149,8 @@ In normal operation a batch goes through these steps.
    (column-major), and gw_fenc encodes each group into one 256-bit beat (two
    for Goldilocks).
 9. gw_wdma writes the trace. When the last block of an entry is done,
-   gw_round hands the digest or the new chaining state to gw_wdma for the
-   entry's result slot.
+   gw_round hands the digest or the new chaining state to gw_result, which
+   holds it until gw_wdma has taken the beat for the entry's result slot.
 10. After the last real row, gw_mult encodes its counts if the batch is in
     Montgomery form and then streams the multiplicity table to gw_wdma,
     clearing each counter as it is read.
@@ -162,16 +164,65 @@ writes is free, since only the final memory image and the completion record
 are defined. The design uses that freedom to write padding rows first and to
 hide start-up latency.
 
+Hash core state and result slots
+--------------------------------
+
+gw_round keeps its whole state in flops, 18 words in all. During a round
+the working registers hold the state that the row record shows, and the
+shared adders form ``new_e`` and then ``new_a``. After round 63 the same
+adders form ``H_out = H_in + state`` one word at a time while the working
+and chaining registers rotate. The finalization record then finds ``H_in``
+in the working registers and ``H_out`` in the chaining registers. It is on
+offer 17 cycles after gw_decomp has taken round 63, which is well inside the
+28 cycles that gw_decomp leaves for the next record in BabyBear. A
+following block of the same entry rotates both sets once more (8 cycles),
+which leaves ``H_out`` in both as that block's start state.
+
+When the finalization record of an entry's last block has been taken,
+gw_round offers ``H_out`` to gw_result over the digest interface
+(``gw_digest_if``), already in the byte order of the result slot. gw_result
+keeps it in a one-entry buffer of flops, raises a one-beat write command for
+its slot and frees the buffer when gw_wdma takes the beat. Digests are
+counted from 0 at batch start and digest ``m`` goes to slot ``m``, so for a
+result base of ``0x4000_0000`` the third entry's digest goes to
+``0x4000_0040``. The chaining registers keep
+``H_out`` until gw_result has taken it, so the next entry's chaining words
+wait for that, which happens only while gw_result still holds the digest of
+the entry before. No row waits for its own entry's result beat. This matters
+because a 16-beat burst can carry the last beat of one entry and row 0 of the
+next, and its AW can go out before the result command of the first (DR-16).
+
+=====================  ====  ===================================================
+register               bits  holds
+=====================  ====  ===================================================
+working state a to h   256   the round's input state, ``H_in`` in the
+                             finalization record
+``new_a``, ``new_e``   64    the round's two new words
+chaining state         256   ``H_in`` of the block, ``H_out`` from the
+                             finalization until the digest has been taken
+carries                48    the four round carries, or the 16 carries of the
+                             finalization
+carry-save sum         76    two 19-bit lanes of sum and carry
+result buffer          256   the digest waiting for its W beat (gw_result)
+slot address           43    bits 47:5 of the next result slot (gw_result)
+=====================  ====  ===================================================
+
+A later Keccak-256 core fills the same buffer in its own byte order through
+a second digest port, picked by the batch's hash, since one batch runs one
+hash.
+
 Memories
 --------
 
 All memories are built through the project's RAM wrappers (``gw_ram_sp``,
 ``gw_ram_1r1w``), which place one of the ASAP7 platform macros for any array
-above 4,096 bits. A smaller array can ask for a macro too, to save the
-flops and the enable multiplexers that the library would otherwise need.
-gw_wdma does so for its two burst queues, and the hash core for its state,
-its schedule window and its two one-entry 256-bit buffers. No memory is
-reset.
+above 4,096 bits. A smaller array of 16 entries or more can ask for a macro
+too, to save the flops and the enable multiplexers that the library would
+otherwise need. gw_wdma does so for its two burst queues and gw_sched for
+its schedule window. A register does not go into a macro, however wide. A
+one-entry macro, or a register file that holds a few named words, costs
+more silicon than the flops it replaces and is hard to place, so the hash
+core's state and the waiting digest are flops. No memory is reset.
 
 ==============  ========================================  =========  ===============
 memory          shape                                     unit       size
@@ -181,10 +232,6 @@ counter banks   8 banks of 128 x 64 bit, 1R1W             gw_mult    8 KiB
 tile buffers    2 buffers of 8 banks, each 2 one-port     gw_tile    32 KiB
                 macros of 128 x 64 bit
 burst queues    2 queues of 32 x 46 bit, 1R1W             gw_wdma    368 bytes
-state slices    8 register files of 32 x 46 bit, 1R1W,    gw_round   1,472 bytes
-                one state word each
-H_out and       2 one-entry buffers of 64 x 256 bit, one  gw_round   4 KiB
-result          port
 schedule        32 x 46 bit, 1R1W                         gw_sched   184 bytes
 window
 ==============  ========================================  =========  ===============
@@ -210,7 +257,8 @@ budget                    plan
 ========================  ================================================
 standard cells            Under 50,000 per instance in the flat
                           synthesis. Unit targets: regs 2k, desc 4k,
-                          rdma 3k, pad 1.3k, sched 1.8k, round 4k,
+                          rdma 3k, pad 1.3k, sched 1.8k, round 4k
+                          (with gw_result),
                           decomp 4.3k, mult 8.5k, fenc 9.9k, tile 4.5k,
                           wdma 4k. About 47k in all. We count a full adder
                           as 3 cells, a 32-bit carry-propagate adder as
@@ -218,8 +266,8 @@ standard cells            Under 50,000 per instance in the flat
                           enable as 3, since the library has no enable
                           flop.
 SRAM macros               At most 64 KiB: tile buffers 32 KiB, counters
-                          8 KiB, hash core about 5.6 KiB, read buffer
-                          2 KiB, burst queues 368 bytes.
+                          8 KiB, read buffer 2 KiB, burst queues 368
+                          bytes, schedule window 184 bytes.
 row-major W occupancy     One beat a cycle from the producer, 16-beat
                           bursts, 32 bursts in flight against a 64-cycle B.
 column-major W occupancy  Two-beat bursts, 32 in flight against about 66
@@ -263,13 +311,6 @@ Row r of a tile goes to bank       128 x 64 macros), so a row group is one
 r mod 8.                           write and 8 rows of one column are one
                                    read of every bank. Neither side rotates
                                    lanes, which saves the plan's rotators.
-The hash core keeps its state in   A loaded register bit costs three cells
-register-file macros, one word     here. A round writes the whole new state
-per macro, where the plan had      at the other of two addresses, so the
-flops.                             working and chaining registers are gone.
-                                   The macros take more silicon than the
-                                   flops they replace, and the cell count
-                                   is the binding figure.
 Message read bursts are at most    Every R beat is written into the read
 7 beats. Descriptor bursts stay    buffer, and the 56 message slots must hold
 at 8.                              8 reserved bursts so that 8 reads can be

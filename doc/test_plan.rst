@@ -105,8 +105,9 @@ test                       what it checks
                            Every message byte and every descriptor beat is checked
                            against memory.
 ``pad_blocks``             Padding of lengths 0 to 300 and continuation jobs.
-``core_rows``              Row records and digests of gw_sched and gw_round for
-                           random and edge blocks and the SHA-256 test vectors.
+``core_rows``              Row records and result slot writes of gw_sched,
+                           gw_round and gw_result for random and edge blocks and
+                           the SHA-256 test vectors.
 ``decomp_rows``            Every cell and lookup of rows built from records, in
                            BabyBear and Goldilocks rate, with backpressure.
 ``mult_counts``            Random and adversarial lookup streams (all lanes to
