@@ -1,9 +1,9 @@
 // Result slot writer. A hash core hands over each finished digest, already
 // in memory byte order, and we hold it in a one-entry buffer until gw_wdma
 // has taken its command and its one beat, so the core can go on with the
-// next entry meanwhile. Slot m is the m-th digest after batch start, and we
-// count it as a slot address that loads the result base at start and steps
-// by one slot per command.
+// next entry meanwhile. Digest m of a batch, counted from 0, goes to slot m,
+// and we count slots as an address that loads the result base at batch start
+// and steps by one slot per command.
 module gw_result
   import gw_pkg::*;
 (

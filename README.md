@@ -14,24 +14,24 @@ specification is in `doc/` (reStructuredText), starting at `doc/index.rst`.
 Software includes `sw/include/gw_regs.h`.
 
 ```
- s_axil ──► gw_regs ◄──► gw_desc ──────────── completion record ──────────┐
- irq ◄────┘               │ ▲  │ jobs                                      │
-                 requests │ │  ▼                                           │
- m_axi_ar/r ◄──────────► gw_rdma ──words──► gw_pad ──words──► gw_sched    │
-                                                                 │        │
-                                                                 ▼        │
-                                                             gw_round ────┤ digests
-                                                                 │ rows   │
-                                                                 ▼        │
-                                     gw_mult ◄──lookups──── gw_decomp     │
-                                      │  ▲                       │ cells  │
-                                      │  │                       ▼        │
-                                      │  │                    gw_tile     │
-                                      │  │ count encoding        │ cells  │
-                                      │  └─────────────────► gw_fenc      │
-                                      │ table                    │ beats  │
-                                      ▼                          ▼        ▼
- m_axi_aw/w/b ◄───────────────────────────────────────────── gw_wdma ◄────┘
+ s_axil ──► gw_regs ◄──► gw_desc ──────────── completion record ──────────────────────┐
+ irq ◄────┘               │ ▲  │ jobs                                                  │
+                 requests │ │  ▼                                                       │
+ m_axi_ar/r ◄──────────► gw_rdma ──words──► gw_pad ──words──► gw_sched                │
+                                                                 │                    │
+                                                                 ▼                    │
+                                                             gw_round ──► gw_result ──┤ digests
+                                                                 │ rows               │
+                                                                 ▼                    │
+                                     gw_mult ◄──lookups──── gw_decomp                 │
+                                      │  ▲                       │ cells              │
+                                      │  │                       ▼                    │
+                                      │  │                    gw_tile                 │
+                                      │  │ count encoding        │ cells              │
+                                      │  └─────────────────► gw_fenc                  │
+                                      │ table                    │ beats              │
+                                      ▼                          ▼                    ▼
+ m_axi_aw/w/b ◄───────────────────────────────────────────── gw_wdma ◄────────────────┘
 ```
 
 ## Features
@@ -161,9 +161,9 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | W occupancy, 64 KiB message, row-major | at least 90% | 99.54% | `make test` (`top_occupancy_row`) |
 | W occupancy, 64 KiB message, column-major BabyBear | at least 80% | 96.96% | `make test` (`top_occupancy_col`) |
 | write bursts outstanding, row-major, B 100 to 120 cycles | 32 | 32, BabyBear and Goldilocks | `make test` (`top_write_outstanding`, `top_write_outstanding_goldilocks`) |
-| standard cells per instance, flat synthesis | under 50,000 | 44,628 | `make synth` |
-| SRAM macros | at most 64 KiB | 49,128 bytes in 54 macros | `make synth` |
-| worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | +480.4 ps | `make sta` |
+| standard cells per instance, flat synthesis | under 50,000 | 47,937 | `make synth` |
+| SRAM macros | at most 64 KiB | 43,560 bytes in 44 macros | `make synth` |
+| worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | +382.8 ps | `make sta` |
 | RTL line and branch coverage | at least 90% | 100.0% lines, 99.2% branches, 64 of 64 cover points | `make coverage` |
 | formal proofs | pass | 2 of 2, by k-induction (gw_mult all eight banks, gw_wdma) | `make formal` |
 | mutants killed | every one, at most two waived | 29 of 30 killed, 1 waived as equivalent (m09) | `make mutants` |
@@ -185,17 +185,18 @@ the breakdown below. It is a guide only, and the same RTL moves by 100 to
 | unit | cells | flops | target |
 |---|---|---|---|
 | gw_regs | 2,122 | 407 | 2,000 |
-| gw_desc | 6,130 | 751 | 4,000 |
-| gw_rdma | 3,072 | 356 | 3,000 |
+| gw_desc | 6,058 | 751 | 4,000 |
+| gw_rdma | 3,055 | 356 | 3,000 |
 | gw_pad | 852 | 159 | 1,300 |
 | gw_sched | 1,294 | 199 | 1,800 |
-| gw_round | 4,278 | 317 | 4,000 |
-| gw_decomp | 4,533 | 563 | 4,300 |
-| gw_mult | 8,371 | 887 | 8,500 |
+| gw_round | 5,481 | 775 | 4,000 |
+| gw_result | 1,144 | 301 | - |
+| gw_decomp | 4,826 | 563 | 4,300 |
+| gw_mult | 8,304 | 887 | 8,500 |
 | gw_fenc | 8,461 | 514 | 9,900 |
-| gw_tile | 4,840 | 340 | 4,500 |
-| gw_wdma | 3,554 | 673 | 4,000 |
-| total | 47,509 | 5,166 | 47,300 |
+| gw_tile | 4,711 | 340 | 4,500 |
+| gw_wdma | 3,678 | 673 | 4,000 |
+| total | 49,988 | 5,925 | 47,300 |
 
 Unit layouts on the final design, each unit as its own top from the same
 configuration and SDC (`make pnr PNR_TOPS=<unit>`). Slack is the worst at
@@ -244,13 +245,12 @@ None of the issues below loses or corrupts data or hangs the block.
   from gw_top, and do not time the wires between units. The thinnest setup
   slack at WC is 18.2 ps in gw_desc and 86.5 ps in gw_mult.
 - Unit targets: the flat total is under the limit, but gw_desc stays at
-  about 6,100 cells against its guide of 4,000, and gw_regs, gw_rdma,
-  gw_round, gw_decomp and gw_tile are a few percent over theirs (breakdown
-  above).
-- The hash core keeps its eight state words in eight 32 x 46 register-file
-  macros and its H_out and result in two one-entry 64 x 256 macros. That
-  takes more silicon than the flops it replaces.
-- gw_round delivers the finalization record 21 cycles after round 63, where
+  about 6,100 cells against its guide of 4,000. gw_round and gw_result
+  together take about 6,600 against gw_round's guide of 4,000, because the
+  hash core state and the waiting digest are flops. gw_decomp is about 12%
+  over its guide, and gw_regs, gw_rdma and gw_tile are a few percent over
+  theirs (breakdown above).
+- gw_round delivers the finalization record 17 cycles after round 63, where
   gw_decomp allows 28 in BabyBear. The core testbench's decomposer model is
   looser than that, so only the top-level latency and occupancy tests would
   see a regression there.
