@@ -54,12 +54,25 @@ AXI memory models       Read and write slaves over one shared sparse memory,
                         fault can let the first reads of a beat pass, so the
                         run pass re-read of a descriptor fails and the check
                         pass read does not.
+
+                        A beat left waiting at a clock edge must be on the
+                        pins unchanged at the next one. The test fails when
+                        VALID falls before its handshake, or when a field
+                        changes while VALID is high and READY low: address,
+                        length, size, burst, cache and protection on AR and
+                        AW, and data, strobes and WLAST on W. Every edge is
+                        sampled after the inputs of its cycle are applied,
+                        so a registered and a combinational output are
+                        judged alike. Tests that read the counters at the
+                        end also require the W beats sent to equal the beats
+                        that the accepted AWs announced.
 write recorder          Checks that every write lands in the running batch's
                         trace, result or multiplicity region or its
                         completion slot, and that every trace byte of a good
                         batch is written exactly once.
 register driver         AXI4-Lite reads and writes, optionally a read and a
-                        write in the same cycle.
+                        write in the same cycle. It holds the slave to the
+                        same rule on R (data and response) and B (response).
 host model              Descriptor and completion rings in memory, doorbells,
                         interrupt handling and completion polling.
 ======================  =====================================================

@@ -56,7 +56,62 @@ void check_burst(const char* channel, uint64_t addr, unsigned len, unsigned size
   }
 }
 
+AddrBeat addr_beat(const Port& p, bool read) {
+  AddrBeat a;
+  a.addr = read ? *p.araddr : *p.awaddr;
+  a.len = read ? *p.arlen : *p.awlen;
+  a.size = read ? *p.arsize : *p.awsize;
+  a.burst = read ? *p.arburst : *p.awburst;
+  a.cache = read ? *p.arcache : *p.awcache;
+  a.prot = read ? *p.arprot : *p.awprot;
+  return a;
+}
+
+DataBeat data_beat(const Port& p) {
+  DataBeat d;
+  for (int k = 0; k < 8; k++) d.data[k] = (*p.wdata)[k];
+  d.strb = *p.wstrb;
+  d.last = *p.wlast;
+  return d;
+}
+
+// A beat left waiting at one edge must be on the pins unchanged at the next.
+// Both edges are sampled after the inputs of the cycle are applied, so a
+// registered and a combinational output are judged alike.
+template <typename Beat>
+void check_held(const char* channel, bool valid, const Beat& held, const Beat& now, uint64_t since,
+                const std::string& stimulus) {
+  if (valid && now == held) return;
+  const std::string what = std::string(channel) +
+                           (valid ? " payload changed while VALID high and READY low"
+                                  : "VALID dropped before its handshake");
+  fail(what, stimulus, "beat presented since cycle " + std::to_string(since) + ": " + held.text(),
+       valid ? now.text() : std::string("VALID low"));
+}
+
 }  // namespace
+
+std::string AddrBeat::text() const {
+  char buf[128];
+  std::snprintf(buf, sizeof buf, "addr 0x%llx len %u size %u burst %u cache %u prot %u",
+                static_cast<unsigned long long>(addr), len, size, burst, cache, prot);
+  return buf;
+}
+
+bool DataBeat::operator==(const DataBeat& o) const {
+  return strb == o.strb && last == o.last && std::memcmp(data, o.data, sizeof data) == 0;
+}
+
+std::string DataBeat::text() const {
+  std::string out = "data";
+  char buf[16];
+  for (int k = 7; k >= 0; k--) {
+    std::snprintf(buf, sizeof buf, " %08x", data[k]);
+    out += buf;
+  }
+  std::snprintf(buf, sizeof buf, "%08x", strb);
+  return out + " strb " + buf + " last " + (last ? "1" : "0");
+}
 
 // Byte tracking
 
@@ -97,7 +152,7 @@ void ReadSlave::drive(uint64_t cycle) {
     *port_.rvalid = 0;
     return;
   }
-  ready_ = timing_.fixed || chance(timing_.ready);
+  ready_ = (timing_.fixed || chance(timing_.ready)) && !(hold_ar && hold_ar());
   if (!r_valid_ && !bursts_.empty()) {
     Burst& b = bursts_.front();
     const uint64_t addr = b.addr + 32ull * b.beats;
@@ -122,10 +177,8 @@ void ReadSlave::drive(uint64_t cycle) {
 void ReadSlave::sample(uint64_t cycle) {
   if (!*port_.rst_n) return;
   const bool arvalid = *port_.arvalid;
-  if (ar_wait_ && (!arvalid || *port_.araddr != ar_addr_ || *port_.arlen != ar_len_)) {
-    fail("ARVALID dropped or AR payload changed before ARREADY", "", "addr " + hex(ar_addr_),
-         arvalid ? "addr " + hex(*port_.araddr) : "ARVALID low");
-  }
+  const AddrBeat ar = addr_beat(port_, true);
+  if (ar_wait_) check_held("AR", arvalid, ar_held_, ar, ar_since_, host ? host->running() : "");
   if (arvalid && ready_) {
     check_burst("AR", *port_.araddr, *port_.arlen, *port_.arsize, *port_.arburst, *port_.arcache, 8);
     if (*port_.arprot != 0) fail("ARPROT is not 3'b000");
@@ -142,9 +195,11 @@ void ReadSlave::sample(uint64_t cycle) {
     if (watch_ar) watch_ar(b, cycle);
     max_outstanding = std::max(max_outstanding, bursts_.size());
   }
+  if (arvalid && !ready_ && !ar_wait_) {
+    ar_held_ = ar;
+    ar_since_ = cycle;
+  }
   ar_wait_ = arvalid && !ready_;
-  ar_addr_ = *port_.araddr;
-  ar_len_ = *port_.arlen;
 
   if (r_valid_ && *port_.rready) {
     Burst& b = bursts_.front();
@@ -161,6 +216,7 @@ void ReadSlave::sample(uint64_t cycle) {
 void WriteSlave::reset() {
   bursts_.clear();
   beats = 0;
+  announced = 0;
   b_valid_ = false;
   aw_wait_ = false;
   w_wait_ = false;
@@ -176,7 +232,8 @@ void WriteSlave::drive(uint64_t cycle) {
     return;
   }
   aw_ready_ = (timing_.fixed || chance(timing_.w_ready)) && !(hold_aw && hold_aw());
-  w_ready_ = (timing_.fixed || chance(timing_.w_ready)) && !(hold_w && hold_w());
+  w_ready_ = (timing_.fixed || chance(timing_.w_ready)) && !(hold_w && hold_w()) &&
+             !(cycle >= w_hold_from_ && cycle < w_hold_end_);
   if (!b_valid_ && !bursts_.empty()) {
     const Burst& b = bursts_.front();
     if (b.beats == b.len + 1u && b.due <= cycle && cycle > b.last_beat && !(hold_b && hold_b()) &&
@@ -196,10 +253,8 @@ void WriteSlave::sample(uint64_t cycle) {
 
   // AW
   const bool awvalid = *port_.awvalid;
-  if (aw_wait_ && (!awvalid || *port_.awaddr != aw_addr_ || *port_.awlen != aw_len_)) {
-    fail("AWVALID dropped or AW payload changed before AWREADY", "", "addr " + hex(aw_addr_),
-         awvalid ? "addr " + hex(*port_.awaddr) : "AWVALID low");
-  }
+  const AddrBeat aw = addr_beat(port_, false);
+  if (aw_wait_) check_held("AW", awvalid, aw_held_, aw, aw_since_, host_.running());
   if (awvalid && aw_ready_) {
     check_burst("AW", *port_.awaddr, *port_.awlen, *port_.awsize, *port_.awburst, *port_.awcache, 16);
     Burst b;
@@ -211,22 +266,21 @@ void WriteSlave::sample(uint64_t cycle) {
                                                                              timing_.b_max_latency)(rng_));
     b.resp = bresp ? bresp(b) : 0;
     bursts_.push_back(b);
+    announced += b.len + 1;
     max_outstanding = std::max(max_outstanding, bursts_.size());
     if (bursts_.size() > 32) fail("more than 32 writes outstanding");
     if (watch_aw) watch_aw(bursts_.back(), cycle);
     host_.on_burst(bursts_.back(), cycle);
   }
+  if (awvalid && !aw_ready_ && !aw_wait_) {
+    aw_held_ = aw;
+    aw_since_ = cycle;
+  }
   aw_wait_ = awvalid && !aw_ready_;
-  aw_addr_ = *port_.awaddr;
-  aw_len_ = *port_.awlen;
 
   // W
   const bool wvalid = *port_.wvalid;
-  if (w_wait_) {
-    bool same = wvalid && *port_.wstrb == w_strb_ && (*port_.wlast != 0) == w_last_;
-    for (int k = 0; k < 8 && same; k++) same = (*port_.wdata)[k] == w_data_[k];
-    if (!same) fail("WVALID dropped or W payload changed before WREADY");
-  }
+  if (w_wait_) check_held("W", wvalid, w_held_, data_beat(port_), w_since_, host_.running());
   if (wvalid && w_ready_) {
     Burst* target = nullptr;
     for (Burst& b : bursts_) {
@@ -250,10 +304,11 @@ void WriteSlave::sample(uint64_t cycle) {
     if (target->beats == target->len + 1u) target->last_beat = cycle;
     beats++;
   }
+  if (wvalid && !w_ready_ && !w_wait_) {
+    w_held_ = data_beat(port_);
+    w_since_ = cycle;
+  }
   w_wait_ = wvalid && !w_ready_;
-  for (int k = 0; k < 8; k++) w_data_[k] = (*port_.wdata)[k];
-  w_strb_ = *port_.wstrb;
-  w_last_ = *port_.wlast;
 
   // B
   if (b_valid_ && *port_.bready) {
@@ -302,9 +357,15 @@ void AxilMaster::drive() {
 void AxilMaster::sample(uint64_t cycle) {
   if (!*port_.rst_n) return;
   const bool bvalid = *port_.axil_bvalid, rvalid = *port_.axil_rvalid;
-  if (b_wait_ && (!bvalid || *port_.axil_bresp != b_resp_seen_)) fail("s_axil BVALID dropped before BREADY");
-  if (r_wait_ && (!rvalid || *port_.axil_rdata != r_data_seen_)) {
-    fail("s_axil RVALID dropped or RDATA changed before RREADY");
+  if (b_wait_ && (!bvalid || *port_.axil_bresp != b_resp_seen_)) {
+    fail(bvalid ? "s_axil B payload changed while BVALID high and BREADY low" : "s_axil BVALID dropped before its handshake",
+         "write " + hex(access_.waddr), "bresp " + std::to_string(b_resp_seen_),
+         bvalid ? "bresp " + std::to_string(*port_.axil_bresp) : "BVALID low");
+  }
+  if (r_wait_ && (!rvalid || *port_.axil_rdata != r_data_seen_ || *port_.axil_rresp != r_resp_seen_)) {
+    fail(rvalid ? "s_axil R payload changed while RVALID high and RREADY low" : "s_axil RVALID dropped before its handshake",
+         "read " + hex(access_.raddr), "rdata " + hex(r_data_seen_) + " rresp " + std::to_string(r_resp_seen_),
+         rvalid ? "rdata " + hex(*port_.axil_rdata) + " rresp " + std::to_string(*port_.axil_rresp) : "RVALID low");
   }
   const bool write_accepted = access_.write && !aw_pending_ && !w_pending_;
   const bool read_accepted = access_.read && !ar_pending_;
@@ -338,6 +399,7 @@ void AxilMaster::sample(uint64_t cycle) {
   }
   r_wait_ = rvalid && !r_ready_;
   r_data_seen_ = *port_.axil_rdata;
+  r_resp_seen_ = *port_.axil_rresp;
 
   if ((!access_.write || b_done_) && (!access_.read || r_done_)) active_ = false;
   if (active_ && cycle - started_ > 2000) {
@@ -699,6 +761,7 @@ Harness::Harness(const std::string& test, uint64_t seed, int instances, const Ti
     }
     in->host = std::make_unique<Host>(*this, i);
     in->reader = std::make_unique<ReadSlave>(in->port, memory, timing, seed * 4 + 1 + 100 * i);
+    in->reader->host = in->host.get();
     in->writer = std::make_unique<WriteSlave>(in->port, *in->host, timing, seed * 4 + 2 + 100 * i);
     in->axil = std::make_unique<AxilMaster>(in->port, seed * 4 + 3 + 100 * i);
     in->axil->ready = timing.fixed ? 1.0 : 0.7;
@@ -736,7 +799,7 @@ void Harness::step() {
   context_->timeInc(1);
   for (auto& in : inst_) {
     if (!*in->port.rst_n) {
-      if (in->was_reset) check_reset_outputs(*in);
+      if (in->was_reset || check_first_reset_cycle) check_reset_outputs(*in);
       continue;
     }
     in->reader->sample(cycle);

@@ -96,6 +96,26 @@ struct Timing {
   double gap = 0.2;       // chance of an idle cycle before an R beat or a B
 };
 
+// Address channel payload as the slave sees it at a clock edge
+struct AddrBeat {
+  uint64_t addr = 0;
+  uint8_t len = 0, size = 0, burst = 0, cache = 0, prot = 0;
+  bool operator==(const AddrBeat& o) const {
+    return addr == o.addr && len == o.len && size == o.size && burst == o.burst && cache == o.cache &&
+           prot == o.prot;
+  }
+  std::string text() const;
+};
+
+// W payload as the slave sees it at a clock edge
+struct DataBeat {
+  uint32_t data[8] = {};
+  uint32_t strb = 0;
+  bool last = false;
+  bool operator==(const DataBeat& o) const;
+  std::string text() const;
+};
+
 struct Burst {
   uint64_t addr = 0;
   unsigned len = 0;
@@ -128,6 +148,12 @@ class ReadSlave {
   std::function<bool(const Burst&, uint64_t addr)> hold_r;
   // Cycles from AR to the first R beat of a burst, in place of the timing
   std::function<unsigned(const Burst&)> latency;
+  // Holds ARREADY low while true
+  std::function<bool()> hold_ar;
+  // ARVALID was high and ARREADY low at the last edge
+  bool ar_waiting() const { return ar_wait_; }
+  // Host whose running batch failure messages name
+  const Host* host = nullptr;
 
  private:
   Port& port_;
@@ -140,8 +166,8 @@ class ReadSlave {
   uint64_t r_addr_ = 0;
   uint8_t r_resp_ = 0;
   bool ar_wait_ = false;
-  uint64_t ar_addr_ = 0;
-  uint8_t ar_len_ = 0;
+  uint64_t ar_since_ = 0;
+  AddrBeat ar_held_;
   bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
 };
 
@@ -168,6 +194,16 @@ class WriteSlave {
   // Hold AWREADY or WREADY low while true
   std::function<bool()> hold_aw;
   std::function<bool()> hold_w;
+  // Holds WREADY low for cycles [from, from + cycles)
+  void hold_w_window(uint64_t from, uint64_t cycles) {
+    w_hold_from_ = from;
+    w_hold_end_ = from + cycles;
+  }
+  // VALID was high and READY low at the last edge
+  bool aw_waiting() const { return aw_wait_; }
+  bool w_waiting() const { return w_wait_; }
+  // Beats announced by accepted AWs, awlen + 1 each
+  uint64_t announced = 0;
   // Observers of every AW and W handshake, called before the host sees them
   std::function<void(const Burst&, uint64_t cycle)> watch_aw;
   std::function<void(uint64_t addr, const uint32_t* data, uint32_t strb, uint64_t cycle)> watch_w;
@@ -180,11 +216,10 @@ class WriteSlave {
   std::deque<Burst> bursts_;
   bool aw_ready_ = false, w_ready_ = false, b_valid_ = false;
   bool aw_wait_ = false, w_wait_ = false;
-  uint64_t aw_addr_ = 0;
-  uint8_t aw_len_ = 0;
-  uint32_t w_data_[8] = {};
-  uint32_t w_strb_ = 0;
-  bool w_last_ = false;
+  uint64_t aw_since_ = 0, w_since_ = 0;
+  uint64_t w_hold_from_ = 0, w_hold_end_ = 0;
+  AddrBeat aw_held_;
+  DataBeat w_held_;
   bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
 };
 
@@ -227,6 +262,7 @@ class AxilMaster {
   bool b_ready_ = false, r_ready_ = false;
   bool b_wait_ = false, r_wait_ = false;
   uint8_t b_resp_seen_ = 0;
+  uint8_t r_resp_seen_ = 0;
   uint32_t r_data_seen_ = 0;
   uint64_t started_ = 0;
 };
@@ -288,6 +324,8 @@ class Host {
   void on_b(const Burst& burst, uint64_t cycle);
 
   bool idle() const { return expected.empty(); }
+  // Stimulus of the batch the instance is running, for failure messages
+  std::string running() const { return expected.empty() ? std::string() : expected.front().stimulus; }
   size_t checked = 0;
   size_t record_errors = 0;
   std::deque<Expected> expected;
@@ -349,6 +387,9 @@ class Harness {
   Memory memory;
   uint64_t cycle = 0;
   uint64_t watchdog = 2000000;
+  // Also checks the outputs in the first cycle of a reset, which the
+  // power-up reset from random state leaves out
+  bool check_first_reset_cycle = false;
   std::mt19937_64 rng;
 
  private:

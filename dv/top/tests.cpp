@@ -625,6 +625,12 @@ void check_counters(Harness& h, int i) {
   }
   const uint32_t status = h.read_reg(i, kRegStatus);
   if (status & 1) fail("STATUS.BUSY with nothing to do", "", "0", hex(status));
+  const WriteSlave& writer = h.writer(i);
+  if (writer.outstanding() != 0 || writer.announced != writer.beats) {
+    fail("W beats against the AWs accepted since reset", "",
+         std::to_string(writer.announced) + " beats and no write outstanding",
+         std::to_string(writer.beats) + " beats, " + std::to_string(writer.outstanding()) + " writes outstanding");
+  }
 }
 
 // Error response on the first B whose burst the predicate picks
