@@ -215,6 +215,11 @@ test                                   case
 ``top_first_cycle``                    A register access in the first cycle after reset.
 ``top_reset_mid``                      A reset in mid-traffic, with the memory model's port reset
                                        alongside, then a good batch.
+``top_reset_pins``                     A reset while an AR, an AW and a W beat each wait on the pins
+                                       with their READY held low, with the memory model's port reset
+                                       alongside, then good batches in BabyBear and Goldilocks. Every
+                                       VALID and READY output must be low from the first cycle of the
+                                       reset on.
 ``top_reset_regs``                     Reset values, partial strobes and unmapped offsets.
 ``top_dr16_digest_wait``,              Back-to-back short messages (two 55-byte messages alone, then
 ``top_dr16_digest_wait_goldilocks``    runs of 0 to 119 bytes) and continuations right after messages,
@@ -270,6 +275,19 @@ test                                   case
 ``top_hold_channels``,                 AWREADY or WREADY held low for 5,000 cycles at a random point
 ``top_hold_channels_col_goldilocks``,  of a batch, half of the holds with an abort inside them, each
 ``top_hold_channels_mont``             followed by a good batch.
+``top_dr21_abort_wready``,             An abort written while 32 write bursts are outstanding and
+``top_dr21_abort_wready_col``,         WREADY is held low. B is held from a chosen W beat on, WREADY
+``top_dr21_abort_wready_wvalid``,      from the 32nd outstanding burst until 500 cycles after the
+``top_dr21_abort_wready_berror``       abort's write handshake, and B again 100 cycles longer, so the
+                                       abort meets W beats that are owed. The batch must end aborted,
+                                       and a Goldilocks batch behind it under the same doorbell must
+                                       match in full. The base run aborts near the start of a
+                                       row-major BabyBear batch's writes, ``_col`` in the real tiles
+                                       of a column-major one, ``_wvalid`` in the real rows with a W
+                                       beat waiting on the pins (the test fails when there is none),
+                                       and ``_berror`` right after a batch that ended with an error B.
+                                       Each prints the W beats owed at the abort and how many went out
+                                       with WSTRB zero.
 =====================================  ===============================================================
 
 Rate measurements

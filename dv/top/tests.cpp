@@ -2268,6 +2268,139 @@ void test_abort_outstanding_field(Harness& h) {
   h.pass("abort in BabyBear Montgomery, then Goldilocks");
 }
 
+// Abort with 32 write bursts outstanding while WREADY is held low, so the
+// abort meets W beats that are owed and, with +wvalid, a beat waiting on the
+// pins. B is held from +after_beats W beats on, WREADY from the 32nd burst
+// until +hold cycles past the abort's write handshake. A batch in another
+// field follows under the same doorbell. +berror runs a batch that ends with
+// an error B first.
+void test_abort_wready(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  WriteSlave& writer = h.writer(0);
+  const int layout = layout_arg(kRowMajor);
+  const uint64_t hold = g_args.num("hold", 500);
+  const uint64_t lead = g_args.num("lead", 40);
+  const bool on_pins = g_args.has("wvalid");
+
+  // Error B batch ahead
+  if (g_args.has("berror")) {
+    Injection error;
+    error.write_error = true;
+    auto count = std::make_shared<int>(0);
+    inject_b(h, 0, 2, [count](const Burst&) { return ++*count == 12; });
+    expect_status(run_one(h, s, s.build(spec_of({message(900), message(40)}, layout)), error), kStatusWriteError);
+    writer.bresp = nullptr;
+  }
+
+  // Aborted batch and the batch behind it
+  Injection abort;
+  abort.abort = true;
+  host.post(s.build(spec_of({message(2000), message(300)}, layout)), abort);
+  BatchSpec next = spec_of({message(64), message(700), message(0), message(55)}, layout);
+  next.field = next.field == kGoldilocks ? kBabyBear : kGoldilocks;
+  next.montgomery = false;
+  host.post(s.build(next));
+
+  uint64_t abort_cycle = ~uint64_t{0}, zero_strobes = 0;
+  writer.watch_w = [&](uint64_t, const uint32_t*, uint32_t strb, uint64_t cycle) {
+    zero_strobes += cycle >= abort_cycle && strb == 0;
+  };
+  bool hold_b = false;
+  writer.hold_b = [&hold_b] { return hold_b; };
+  h.watchdog = h.cycle + 600000;
+  host.doorbell();
+  const uint64_t after = g_args.num("after_beats", 0);
+  h.run_until([&] { return writer.beats >= after; }, 200000, std::to_string(after) + " W beats");
+  hold_b = true;
+  h.run_until([&] { return writer.outstanding() >= 32; }, 100000, "32 write bursts outstanding");
+
+  // WREADY low from here, the abort inside the hold
+  const uint64_t held_from = h.cycle;
+  writer.hold_w_window(held_from, ~uint64_t{0} >> 1);
+  if (on_pins) h.run_until([&] { return writer.w_waiting(); }, 5000, "a W beat waiting on the pins");
+  h.run(lead);
+  const bool waiting = writer.w_waiting();
+  const uint64_t owed = writer.announced - writer.beats;
+  const AxilMaster::Result r = h.access(0, {true, false, kRegCtrl, kCtrlEnable | kCtrlAbort, 0xf, 0});
+  if (writer.outstanding() != 32) {
+    fail("test setup: write bursts outstanding at the abort", host.running(), "32",
+         std::to_string(writer.outstanding()));
+  }
+  if (on_pins && !waiting) fail("test setup: no W beat on the pins at the abort", host.running());
+  if (owed == 0) fail("test setup: no W beat owed at the abort", host.running());
+  std::printf("abort accepted at cycle %llu with %zu write bursts outstanding, %llu W beats owed, WVALID %s, "
+              "WREADY low since cycle %llu\n",
+              static_cast<unsigned long long>(r.write_cycle), writer.outstanding(),
+              static_cast<unsigned long long>(owed), waiting ? "high" : "low",
+              static_cast<unsigned long long>(held_from));
+  abort_cycle = r.write_cycle;
+  writer.hold_w_window(held_from, r.write_cycle + hold - held_from);
+  h.run_until([&] { return h.cycle >= r.write_cycle + hold; }, hold + 10, "the end of the WREADY hold");
+  h.run(100);
+  hold_b = false;
+  host.drain(200000);
+  writer.hold_b = nullptr;
+  writer.watch_w = nullptr;
+  std::printf("%llu W beats with WSTRB zero from the abort on\n", static_cast<unsigned long long>(zero_strobes));
+
+  const Expected& aborted = host.done[host.done.size() - 2];
+  expect_status(aborted, kStatusAborted);
+  if (host.done.back().batch.status != kStatusOk) fail("batch after the abort", host.done.back().stimulus);
+  check_err_log(h, 0, aborted);
+  run_one(h, s, s.build(spec_of({message(120)}, layout)));
+  check_counters(h);
+  h.pass("abort with 32 bursts outstanding and WREADY held " + std::to_string(hold) + " cycles past it, " +
+         std::to_string(owed) + " W beats owed");
+}
+
+// Reset while an AR, an AW and a W beat each wait on the pins, with the
+// memory port reset alongside, then good batches
+void test_reset_pins(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  ReadSlave& reader = h.reader(0);
+  WriteSlave& writer = h.writer(0);
+  std::vector<EntrySpec> entries;
+  for (int k = 0; k < 24; k++) entries.push_back(message(s.random(40, 180)));
+  host.post(s.build(spec_of(entries)));
+  host.doorbell();
+  h.watchdog = h.cycle + 400000;
+  h.run_until([&] { return writer.beats >= g_args.num("reset_beats", 2000); }, 100000, "W beats before the holds");
+
+  // AR first, since reads come only as the buffer drains
+  bool hold_aw = false, hold_w = false;
+  reader.hold_ar = [] { return true; };
+  writer.hold_aw = [&hold_aw] { return hold_aw; };
+  writer.hold_w = [&hold_w] { return hold_w; };
+  h.run_until([&] { return reader.ar_waiting(); }, 200000, "an AR waiting on the pins");
+  hold_aw = true;
+  h.run_until([&] { return writer.aw_waiting(); }, 20000, "an AW waiting on the pins beside the AR");
+  hold_w = true;
+  h.run_until([&] { return writer.w_waiting(); }, 20000, "a W beat waiting on the pins beside the AR and the AW");
+  if (!reader.ar_waiting() || !writer.aw_waiting()) fail("test setup: AR or AW no longer waiting");
+  const Port& p = h.port(0);
+  std::printf("reset at cycle %llu with AR addr %s, AW addr %s and a W beat waiting, %zu writes and %zu reads "
+              "outstanding\n",
+              static_cast<unsigned long long>(h.cycle), hex(*p.araddr).c_str(), hex(*p.awaddr).c_str(),
+              writer.outstanding(), reader.outstanding());
+  h.check_first_reset_cycle = true;
+  h.reset(0, 10);
+  h.check_first_reset_cycle = false;
+  reader.hold_ar = nullptr;
+  writer.hold_aw = nullptr;
+  writer.hold_w = nullptr;
+
+  bring_up(h, 0, s);
+  host.post(s.build(spec_of({message(500), message(55)})));
+  host.post(s.build(spec_of({message(100), message(0)}, kRowMajor, kGoldilocks)));
+  run_posted(h);
+  check_counters(h);
+  h.pass("reset with AR, AW and W waiting, then good batches");
+}
+
 // Descriptor ring of 8 entries: batches of 3 to 6 descriptors, each run on
 // its own doorbell, so lines are cut at the ring's end and the head wraps
 void test_ring_wrap(Harness& h) {
@@ -3954,6 +4087,8 @@ const std::map<std::string, Test> kTests = {
     {"chain_region_edges", {test_chain_region_edges, 1}},
     {"shapes", {test_shapes, 1}},
     {"hold_channels", {test_hold_channels, 1}},
+    {"dr21_abort_wready", {test_abort_wready, 1}},
+    {"reset_pins", {test_reset_pins, 1}},
 };
 
 }  // namespace

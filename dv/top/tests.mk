@@ -45,7 +45,9 @@ TOP_TESTS := accept accept_mont lengths page_cross exact_fill exact_fill_col one
              errors_random_abort_col errors_random_abort_goldilocks \
              shapes_col shapes_col_koalabear_mont shapes_col_goldilocks shapes_row_goldilocks \
              hold_channels hold_channels_col_goldilocks hold_channels_mont \
-             latency_col_mont latency_col_goldilocks
+             latency_col_mont latency_col_goldilocks \
+             dr21_abort_wready dr21_abort_wready_col dr21_abort_wready_wvalid dr21_abort_wready_berror \
+             reset_pins
 
 top_accept_ARGS             := +test=accept +seed=101 +batch=1:200:96 +batch=1:6:4096 +batch=1:3:1024
 top_accept_mont_ARGS        := +test=accept +seed=102 +mont +batch=1:200:96 +batch=1:6:4096 +tag=_mont
@@ -152,6 +154,11 @@ top_hold_channels_mont_ARGS      := +test=hold_channels +seed=192 +rounds=8 +mon
 top_latency_col_mont_ARGS        := +test=latency +seed=193 +fixed +layout=col +mont +tag=_col_mont
 top_latency_col_goldilocks_ARGS  := +test=latency +seed=194 +fixed +layout=col +field=goldilocks \
                                     +tag=_col_goldilocks
+top_dr21_abort_wready_ARGS       := +test=dr21_abort_wready +seed=195
+top_dr21_abort_wready_col_ARGS   := +test=dr21_abort_wready +seed=196 +layout=col +after_beats=20000 +tag=_col
+top_dr21_abort_wready_wvalid_ARGS := +test=dr21_abort_wready +seed=197 +wvalid +after_beats=30000 +tag=_wvalid
+top_dr21_abort_wready_berror_ARGS := +test=dr21_abort_wready +seed=198 +berror +tag=_berror
+top_reset_pins_ARGS              := +test=reset_pins +seed=199
 
 TESTS += $(addprefix top_,$(TOP_TESTS))
 
