@@ -278,16 +278,22 @@ test                                   case
 ``top_dr21_abort_wready``,             An abort written while 32 write bursts are outstanding and
 ``top_dr21_abort_wready_col``,         WREADY is held low. B is held from a chosen W beat on, WREADY
 ``top_dr21_abort_wready_wvalid``,      from the 32nd outstanding burst until 500 cycles after the
-``top_dr21_abort_wready_berror``       abort's write handshake, and B again 100 cycles longer, so the
-                                       abort meets W beats that are owed. The batch must end aborted,
-                                       and a Goldilocks batch behind it under the same doorbell must
+``top_dr21_abort_wready_berror``,      abort's write handshake, and B again 100 cycles longer, so the
+``top_dr21_abort_wready_sweep``,       abort meets W beats that are owed. The batch must end aborted,
+``top_dr21_abort_wready_sweep_col``    and a Goldilocks batch behind it under the same doorbell must
                                        match in full. The base run aborts near the start of a
                                        row-major BabyBear batch's writes, ``_col`` in the real tiles
                                        of a column-major one, ``_wvalid`` in the real rows with a W
                                        beat waiting on the pins (the test fails when there is none),
                                        and ``_berror`` right after a batch that ended with an error B.
-                                       Each prints the W beats owed at the abort and how many went out
-                                       with WSTRB zero.
+                                       The ``_sweep`` runs repeat the case six times at random W
+                                       beats, in BabyBear canonical and KoalaBear Montgomery, in
+                                       row-major and column-major layout. Each run prints the W beats
+                                       owed at every abort and how many went out with WSTRB zero.
+``top_layout_switch``                  Sixteen good batches, each on its own doorbell, whose layout
+                                       changes every batch, through every field and both encodings.
+                                       Four of them are a column-major Goldilocks batch followed by a
+                                       row-major one.
 =====================================  ===============================================================
 
 Rate measurements

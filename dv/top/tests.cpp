@@ -2273,16 +2273,18 @@ void test_abort_outstanding_field(Harness& h) {
 // pins. B is held from +after_beats W beats on, WREADY from the 32nd burst
 // until +hold cycles past the abort's write handshake. A batch in another
 // field follows under the same doorbell. +berror runs a batch that ends with
-// an error B first.
+// an error B first. +rounds=N repeats the case, and +sweep draws the W beat
+// and the lead of each round and alternates BabyBear canonical and KoalaBear
+// Montgomery.
 void test_abort_wready(Harness& h) {
   Stimulus s = stimulus(h, 0);
   bring_up(h, 0, s);
   Host& host = h.host(0);
   WriteSlave& writer = h.writer(0);
-  const int layout = layout_arg(kRowMajor);
   const uint64_t hold = g_args.num("hold", 500);
-  const uint64_t lead = g_args.num("lead", 40);
   const bool on_pins = g_args.has("wvalid");
+  const bool sweep = g_args.has("sweep");
+  const unsigned rounds = static_cast<unsigned>(g_args.num("rounds", 1));
 
   // Error B batch ahead
   if (g_args.has("berror")) {
@@ -2290,18 +2292,9 @@ void test_abort_wready(Harness& h) {
     error.write_error = true;
     auto count = std::make_shared<int>(0);
     inject_b(h, 0, 2, [count](const Burst&) { return ++*count == 12; });
-    expect_status(run_one(h, s, s.build(spec_of({message(900), message(40)}, layout)), error), kStatusWriteError);
+    expect_status(run_one(h, s, s.build(spec_of({message(900), message(40)})), error), kStatusWriteError);
     writer.bresp = nullptr;
   }
-
-  // Aborted batch and the batch behind it
-  Injection abort;
-  abort.abort = true;
-  host.post(s.build(spec_of({message(2000), message(300)}, layout)), abort);
-  BatchSpec next = spec_of({message(64), message(700), message(0), message(55)}, layout);
-  next.field = next.field == kGoldilocks ? kBabyBear : kGoldilocks;
-  next.montgomery = false;
-  host.post(s.build(next));
 
   uint64_t abort_cycle = ~uint64_t{0}, zero_strobes = 0;
   writer.watch_w = [&](uint64_t, const uint32_t*, uint32_t strb, uint64_t cycle) {
@@ -2309,50 +2302,103 @@ void test_abort_wready(Harness& h) {
   };
   bool hold_b = false;
   writer.hold_b = [&hold_b] { return hold_b; };
-  h.watchdog = h.cycle + 600000;
-  host.doorbell();
-  const uint64_t after = g_args.num("after_beats", 0);
-  h.run_until([&] { return writer.beats >= after; }, 200000, std::to_string(after) + " W beats");
-  hold_b = true;
-  h.run_until([&] { return writer.outstanding() >= 32; }, 100000, "32 write bursts outstanding");
+  unsigned on_pins_seen = 0, owed_rounds = 0;
+  for (unsigned round = 0; round < rounds; round++) {
+    // Aborted batch and the batch behind it
+    Injection abort;
+    abort.abort = true;
+    BatchSpec spec = spec_of({message(2000), message(300)});
+    if (sweep) {
+      spec.field = round % 2 ? kKoalaBear : kBabyBear;
+      spec.montgomery = round % 2;
+    }
+    BatchConfig config;
+    host.post(s.build(spec, &config), abort);
+    BatchSpec next = spec_of({message(64), message(700), message(0), message(55)}, spec.layout);
+    next.field = spec.field == kGoldilocks ? kBabyBear : kGoldilocks;
+    next.montgomery = false;
+    host.post(s.build(next));
+    const uint64_t trace_beats = uint64_t{config.height} * kCells * cell_bytes(config.field) / 32;
+    const uint64_t after = writer.beats + (sweep ? s.random(0, trace_beats * 3 / 4) : g_args.num("after_beats", 0));
+    const uint64_t lead = sweep ? s.random(0, 80) : g_args.num("lead", 40);
 
-  // WREADY low from here, the abort inside the hold
-  const uint64_t held_from = h.cycle;
-  writer.hold_w_window(held_from, ~uint64_t{0} >> 1);
-  if (on_pins) h.run_until([&] { return writer.w_waiting(); }, 5000, "a W beat waiting on the pins");
-  h.run(lead);
-  const bool waiting = writer.w_waiting();
-  const uint64_t owed = writer.announced - writer.beats;
-  const AxilMaster::Result r = h.access(0, {true, false, kRegCtrl, kCtrlEnable | kCtrlAbort, 0xf, 0});
-  if (writer.outstanding() != 32) {
-    fail("test setup: write bursts outstanding at the abort", host.running(), "32",
-         std::to_string(writer.outstanding()));
+    abort_cycle = ~uint64_t{0};
+    zero_strobes = 0;
+    h.watchdog = h.cycle + 600000;
+    host.doorbell();
+    h.run_until([&] { return writer.beats >= after; }, 200000, std::to_string(after) + " W beats");
+    hold_b = true;
+    h.run_until([&] { return writer.outstanding() >= 32; }, 100000, "32 write bursts outstanding");
+
+    // WREADY low from here, the abort inside the hold
+    const uint64_t held_from = h.cycle;
+    writer.hold_w_window(held_from, ~uint64_t{0} >> 1);
+    if (on_pins) h.run_until([&] { return writer.w_waiting(); }, 5000, "a W beat waiting on the pins");
+    h.run(lead);
+    const bool waiting = writer.w_waiting();
+    const uint64_t owed = writer.announced - writer.beats;
+    const AxilMaster::Result r = h.access(0, {true, false, kRegCtrl, kCtrlEnable | kCtrlAbort, 0xf, 0});
+    if (writer.outstanding() != 32) {
+      fail("test setup: write bursts outstanding at the abort", host.running(), "32",
+           std::to_string(writer.outstanding()));
+    }
+    if (on_pins && !waiting) fail("test setup: no W beat on the pins at the abort", host.running());
+    if (owed == 0 && !sweep) fail("test setup: no W beat owed at the abort", host.running());
+    on_pins_seen += waiting;
+    owed_rounds += owed > 0;
+    std::printf("round %u: abort accepted at cycle %llu with %zu write bursts outstanding, %llu W beats owed, "
+                "WVALID %s, WREADY low since cycle %llu\n",
+                round, static_cast<unsigned long long>(r.write_cycle), writer.outstanding(),
+                static_cast<unsigned long long>(owed), waiting ? "high" : "low",
+                static_cast<unsigned long long>(held_from));
+    abort_cycle = r.write_cycle;
+    writer.hold_w_window(held_from, r.write_cycle + hold - held_from);
+    h.run_until([&] { return h.cycle >= r.write_cycle + hold; }, hold + 10, "the end of the WREADY hold");
+    h.run(100);
+    hold_b = false;
+    host.drain(200000);
+    std::printf("round %u: %llu W beats with WSTRB zero from the abort on\n", round,
+                static_cast<unsigned long long>(zero_strobes));
+
+    const Expected& aborted = host.done[host.done.size() - 2];
+    expect_status(aborted, kStatusAborted);
+    if (host.done.back().batch.status != kStatusOk) fail("batch after the abort", host.done.back().stimulus);
+    check_err_log(h, 0, aborted);
   }
-  if (on_pins && !waiting) fail("test setup: no W beat on the pins at the abort", host.running());
-  if (owed == 0) fail("test setup: no W beat owed at the abort", host.running());
-  std::printf("abort accepted at cycle %llu with %zu write bursts outstanding, %llu W beats owed, WVALID %s, "
-              "WREADY low since cycle %llu\n",
-              static_cast<unsigned long long>(r.write_cycle), writer.outstanding(),
-              static_cast<unsigned long long>(owed), waiting ? "high" : "low",
-              static_cast<unsigned long long>(held_from));
-  abort_cycle = r.write_cycle;
-  writer.hold_w_window(held_from, r.write_cycle + hold - held_from);
-  h.run_until([&] { return h.cycle >= r.write_cycle + hold; }, hold + 10, "the end of the WREADY hold");
-  h.run(100);
-  hold_b = false;
-  host.drain(200000);
   writer.hold_b = nullptr;
   writer.watch_w = nullptr;
-  std::printf("%llu W beats with WSTRB zero from the abort on\n", static_cast<unsigned long long>(zero_strobes));
+  if (owed_rounds == 0) fail("test setup: no abort met an owed W beat");
 
-  const Expected& aborted = host.done[host.done.size() - 2];
-  expect_status(aborted, kStatusAborted);
-  if (host.done.back().batch.status != kStatusOk) fail("batch after the abort", host.done.back().stimulus);
-  check_err_log(h, 0, aborted);
-  run_one(h, s, s.build(spec_of({message(120)}, layout)));
+  run_one(h, s, s.build(spec_of({message(120)})));
   check_counters(h);
-  h.pass("abort with 32 bursts outstanding and WREADY held " + std::to_string(hold) + " cycles past it, " +
-         std::to_string(owed) + " W beats owed");
+  h.pass(std::to_string(rounds) + " aborts with 32 bursts outstanding and WREADY held " + std::to_string(hold) +
+         " cycles past them, " + std::to_string(on_pins_seen) + " with a W beat on the pins");
+}
+
+// Good batches whose layout changes from one batch to the next, each on its
+// own doorbell, through every field and both encodings. A column-major
+// Goldilocks batch is followed by a row-major one in every other pair.
+void test_layout_switch(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  struct Shape {
+    int layout, field;
+    bool mont;
+  };
+  const Shape shapes[] = {{kColMajor, kGoldilocks, false}, {kRowMajor, kKoalaBear, true},
+                          {kColMajor, kBabyBear, true},    {kRowMajor, kGoldilocks, false},
+                          {kColMajor, kGoldilocks, false}, {kRowMajor, kBabyBear, false},
+                          {kColMajor, kKoalaBear, false},  {kRowMajor, kBabyBear, true}};
+  const unsigned rounds = static_cast<unsigned>(g_args.num("rounds", 2));
+  for (unsigned round = 0; round < rounds; round++) {
+    for (const Shape& shape : shapes) {
+      BatchSpec spec = s.random_spec(1, 4, 900, shape.layout, shape.field, shape.mont);
+      const Expected& x = run_one(h, s, s.build(spec));
+      if (x.batch.status != kStatusOk) fail("batch after a layout change", x.stimulus, "status 0", x.batch.describe());
+    }
+  }
+  check_counters(h);
+  h.pass(std::to_string(rounds * 8) + " batches alternating row-major and column-major");
 }
 
 // Reset while an AR, an AW and a W beat each wait on the pins, with the
@@ -4089,6 +4135,7 @@ const std::map<std::string, Test> kTests = {
     {"hold_channels", {test_hold_channels, 1}},
     {"dr21_abort_wready", {test_abort_wready, 1}},
     {"reset_pins", {test_reset_pins, 1}},
+    {"layout_switch", {test_layout_switch, 1}},
 };
 
 }  // namespace

@@ -47,7 +47,7 @@ TOP_TESTS := accept accept_mont lengths page_cross exact_fill exact_fill_col one
              hold_channels hold_channels_col_goldilocks hold_channels_mont \
              latency_col_mont latency_col_goldilocks \
              dr21_abort_wready dr21_abort_wready_col dr21_abort_wready_wvalid dr21_abort_wready_berror \
-             reset_pins
+             dr21_abort_wready_sweep dr21_abort_wready_sweep_col reset_pins layout_switch
 
 top_accept_ARGS             := +test=accept +seed=101 +batch=1:200:96 +batch=1:6:4096 +batch=1:3:1024
 top_accept_mont_ARGS        := +test=accept +seed=102 +mont +batch=1:200:96 +batch=1:6:4096 +tag=_mont
@@ -158,7 +158,11 @@ top_dr21_abort_wready_ARGS       := +test=dr21_abort_wready +seed=195
 top_dr21_abort_wready_col_ARGS   := +test=dr21_abort_wready +seed=196 +layout=col +after_beats=20000 +tag=_col
 top_dr21_abort_wready_wvalid_ARGS := +test=dr21_abort_wready +seed=197 +wvalid +after_beats=30000 +tag=_wvalid
 top_dr21_abort_wready_berror_ARGS := +test=dr21_abort_wready +seed=198 +berror +tag=_berror
+top_dr21_abort_wready_sweep_ARGS := +test=dr21_abort_wready +seed=200 +sweep +rounds=6 +tag=_sweep
+top_dr21_abort_wready_sweep_col_ARGS := +test=dr21_abort_wready +seed=210 +sweep +rounds=6 +layout=col \
+                                        +tag=_sweep_col
 top_reset_pins_ARGS              := +test=reset_pins +seed=199
+top_layout_switch_ARGS           := +test=layout_switch +seed=212
 
 TESTS += $(addprefix top_,$(TOP_TESTS))
 
