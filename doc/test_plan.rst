@@ -54,12 +54,25 @@ AXI memory models       Read and write slaves over one shared sparse memory,
                         fault can let the first reads of a beat pass, so the
                         run pass re-read of a descriptor fails and the check
                         pass read does not.
+
+                        A beat left waiting at a clock edge must be on the
+                        pins unchanged at the next one. The test fails when
+                        VALID falls before its handshake, or when a field
+                        changes while VALID is high and READY low: address,
+                        length, size, burst, cache and protection on AR and
+                        AW, and data, strobes and WLAST on W. Every edge is
+                        sampled after the inputs of its cycle are applied,
+                        so a registered and a combinational output are
+                        judged alike. Tests that read the counters at the
+                        end also require the W beats sent to equal the beats
+                        that the accepted AWs announced.
 write recorder          Checks that every write lands in the running batch's
                         trace, result or multiplicity region or its
                         completion slot, and that every trace byte of a good
                         batch is written exactly once.
 register driver         AXI4-Lite reads and writes, optionally a read and a
-                        write in the same cycle.
+                        write in the same cycle. It holds the slave to the
+                        same rule on R (data and response) and B (response).
 host model              Descriptor and completion rings in memory, doorbells,
                         interrupt handling and completion polling.
 ======================  =====================================================
@@ -203,6 +216,11 @@ test                                   case
 ``top_first_cycle``                    A register access in the first cycle after reset.
 ``top_reset_mid``                      A reset in mid-traffic, with the memory model's port reset
                                        alongside, then a good batch.
+``top_reset_pins``                     A reset while an AR, an AW and a W beat each wait on the pins
+                                       with their READY held low, with the memory model's port reset
+                                       alongside, then good batches in BabyBear and Goldilocks. Every
+                                       VALID and READY output must be low from the first cycle of the
+                                       reset on.
 ``top_reset_regs``                     Reset values, partial strobes and unmapped offsets.
 ``top_dr16_digest_wait``,              Back-to-back short messages (two 55-byte messages alone, then
 ``top_dr16_digest_wait_goldilocks``    runs of 0 to 119 bytes) and continuations right after messages,
@@ -258,6 +276,25 @@ test                                   case
 ``top_hold_channels``,                 AWREADY or WREADY held low for 5,000 cycles at a random point
 ``top_hold_channels_col_goldilocks``,  of a batch, half of the holds with an abort inside them, each
 ``top_hold_channels_mont``             followed by a good batch.
+``top_dr21_abort_wready``,             An abort written while 32 write bursts are outstanding and
+``top_dr21_abort_wready_col``,         WREADY is held low. B is held from a chosen W beat on, WREADY
+``top_dr21_abort_wready_wvalid``,      from the 32nd outstanding burst until 500 cycles after the
+``top_dr21_abort_wready_berror``,      abort's write handshake, and B again 100 cycles longer, so the
+``top_dr21_abort_wready_sweep``,       abort meets W beats that are owed. The batch must end aborted,
+``top_dr21_abort_wready_sweep_col``    and a Goldilocks batch behind it under the same doorbell must
+                                       match in full. The base run aborts near the start of a
+                                       row-major BabyBear batch's writes, ``_col`` in the real tiles
+                                       of a column-major one, ``_wvalid`` in the real rows with a W
+                                       beat waiting on the pins (the test fails when there is none),
+                                       and ``_berror`` right after a batch that ended with an error B.
+                                       The ``_sweep`` runs repeat the case six times at random W
+                                       beats, in BabyBear canonical and KoalaBear Montgomery, in
+                                       row-major and column-major layout. Each run prints the W beats
+                                       owed at every abort and how many went out with WSTRB zero.
+``top_layout_switch``                  Sixteen good batches, each on its own doorbell, whose layout
+                                       changes every batch, through every field and both encodings.
+                                       Four of them are a column-major Goldilocks batch followed by a
+                                       row-major one.
 =====================================  ===============================================================
 
 Rate measurements

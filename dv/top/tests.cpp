@@ -625,6 +625,12 @@ void check_counters(Harness& h, int i) {
   }
   const uint32_t status = h.read_reg(i, kRegStatus);
   if (status & 1) fail("STATUS.BUSY with nothing to do", "", "0", hex(status));
+  const WriteSlave& writer = h.writer(i);
+  if (writer.outstanding() != 0 || writer.announced != writer.beats) {
+    fail("W beats against the AWs accepted since reset", "",
+         std::to_string(writer.announced) + " beats and no write outstanding",
+         std::to_string(writer.beats) + " beats, " + std::to_string(writer.outstanding()) + " writes outstanding");
+  }
 }
 
 // Error response on the first B whose burst the predicate picks
@@ -2260,6 +2266,185 @@ void test_abort_outstanding_field(Harness& h) {
   check_err_log(h, 0, aborted);
   check_counters(h);
   h.pass("abort in BabyBear Montgomery, then Goldilocks");
+}
+
+// Abort with 32 write bursts outstanding while WREADY is held low, so the
+// abort meets W beats that are owed and, with +wvalid, a beat waiting on the
+// pins. B is held from +after_beats W beats on, WREADY from the 32nd burst
+// until +hold cycles past the abort's write handshake. A batch in another
+// field follows under the same doorbell. +berror runs a batch that ends with
+// an error B first. +rounds=N repeats the case, and +sweep draws the W beat
+// and the lead of each round and alternates BabyBear canonical and KoalaBear
+// Montgomery.
+void test_abort_wready(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  WriteSlave& writer = h.writer(0);
+  const uint64_t hold = g_args.num("hold", 500);
+  const bool on_pins = g_args.has("wvalid");
+  const bool sweep = g_args.has("sweep");
+  const unsigned rounds = static_cast<unsigned>(g_args.num("rounds", 1));
+
+  // Error B batch ahead
+  if (g_args.has("berror")) {
+    Injection error;
+    error.write_error = true;
+    auto count = std::make_shared<int>(0);
+    inject_b(h, 0, 2, [count](const Burst&) { return ++*count == 12; });
+    expect_status(run_one(h, s, s.build(spec_of({message(900), message(40)})), error), kStatusWriteError);
+    writer.bresp = nullptr;
+  }
+
+  uint64_t abort_cycle = ~uint64_t{0}, zero_strobes = 0;
+  writer.watch_w = [&](uint64_t, const uint32_t*, uint32_t strb, uint64_t cycle) {
+    zero_strobes += cycle >= abort_cycle && strb == 0;
+  };
+  bool hold_b = false;
+  writer.hold_b = [&hold_b] { return hold_b; };
+  unsigned on_pins_seen = 0, owed_rounds = 0;
+  for (unsigned round = 0; round < rounds; round++) {
+    // Aborted batch and the batch behind it
+    Injection abort;
+    abort.abort = true;
+    BatchSpec spec = spec_of({message(2000), message(300)});
+    if (sweep) {
+      spec.field = round % 2 ? kKoalaBear : kBabyBear;
+      spec.montgomery = round % 2;
+    }
+    BatchConfig config;
+    host.post(s.build(spec, &config), abort);
+    BatchSpec next = spec_of({message(64), message(700), message(0), message(55)}, spec.layout);
+    next.field = spec.field == kGoldilocks ? kBabyBear : kGoldilocks;
+    next.montgomery = false;
+    host.post(s.build(next));
+    const uint64_t trace_beats = uint64_t{config.height} * kCells * cell_bytes(config.field) / 32;
+    const uint64_t after = writer.beats + (sweep ? s.random(0, trace_beats * 3 / 4) : g_args.num("after_beats", 0));
+    const uint64_t lead = sweep ? s.random(0, 80) : g_args.num("lead", 40);
+
+    abort_cycle = ~uint64_t{0};
+    zero_strobes = 0;
+    h.watchdog = h.cycle + 600000;
+    host.doorbell();
+    h.run_until([&] { return writer.beats >= after; }, 200000, std::to_string(after) + " W beats");
+    hold_b = true;
+    h.run_until([&] { return writer.outstanding() >= 32; }, 100000, "32 write bursts outstanding");
+
+    // WREADY low from here, the abort inside the hold
+    const uint64_t held_from = h.cycle;
+    writer.hold_w_window(held_from, ~uint64_t{0} >> 1);
+    if (on_pins) h.run_until([&] { return writer.w_waiting(); }, 5000, "a W beat waiting on the pins");
+    h.run(lead);
+    const bool waiting = writer.w_waiting();
+    const uint64_t owed = writer.announced - writer.beats;
+    const AxilMaster::Result r = h.access(0, {true, false, kRegCtrl, kCtrlEnable | kCtrlAbort, 0xf, 0});
+    if (writer.outstanding() != 32) {
+      fail("test setup: write bursts outstanding at the abort", host.running(), "32",
+           std::to_string(writer.outstanding()));
+    }
+    if (on_pins && !waiting) fail("test setup: no W beat on the pins at the abort", host.running());
+    if (owed == 0 && !sweep) fail("test setup: no W beat owed at the abort", host.running());
+    on_pins_seen += waiting;
+    owed_rounds += owed > 0;
+    std::printf("round %u: abort accepted at cycle %llu with %zu write bursts outstanding, %llu W beats owed, "
+                "WVALID %s, WREADY low since cycle %llu\n",
+                round, static_cast<unsigned long long>(r.write_cycle), writer.outstanding(),
+                static_cast<unsigned long long>(owed), waiting ? "high" : "low",
+                static_cast<unsigned long long>(held_from));
+    abort_cycle = r.write_cycle;
+    writer.hold_w_window(held_from, r.write_cycle + hold - held_from);
+    h.run_until([&] { return h.cycle >= r.write_cycle + hold; }, hold + 10, "the end of the WREADY hold");
+    h.run(100);
+    hold_b = false;
+    host.drain(200000);
+    std::printf("round %u: %llu W beats with WSTRB zero from the abort on\n", round,
+                static_cast<unsigned long long>(zero_strobes));
+
+    const Expected& aborted = host.done[host.done.size() - 2];
+    expect_status(aborted, kStatusAborted);
+    if (host.done.back().batch.status != kStatusOk) fail("batch after the abort", host.done.back().stimulus);
+    check_err_log(h, 0, aborted);
+  }
+  writer.hold_b = nullptr;
+  writer.watch_w = nullptr;
+  if (owed_rounds == 0) fail("test setup: no abort met an owed W beat");
+
+  run_one(h, s, s.build(spec_of({message(120)})));
+  check_counters(h);
+  h.pass(std::to_string(rounds) + " aborts with 32 bursts outstanding and WREADY held " + std::to_string(hold) +
+         " cycles past them, " + std::to_string(on_pins_seen) + " with a W beat on the pins");
+}
+
+// Good batches whose layout changes from one batch to the next, each on its
+// own doorbell, through every field and both encodings. A column-major
+// Goldilocks batch is followed by a row-major one in every other pair.
+void test_layout_switch(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  struct Shape {
+    int layout, field;
+    bool mont;
+  };
+  const Shape shapes[] = {{kColMajor, kGoldilocks, false}, {kRowMajor, kKoalaBear, true},
+                          {kColMajor, kBabyBear, true},    {kRowMajor, kGoldilocks, false},
+                          {kColMajor, kGoldilocks, false}, {kRowMajor, kBabyBear, false},
+                          {kColMajor, kKoalaBear, false},  {kRowMajor, kBabyBear, true}};
+  const unsigned rounds = static_cast<unsigned>(g_args.num("rounds", 2));
+  for (unsigned round = 0; round < rounds; round++) {
+    for (const Shape& shape : shapes) {
+      BatchSpec spec = s.random_spec(1, 4, 900, shape.layout, shape.field, shape.mont);
+      const Expected& x = run_one(h, s, s.build(spec));
+      if (x.batch.status != kStatusOk) fail("batch after a layout change", x.stimulus, "status 0", x.batch.describe());
+    }
+  }
+  check_counters(h);
+  h.pass(std::to_string(rounds * 8) + " batches alternating row-major and column-major");
+}
+
+// Reset while an AR, an AW and a W beat each wait on the pins, with the
+// memory port reset alongside, then good batches
+void test_reset_pins(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  ReadSlave& reader = h.reader(0);
+  WriteSlave& writer = h.writer(0);
+  std::vector<EntrySpec> entries;
+  for (int k = 0; k < 24; k++) entries.push_back(message(s.random(40, 180)));
+  host.post(s.build(spec_of(entries)));
+  host.doorbell();
+  h.watchdog = h.cycle + 400000;
+  h.run_until([&] { return writer.beats >= g_args.num("reset_beats", 2000); }, 100000, "W beats before the holds");
+
+  // AR first, since reads come only as the buffer drains
+  bool hold_aw = false, hold_w = false;
+  reader.hold_ar = [] { return true; };
+  writer.hold_aw = [&hold_aw] { return hold_aw; };
+  writer.hold_w = [&hold_w] { return hold_w; };
+  h.run_until([&] { return reader.ar_waiting(); }, 200000, "an AR waiting on the pins");
+  hold_aw = true;
+  h.run_until([&] { return writer.aw_waiting(); }, 20000, "an AW waiting on the pins beside the AR");
+  hold_w = true;
+  h.run_until([&] { return writer.w_waiting(); }, 20000, "a W beat waiting on the pins beside the AR and the AW");
+  if (!reader.ar_waiting() || !writer.aw_waiting()) fail("test setup: AR or AW no longer waiting");
+  const Port& p = h.port(0);
+  std::printf("reset at cycle %llu with AR addr %s, AW addr %s and a W beat waiting, %zu writes and %zu reads "
+              "outstanding\n",
+              static_cast<unsigned long long>(h.cycle), hex(*p.araddr).c_str(), hex(*p.awaddr).c_str(),
+              writer.outstanding(), reader.outstanding());
+  h.check_first_reset_cycle = true;
+  h.reset(0, 10);
+  h.check_first_reset_cycle = false;
+  reader.hold_ar = nullptr;
+  writer.hold_aw = nullptr;
+  writer.hold_w = nullptr;
+
+  bring_up(h, 0, s);
+  host.post(s.build(spec_of({message(500), message(55)})));
+  host.post(s.build(spec_of({message(100), message(0)}, kRowMajor, kGoldilocks)));
+  run_posted(h);
+  check_counters(h);
+  h.pass("reset with AR, AW and W waiting, then good batches");
 }
 
 // Descriptor ring of 8 entries: batches of 3 to 6 descriptors, each run on
@@ -3948,6 +4133,9 @@ const std::map<std::string, Test> kTests = {
     {"chain_region_edges", {test_chain_region_edges, 1}},
     {"shapes", {test_shapes, 1}},
     {"hold_channels", {test_hold_channels, 1}},
+    {"dr21_abort_wready", {test_abort_wready, 1}},
+    {"reset_pins", {test_reset_pins, 1}},
+    {"layout_switch", {test_layout_switch, 1}},
 };
 
 }  // namespace
