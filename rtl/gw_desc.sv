@@ -137,6 +137,7 @@ module gw_desc
   logic              check_beat;
   logic              header_done;
   logic              header_ok;
+  logic              body_done;
   logic              check_idle;
   logic              check_fault;
   logic              check_fault_set;
@@ -151,16 +152,13 @@ module gw_desc
   logic              end_irq;
   logic       [31:0] entries;
   rows_t             real_rows;
-  logic       [15:0] count;
   logic       [15:0] last_offset;
   logic       [15:0] tag;
   ring_ptr_t         offset;
 
-  // The body starts at offset 1 and a count below 2 never reaches it, so the
-  // offset meets the count exactly at the end of the body
   logic              body_open;
 
-  assign body_open  = offset != RingPtrW'(count);
+  assign body_open  = !body_done;
   assign check_beat = beat_fire && (state == StHead || (state == StBody && body_open));
 
   gw_desc_fetch u_fetch (
@@ -175,7 +173,7 @@ module gw_desc
       .go_bounded(fetch_go_bounded),
       .go_limit  (fetch_go_limit),
       .set_limit (fetch_set_limit),
-      .limit     (count),
+      .limit     (entries[15:0]),
       .halt      (fetch_halt),
       .stop      (stop_q),
       .beat      (beat_fire && !stop_q),
@@ -188,7 +186,7 @@ module gw_desc
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (check_clear),
-      .ring_log2   (ctl.dring_log2),
+      .ring_index  (dring_index),
       .beat_valid  (check_beat),
       .beat_data   (desc_data.data),
       .beat_err    (desc_data.err),
@@ -196,6 +194,7 @@ module gw_desc
       .beat_offset (offset[15:0]),
       .header_done (header_done),
       .header_ok   (header_ok),
+      .body_done   (body_done),
       .idle        (check_idle),
       .fault       (check_fault),
       .fault_set   (check_fault_set),
@@ -209,7 +208,6 @@ module gw_desc
       .end_irq     (end_irq),
       .entries     (entries),
       .real_rows   (real_rows),
-      .count       (count),
       .last_offset (last_offset),
       .layout      (cfg.layout),
       .field       (cfg.field),
@@ -546,14 +544,16 @@ module gw_desc
     end
   end
 
-  // One adder moves ring pointers by an offset: the skip by count, the end
-  // of the search (one further past a batch-end) and the slot of the faulting
-  // descriptor, which is taken in StPrep for StAddr
+  // One adder moves ring pointers by an offset: the skip by count (one past
+  // the batch-end at count - 1), the end of the search (one further past a
+  // batch-end) and the slot of the faulting descriptor, which is taken in
+  // StPrep for StAddr
   always_comb begin
     ptr_base = start_ptr;
     ptr_step = ring_ptr_t'(err_offset);
     if (state == StPost) begin
-      ptr_step = ring_ptr_t'(count);
+      ptr_base = start_next;
+      ptr_step = ring_ptr_t'(last_offset);
     end else if (state == StSearch) begin
       ptr_step = offset;
       if (beat_fire && beat_type == DescBatchEnd) begin

@@ -148,8 +148,9 @@ module gw_desc_fetch
     end
   end
 
-  // Descriptors still to request. Unbounded reads count down from zero, so a
-  // limit set later adds to a negative value.
+  // Descriptors still to request. The limit set on a running read is the
+  // batch's entry count, two short of its descriptor count, so unbounded
+  // reads count down from two and the limit adds to what is left.
   left_t limit_added;
   left_t remaining_step;
 
@@ -160,7 +161,7 @@ module gw_desc_fetch
     if (!rst_n) begin
       remaining <= '0;
     end else if (go) begin
-      remaining <= go_bounded ? left_t'(go_limit) : '0;
+      remaining <= go_bounded ? left_t'(go_limit) : left_t'(2);
     end else begin
       remaining <= remaining + remaining_step;
     end

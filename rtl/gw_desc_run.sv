@@ -32,27 +32,33 @@ module gw_desc_run
 
   localparam logic [32:0] ChainBytes = 33'd32;
 
+  // A batch that runs has passed the height check, so no entry has more than
+  // 2^22 / 65 blocks. A message is then below 2^22 bytes and a continuation
+  // below 2^16 blocks, and we keep only those bits of the length field.
+  localparam int unsigned SizeW = 22;
+  localparam int unsigned BlocksW = 17;
+
   logic                   take;
   logic                   dispatch;
   logic                   req_valid;
   logic                   req_chain;
   logic                   job_valid;
   job_kind_e              job_kind;
-  logic       [     32:0] job_size;
+  logic       [SizeW-1:0] job_size;
   addr_t                  data_addr;
   logic       [AddrW-1:5] chain_addr;
 
   desc_msg_t              entry_msg;
   desc_cont_t             entry_cont;
   logic                   entry_cont_kind;
-  logic       [     32:0] entry_len;
+  logic       [SizeW-1:0] entry_len;
 
   // A message and a continuation keep their address and their length or
   // block count in the same words
   assign entry_msg = desc_msg_t'(beat_data);
   assign entry_cont = desc_cont_t'(beat_data);
   assign entry_cont_kind = entry_msg.dtype == DescContinue;
-  assign entry_len = {entry_msg.len_hi, entry_msg.len_lo};
+  assign entry_len = entry_msg.len_lo[SizeW-1:0];
 
   assign beat_ready = run && !req_valid && !job_valid;
   assign take = beat_valid && beat_ready;
@@ -95,21 +101,22 @@ module gw_desc_run
 
   // A message job holds its byte count and a continuation its block count,
   // and the other field follows from it
-  logic [32:0] job_bytes;
-  logic [31:0] job_msg_blocks;
+  logic [  SizeW-1:0] job_bytes;
+  logic [BlocksW-1:0] job_msg_blocks;
 
-  assign job_bytes = job_kind == JobContinue ? {job_size[26:0], 6'd0} : job_size;
+  assign job_bytes = job_kind == JobContinue ? {job_size[SizeW-7:0], 6'd0} : job_size;
 
   assign msg_req.valid = req_valid;
   assign msg_req.addr = req_chain ? {chain_addr, 5'd0} : data_addr;
-  assign msg_req.len = req_chain ? ChainBytes : job_bytes;
+  assign msg_req.len = req_chain ? ChainBytes : 33'(job_bytes);
 
-  assign job_msg_blocks = 32'(job_size[32:6]) + (job_size[5:0] >= 6'd56 ? 32'd2 : 32'd1);
+  assign job_msg_blocks = BlocksW'(job_size[SizeW-1:6])
+                          + (job_size[5:0] >= 6'd56 ? BlocksW'(2) : BlocksW'(1));
 
   assign job.valid = job_valid;
   assign job.kind = job_kind;
-  assign job.len = job_bytes;
-  assign job.blocks = job_kind == JobContinue ? job_size[31:0] : job_msg_blocks;
+  assign job.len = 33'(job_bytes);
+  assign job.blocks = job_kind == JobContinue ? 32'(job_size[SizeW-7:0]) : 32'(job_msg_blocks);
   // The job's entry was the last one taken, one offset back from the next
   // beat and two past its slot, and no other is taken while the job or its
   // requests wait

@@ -310,5 +310,5 @@ bind gw_desc gw_desc_chk #(
     .check_taken(u_check.s1_valid),
     .batch_bases({cfg.trace_base, cfg.result_base, cfg.mult_base}),
     .batch_shape({cfg.layout, cfg.field, cfg.encoding, cfg.height, cfg.col_stride}),
-    .batch_names({count, tag})
+    .batch_names({entries[15:0], tag})
 );
