@@ -147,7 +147,6 @@ module gw_desc
   logic       [ 1:0] check_resp;
   logic              start_err;
   logic              start_valid;
-  logic              end_seen;
   logic              end_found;
   logic              end_irq;
   logic       [31:0] entries;
@@ -204,7 +203,7 @@ module gw_desc
       .fault_resp  (check_resp),
       .start_err   (start_err),
       .start_valid (start_valid),
-      .end_seen    (end_seen),
+      .end_found   (end_found),
       .end_irq     (end_irq),
       .entries     (entries),
       .real_rows   (real_rows),
@@ -222,9 +221,8 @@ module gw_desc
 
   // Batch registers
   ring_ptr_t        start_ptr;
-  ring_ptr_t        start_next;
-  ring_ptr_t        ptr_base;
   ring_ptr_t        ptr_step;
+  logic      [ 1:0] ptr_extra;
   ring_ptr_t        ptr_sum;
   logic             search_halt;
   logic             abort_seen;
@@ -238,7 +236,6 @@ module gw_desc
   logic      [ 1:0] err_resp;
   addr_t            err_addr;
   logic             err_from_desc;
-  ring_ptr_t        err_index;
   addr_t            cpl_addr;
   logic             cmd_valid;
   logic             data_valid;
@@ -292,8 +289,6 @@ module gw_desc
   assign posted = state == StPost && cpl.done && !cpl.err;
   assign post_failed = state == StPost && cpl.done && cpl.err;
   assign search_halted = state == StSearchEnd && fetch_idle && search_halt;
-  // The batch-end at count - 1 counts only if no earlier descriptor failed
-  assign end_found = end_seen && (!check_fault || err_offset == last_offset);
   assign skip_by_count = !err_set || end_found;
 
   always_comb begin
@@ -314,19 +309,26 @@ module gw_desc
       StIdle:  fetch_go = can_start;
       StStart: begin
         fetch_go = 1'b1;
-        fetch_go_ptr = start_next;
+        fetch_go_ptr = ptr_sum;
         fetch_go_bounded = 1'b1;
         fetch_go_limit = entries[15:0];
       end
+      // The reader is halted up to the posting, and a read bounded to nothing
+      // parks its pointer on the faulting descriptor for StAddr
+      StPrep: begin
+        fetch_go = 1'b1;
+        fetch_go_ptr = ptr_sum;
+        fetch_go_bounded = 1'b1;
+      end
       StPost: begin
         fetch_go = posted && !skip_by_count;
-        fetch_go_ptr = start_err ? start_ptr : start_next;
+        fetch_go_ptr = start_err ? start_ptr : ptr_sum;
         fetch_go_bounded = start_err;
         fetch_go_limit = 16'd1;
       end
       StReread: begin
         fetch_go = beat_fire && !desc_data.err;
-        fetch_go_ptr = start_next;
+        fetch_go_ptr = ptr_sum;
       end
       default: ;
     endcase
@@ -525,8 +527,7 @@ module gw_desc
   end
 
   // The head only moves off the batch-start once start_ptr is no longer read
-  assign start_ptr  = head;
-  assign start_next = (start_ptr + ring_ptr_t'(1)) & dring_full;
+  assign start_ptr = head;
 
   // Offset from the batch-start of the next beat in the check pass, the run
   // pass and the search. The run pass and the search start at 1.
@@ -544,42 +545,42 @@ module gw_desc
     end
   end
 
-  // One adder moves ring pointers by an offset: the skip by count (one past
-  // the batch-end at count - 1), the end of the search (one further past a
-  // batch-end) and the slot of the faulting descriptor, which is taken in
-  // StPrep for StAddr
+  // One adder moves ring pointers from the batch-start: one on for the run
+  // pass and the search, the skip by count, the end of the search (one
+  // further past a batch-end) and the faulting descriptor in StPrep. The
+  // third operand is two bits wide, so the sum is still one carry-propagate
+  // add.
   always_comb begin
-    ptr_base = start_ptr;
-    ptr_step = ring_ptr_t'(err_offset);
-    if (state == StPost) begin
-      ptr_base = start_next;
-      ptr_step = ring_ptr_t'(last_offset);
-    end else if (state == StSearch) begin
-      ptr_step = offset;
-      if (beat_fire && beat_type == DescBatchEnd) begin
-        ptr_base = start_next;
+    ptr_step  = ring_ptr_t'(err_offset);
+    ptr_extra = 2'd0;
+    case (state)
+      StStart, StReread: begin
+        ptr_step  = '0;
+        ptr_extra = 2'd1;
       end
-    end
+      StPost: begin
+        ptr_step  = skip_by_count ? ring_ptr_t'(entries[15:0]) : '0;
+        ptr_extra = skip_by_count ? 2'd2 : 2'd1;
+      end
+      StSearch: begin
+        ptr_step  = offset;
+        ptr_extra = {1'b0, beat_fire && beat_type == DescBatchEnd};
+      end
+      default: ;
+    endcase
   end
 
-  assign ptr_sum = (ptr_base + ptr_step) & dring_full;
-
-  always_ff @(posedge clk) begin
-    err_index <= ptr_sum & dring_index;
-  end
+  assign ptr_sum = (start_ptr + ptr_step + ring_ptr_t'(ptr_extra)) & dring_full;
 
   // One adder for every ring slot address: the line reader's request, the
-  // faulting descriptor in StAddr and the record from StPost on. The line
-  // reader has no request out from StPrep to the posting.
+  // faulting descriptor in StAddr and the record from StPost on
   logic      [AddrW-1:5] slot_base;
   ring_ptr_t             slot_index;
 
   always_comb begin
     slot_base  = ctl.dring_base[AddrW-1:5];
     slot_index = fetch_ptr & dring_index;
-    if (state == StAddr) begin
-      slot_index = err_index;
-    end else if (state == StPost) begin
+    if (state == StPost) begin
       slot_base  = ctl.cring_base[AddrW-1:5];
       slot_index = cring_tail & cring_index;
     end
@@ -705,7 +706,7 @@ module gw_desc
   assign ctl.err_valid = (posted && err_set) || post_failed;
   assign ctl.err_code = post_failed ? StatusCplWriteErr : status_e'(8'(err_status));
   assign ctl.err_reason = post_failed ? MalNone : malformed_e'(8'(err_reason));
-  assign ctl.err_index = post_failed ? '0 : err_offset;
+  assign ctl.err_index = err_offset;
   assign ctl.err_addr = post_failed ? cpl_addr : err_addr;
   assign ctl.cnt_batch = posted;
   assign ctl.cnt_error = posted && err_set;

@@ -1,12 +1,12 @@
 // Check pass of gw_desc: descriptor rules, the row total and the first fault
 //
 // Every descriptor of the batch, the batch-start at offset 0 included, runs
-// down a three-stage pipeline: field checks, its own fault, and the running
-// row total against the height. The batch-start also loads the batch
-// configuration, and its limits (ring size, field, stride) are checked in the
-// second stage from those registers. The first fault in descriptor order goes
-// to gw_desc's error record. Within one descriptor the lowest reason number
-// wins, and overflow comes last.
+// down a two-stage pipeline. Stage 1 registers its field checks, and stage 2
+// its own fault and the running row total, which is compared with the height
+// there. The batch-start also loads the batch configuration, and its limits
+// that need that configuration (stride) are checked on the way into stage 2.
+// The first fault in descriptor order goes to gw_desc's error record. Within
+// one descriptor the lowest reason number wins, and overflow comes last.
 module gw_desc_check
   import gw_pkg::*;
 (
@@ -35,7 +35,7 @@ module gw_desc_check
     output logic       [ 1:0] fault_resp,
     output logic              start_err,
     output logic              start_valid,
-    output logic              end_seen,
+    output logic              end_found,
     output logic              end_irq,
     output logic       [31:0] entries,
     output rows_t             real_rows,
@@ -243,6 +243,7 @@ module gw_desc_check
   // Stage 1: field checks
   logic             s1_valid;
   logic             s1_header;
+  logic             s1_last;
   logic             s1_err;
   logic    [   1:0] s1_resp;
   logic             s1_type;
@@ -269,6 +270,7 @@ module gw_desc_check
   // Stage registers load every cycle and are read only while their valid is set
   always_ff @(posedge clk) begin
     s1_header <= header_beat;
+    s1_last <= beat_last;
     s1_err <= beat_err;
     s1_resp <= beat_resp;
     s1_height <= beat_type == DescBatchStart && height_bad(beat_start.height);
@@ -333,8 +335,9 @@ module gw_desc_check
   assign stride_bad = layout == LayoutColMajor
                       && (col_stride[5:0] != '0 || col_stride < 32'(stride_min));
 
-  // Stage 2: the descriptor's own fault, and its rows added to the total
+  // Stage 2: the descriptor's own fault
   logic             s2_valid;
+  logic             s2_last;
   logic             s2_fault;
   logic             s2_read_err;
   logic       [1:0] s2_resp;
@@ -351,6 +354,7 @@ module gw_desc_check
 
   always_ff @(posedge clk) begin
     s2_resp <= s1_err ? s1_resp : RespOkay;
+    s2_last <= s1_last;
     s2_read_err <= s1_err;
     s2_fault <= 1'b1;
     s2_reason <= MalNone;
@@ -380,8 +384,8 @@ module gw_desc_check
     s2_entry <= s1_entry && !s1_err;
   end
 
-  // An entry adds 65 rows per block, summed in one carry-propagate add. The
-  // total is compared with the height while the entry sits in stage 2.
+  // An entry adds 65 rows per block, summed in one carry-propagate add as it
+  // enters stage 2, where the total is compared with the height
   logic    [AccW-1:0] total;
   logic               total_over;
   logic    [  AccW:0] total_next;
@@ -402,41 +406,26 @@ module gw_desc_check
     end
   end
 
-  // Stage 3: the first fault in descriptor order. Descriptors come in offset
-  // order from 0, so a counter gives the offset of the one in stage 3.
-  logic                  s3_valid;
-  logic       [    15:0] s3_offset;
-  logic                  s3_fault;
-  logic                  s3_read_err;
-  logic       [     1:0] s3_resp;
-  malformed_e            s3_reason;
-  logic                  s3_overflow;
+  // First fault in descriptor order. Descriptors come in offset order from
+  // 0, so a counter gives the offset of the one in stage 2. gw_desc keeps the
+  // fault's fields in its error record, so only the flag is held here.
+  logic [15:0] s2_offset;
+  logic        overflow;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      s3_valid  <= 1'b0;
-      s3_offset <= '0;
+      s2_offset <= '0;
     end else begin
-      s3_valid  <= s2_valid;
-      s3_offset <= s3_offset + 16'(s3_valid);
+      s2_offset <= s2_offset + 16'(s2_valid);
     end
   end
 
-  always_ff @(posedge clk) begin
-    s3_fault <= s2_fault;
-    s3_read_err <= s2_read_err;
-    s3_resp <= s2_resp;
-    s3_reason <= s2_reason;
-    s3_overflow <= s2_entry && (total_over || total > AccW'(height));
-  end
-
-  // gw_desc keeps the fault's fields in its error record, so only the flag
-  // is held here
-  assign fault_set = !fault && s3_valid && (s3_fault || s3_overflow);
-  assign fault_status = !s3_fault ? StatusOverflow : s3_read_err ? StatusReadErr : StatusMalformed;
-  assign fault_reason = s3_reason;
-  assign fault_offset = s3_offset;
-  assign fault_resp = s3_resp;
+  assign overflow = s2_entry && (total_over || total > AccW'(height));
+  assign fault_set = !fault && s2_valid && (s2_fault || overflow);
+  assign fault_status = !s2_fault ? StatusOverflow : s2_read_err ? StatusReadErr : StatusMalformed;
+  assign fault_reason = s2_reason;
+  assign fault_offset = s2_offset;
+  assign fault_resp = s2_resp;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -446,17 +435,22 @@ module gw_desc_check
     end
   end
 
-  // The batch-start reaches stage 3 while gw_desc waits for it with no other
+  // The batch-start reaches stage 2 while gw_desc waits for it with no other
   // descriptor taken
-  assign header_done = s3_valid && s3_offset == '0;
-  assign header_ok   = !s3_fault;
+  assign header_done = s2_valid && s2_offset == '0;
+  assign header_ok   = !s2_fault;
 
-  // The descriptor at count - 1, and the batch-end there read without an error
+  // The descriptor at count - 1, and the batch-end there read without an
+  // error. The batch-end counts only if no earlier descriptor failed.
+  logic end_seen;
+  logic early_fault;
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       body_done <= 1'b0;
-      end_seen  <= 1'b0;
-      end_irq   <= 1'b0;
+      end_seen <= 1'b0;
+      end_irq <= 1'b0;
+      early_fault <= 1'b0;
     end else begin
       if (beat_valid && beat_offset != '0 && beat_last) begin
         body_done <= 1'b1;
@@ -465,11 +459,16 @@ module gw_desc_check
         end_seen <= 1'b1;
         end_irq  <= end_irq_bit(desc_end_t'(beat_data));
       end
+      if (fault_set && !s2_last) begin
+        early_fault <= 1'b1;
+      end
     end
   end
 
+  assign end_found = end_seen && !early_fault;
+
   assign real_rows = total[HeightW-1:0];
   assign entries = 32'(entry_count);
-  assign idle = !s1_valid && !s2_valid && !s3_valid;
+  assign idle = !s1_valid && !s2_valid;
 
 endmodule
