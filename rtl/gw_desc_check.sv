@@ -337,6 +337,7 @@ module gw_desc_check
 
   // Stage 2: the descriptor's own fault
   logic             s2_valid;
+  logic             s2_header;
   logic             s2_last;
   logic             s2_fault;
   logic             s2_read_err;
@@ -354,6 +355,7 @@ module gw_desc_check
 
   always_ff @(posedge clk) begin
     s2_resp <= s1_err ? s1_resp : RespOkay;
+    s2_header <= s1_header;
     s2_last <= s1_last;
     s2_read_err <= s1_err;
     s2_fault <= 1'b1;
@@ -406,25 +408,17 @@ module gw_desc_check
     end
   end
 
-  // First fault in descriptor order. Descriptors come in offset order from
-  // 0, so a counter gives the offset of the one in stage 2. gw_desc keeps the
-  // fault's fields in its error record, so only the flag is held here.
-  logic [15:0] s2_offset;
-  logic        overflow;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      s2_offset <= '0;
-    end else begin
-      s2_offset <= s2_offset + 16'(s2_valid);
-    end
-  end
+  // First fault in descriptor order. Every beat taken before a fault enters
+  // stage 1, so the descriptor in stage 2 is one or two offsets behind the
+  // next beat. gw_desc keeps the fault's fields in its error record, so only
+  // the flag is held here.
+  logic overflow;
 
   assign overflow = s2_entry && (total_over || total > AccW'(height));
   assign fault_set = !fault && s2_valid && (s2_fault || overflow);
   assign fault_status = !s2_fault ? StatusOverflow : s2_read_err ? StatusReadErr : StatusMalformed;
   assign fault_reason = s2_reason;
-  assign fault_offset = s2_offset;
+  assign fault_offset = beat_offset + (s1_valid ? 16'hfffe : 16'hffff);
   assign fault_resp = s2_resp;
 
   always_ff @(posedge clk) begin
@@ -435,9 +429,8 @@ module gw_desc_check
     end
   end
 
-  // The batch-start reaches stage 2 while gw_desc waits for it with no other
-  // descriptor taken
-  assign header_done = s2_valid && s2_offset == '0;
+  // gw_desc takes no other beat while it waits for the batch-start
+  assign header_done = s2_valid && s2_header;
   assign header_ok   = !s2_fault;
 
   // The descriptor at count - 1, and the batch-end there read without an
