@@ -50,6 +50,10 @@ module gw_desc_chk
     input logic                    search_wait,
     input logic                    search_starved,
     input logic                    check_taken,
+    input logic                    header_wait,
+    input logic                    header_done,
+    input logic                    fetch_park,
+    input logic                    fetch_idle,
     input addr_t [            2:0] batch_bases,
     input logic  [BatchShapeW-1:0] batch_shape,
     input logic  [           31:0] batch_names
@@ -148,6 +152,12 @@ module gw_desc_chk
   ) && $stable(
       job_len
   ));
+
+  // The batch-start's check result is a one-cycle pulse, taken only while
+  // gw_desc waits for it. The line reader's pointer is parked on the faulting
+  // descriptor only while no line is out.
+  assert property (@(posedge clk) disable iff (!rst_n) header_done |-> header_wait);
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_park |-> fetch_idle);
 
   // Descriptor lines: aligned, whole descriptors, at most eight
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -308,6 +318,10 @@ bind gw_desc gw_desc_chk #(
     .search_wait(state == StReread || state == StSearch),
     .search_starved(fetch_starved && fetch_idle),
     .check_taken(u_check.s1_valid),
+    .header_wait(state == StSetup),
+    .header_done(header_done),
+    .fetch_park(state == StPrep),
+    .fetch_idle(fetch_idle),
     .batch_bases({cfg.trace_base, cfg.result_base, cfg.mult_base}),
     .batch_shape({cfg.layout, cfg.field, cfg.encoding, cfg.height, cfg.col_stride}),
     .batch_names({entries[15:0], tag})
