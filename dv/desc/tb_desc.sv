@@ -224,6 +224,10 @@ module tb_desc;
       if (cfg.stop) begin
         dbeats.delete();
       end
+      // A descriptor read is a fetch in progress, which STATUS.BUSY shows
+      if (desc_req.valid && !ctl.busy) begin
+        sb.fail("descriptor line requested while the block is not busy");
+      end
       if (dd_valid && desc_data.ready) begin
         held = 1'b0;
       end
