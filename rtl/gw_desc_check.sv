@@ -90,15 +90,15 @@ module gw_desc_check
   endfunction
 
   // Beat views
-  desc_start_t             beat_start;
-  logic        [7:0][31:0] beat_words;
-  logic        [     3:0] beat_type;
-  logic        [    32:0] msg_len;
-  logic        [    31:0] beat_blocks;
-  addr_t                   chain_full;
-  logic                    header_beat;
-  logic                    body_beat;
-  logic                    beat_last;
+  desc_start_t              beat_start;
+  logic        [ 7:0][31:0] beat_words;
+  logic        [ 3:0]       beat_type;
+  logic        [32:0]       msg_len;
+  logic        [31:0]       beat_blocks;
+  addr_t                    chain_full;
+  logic                     header_beat;
+  logic                     body_beat;
+  logic                     beat_last;
 
   assign beat_start  = desc_start_t'(beat_data);
   assign beat_words  = beat_data;
@@ -133,16 +133,16 @@ module gw_desc_check
   assign w0_bit4 = beat_words[0][4];
   assign w0_high = beat_words[0][31:5] != '0;
   assign w1_high = beat_words[1][31:23] != '0;
-  assign w1_set  = w1_high || beat_words[1][22:0] != '0;
-  assign w2_set  = beat_words[2] != '0;
+  assign w1_set = w1_high || beat_words[1][22:0] != '0;
+  assign w2_set = beat_words[2] != '0;
   assign w3_high = beat_words[3][31:1] != '0;
-  assign w3_set  = w3_high || beat_words[3][0];
-  assign w4_set  = beat_words[4] != '0;
+  assign w3_set = w3_high || beat_words[3][0];
+  assign w4_set = beat_words[4] != '0;
   assign w5_high = beat_words[5][31:16] != '0;
-  assign w5_set  = w5_high || beat_words[5][15:0] != '0;
-  assign w6_set  = beat_words[6] != '0;
+  assign w5_set = w5_high || beat_words[5][15:0] != '0;
+  assign w6_set = beat_words[6] != '0;
   assign w7_high = beat_words[7][31:16] != '0;
-  assign w7_set  = w7_high || beat_words[7][15:0] != '0;
+  assign w7_set = w7_high || beat_words[7][15:0] != '0;
 
   assign start_reserved = beat_start.rsvd0 != '0 || w1_high;
   assign msg_reserved = w0_high || w0_bit4 || w1_set || w3_high || w5_high || w6_set || w7_set;
@@ -205,7 +205,7 @@ module gw_desc_check
   ring_ptr_t count_bits;
   logic      count_high;
 
-  assign ring_full  = {ring_index[RingPtrW-2:0], 1'b1};
+  assign ring_full = {ring_index[RingPtrW-2:0], 1'b1};
   assign count_bits = RingPtrW'(beat_start.count);
   assign count_high = (count_bits & ~ring_full) != '0
                       || ((count_bits & ring_full & ~ring_index) != '0
@@ -220,7 +220,7 @@ module gw_desc_check
   localparam int unsigned SlotLowW = 16;
   localparam int unsigned SlotHighW = AddrW - 5 - SlotLowW;
 
-  logic [AddrW-1:5] chain_addr;
+  logic [  AddrW-1:5] chain_addr;
   logic [ SlotLowW:0] chain_low;
   logic [SlotHighW:0] result_next;
   logic               chain_near;
@@ -241,23 +241,23 @@ module gw_desc_check
   assign msg_blocks = blocks_t'(msg_len[21:6]) + (msg_tail_block ? blocks_t'(2) : blocks_t'(1));
 
   // Stage 1: field checks
-  logic             s1_valid;
-  logic             s1_header;
-  logic             s1_last;
-  logic             s1_err;
-  logic    [   1:0] s1_resp;
-  logic             s1_type;
-  logic             s1_reserved;
-  logic             s1_align;
-  logic             s1_length;
-  logic             s1_height;
-  logic             s1_position;
-  logic             s1_field;
-  logic             s1_chain_near;
-  logic    [  15:0] s1_chain_slot;
-  logic             s1_entry;
-  blocks_t          s1_blocks;
-  logic             s1_huge;
+  logic           s1_valid;
+  logic           s1_header;
+  logic           s1_last;
+  logic           s1_err;
+  logic    [ 1:0] s1_resp;
+  logic           s1_type;
+  logic           s1_reserved;
+  logic           s1_align;
+  logic           s1_length;
+  logic           s1_height;
+  logic           s1_position;
+  logic           s1_field;
+  logic           s1_chain_near;
+  logic    [15:0] s1_chain_slot;
+  logic           s1_entry;
+  blocks_t        s1_blocks;
+  logic           s1_huge;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
