@@ -1,11 +1,9 @@
-// Field encoder. Eight lanes turn a group of 16-bit trace cells into one
-// 256-bit beat of 32-bit BabyBear or KoalaBear elements in the same cycle, and
-// the beat register is the only stage. A Goldilocks group is taken in one
-// cycle and leaves as two beats of 64-bit elements. The first beat keeps the
-// upper four cells in its odd lanes, which are zero on the bus in that field,
-// so the second beat needs no hold register.
-// The multiplicity counts go through a separate multiply-reduce pipeline that
-// never stalls.
+// Field encoder. Cell groups wait in a two-entry buffer, and eight lanes turn
+// the group at its head into one 256-bit beat of 32-bit BabyBear or KoalaBear
+// elements. A Goldilocks group leaves as two beats of four 64-bit elements,
+// the lower cells first. Our ready comes from the buffer's second entry
+// alone, so gw_wdma's ready stops here. The multiplicity counts go through a
+// separate multiply-reduce pipeline that never stalls.
 module gw_fenc
   import gw_pkg::*;
 (
@@ -22,95 +20,104 @@ module gw_fenc
   localparam int unsigned NarrowBytes = 4;
   localparam int unsigned WideCells = GroupCells / 2;
 
-  // Every element is below 2^31, so bit 31 of each is never stored
-  typedef logic [ElementW-2:0] element_t;
-
   logic                      koala;
   logic                      goldilocks;
   logic                      montgomery;
 
-  logic                      out_free;
-  logic                      beat_valid;
+  // Group buffer: the head drives the lanes, the spare catches a group that
+  // arrives while the head is held
+  logic                      head_valid;
+  group_t                    head_cells;
+  logic     [GroupCells-1:0] head_mask;
+  logic                      spare_valid;
+  group_t                    spare_cells;
+  logic     [GroupCells-1:0] spare_mask;
   logic                      second_half;
-  element_t                  encoded     [GroupCells];
-  element_t                  next_data   [GroupCells];
-  logic     [GroupCells-1:0] next_strb;
-  element_t                  beat_data   [GroupCells];
-  logic     [GroupCells-1:0] beat_strb;
+  logic                      take;
+  logic                      head_done;
+  logic                      head_free;
+
+  cell_t                     lane_value  [GroupCells];
+  logic     [          30:0] encoded     [GroupCells];
+  logic     [GroupCells-1:0] lane_strb;
   logic                      redc_idle;
 
-  assign koala       = cfg.field == FieldKoalaBear;
-  assign goldilocks  = cfg.field == FieldGoldilocks;
-  assign montgomery  = cfg.encoding == EncMontgomery && !goldilocks;
-
-  // Beat control
-  assign out_free    = !beat_valid || beat.ready;
+  assign koala      = cfg.field == FieldKoalaBear;
+  assign goldilocks = cfg.field == FieldGoldilocks;
+  assign montgomery = cfg.encoding == EncMontgomery && !goldilocks;
 
   // Batch stop drops whatever arrives
-  assign cells.ready = (out_free && !second_half) || cfg.stop;
+  assign cells.ready = !spare_valid || cfg.stop;
+
+  assign take      = cells.valid && !spare_valid && !cfg.stop;
+  assign head_done = beat.ready && (!goldilocks || second_half);
+  assign head_free = !head_valid || head_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.stop) begin
-      beat_valid  <= 1'b0;
+      head_valid  <= 1'b0;
+      spare_valid <= 1'b0;
       second_half <= 1'b0;
-    end else if (out_free) begin
-      beat_valid  <= cells.valid || second_half;
-      second_half <= !second_half && cells.valid && goldilocks;
-    end
-  end
-
-  // Lanes
-  for (genvar i = 0; i < GroupCells; i++) begin : g_lane
-    gw_fenc_lane u_lane (
-        .koala     (koala),
-        .montgomery(montgomery),
-        .value     (cells.cells[i]),
-        .encoded   (encoded[i])
-    );
-  end
-
-  // Beat register. In Goldilocks the even lanes carry the elements and the
-  // odd lanes park the upper half of the group for the second beat.
-  always_comb begin
-    for (int i = 0; i < GroupCells; i++) begin
-      next_data[i] = encoded[i];
-      next_strb[i] = cells.mask[i];
-    end
-    if (goldilocks) begin
-      for (int j = 0; j < WideCells; j++) begin
-        if (second_half) begin
-          next_data[2*j]   = beat_data[2*j+1];
-          next_strb[2*j]   = beat_strb[2*j+1];
-          next_data[2*j+1] = '0;
-          next_strb[2*j+1] = 1'b0;
-        end else begin
-          next_data[2*j]   = element_t'(cells.cells[j]);
-          next_strb[2*j]   = cells.mask[j];
-          next_data[2*j+1] = element_t'(cells.cells[WideCells+j]);
-          next_strb[2*j+1] = cells.mask[WideCells+j];
-        end
+    end else begin
+      if (head_free) begin
+        head_valid <= spare_valid || take;
+      end
+      if (head_free) begin
+        spare_valid <= 1'b0;
+      end else if (take) begin
+        spare_valid <= 1'b1;
+      end
+      if (head_valid && beat.ready && goldilocks) begin
+        second_half <= !second_half;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (out_free) begin
-      beat_data <= next_data;
-      beat_strb <= next_strb;
+    if (head_free) begin
+      head_cells <= spare_valid ? spare_cells : cells.cells;
+      head_mask  <= spare_valid ? spare_mask : cells.mask;
+    end
+    if (!spare_valid) begin
+      spare_cells <= cells.cells;
+      spare_mask  <= cells.mask;
     end
   end
 
-  assign beat.valid = beat_valid;
-
+  // Lanes. In Goldilocks the even lanes carry the four cells of the current
+  // half, and the odd lanes are the zero upper words.
   always_comb begin
     for (int i = 0; i < GroupCells; i++) begin
-      beat.data[ElementW*i+:ElementW]       = {1'b0, beat_data[i]};
-      beat.strb[NarrowBytes*i+:NarrowBytes] = {NarrowBytes{beat_strb[i]}};
+      lane_value[i] = head_cells[i];
+      lane_strb[i]  = head_mask[i];
     end
     if (goldilocks) begin
       for (int j = 0; j < WideCells; j++) begin
-        beat.data[ElementW*(2*j+1)+:ElementW]       = '0;
-        beat.strb[NarrowBytes*(2*j+1)+:NarrowBytes] = {NarrowBytes{beat_strb[2*j]}};
+        lane_value[2*j]   = second_half ? head_cells[WideCells+j] : head_cells[j];
+        lane_strb[2*j]    = second_half ? head_mask[WideCells+j] : head_mask[j];
+        lane_strb[2*j+1]  = lane_strb[2*j];
+      end
+    end
+  end
+
+  for (genvar i = 0; i < GroupCells; i++) begin : g_lane
+    gw_fenc_lane u_lane (
+        .koala     (koala),
+        .montgomery(montgomery),
+        .value     (lane_value[i]),
+        .encoded   (encoded[i])
+    );
+  end
+
+  // Beat
+  assign beat.valid = head_valid;
+
+  always_comb begin
+    for (int i = 0; i < GroupCells; i++) begin
+      beat.data[ElementW*i+:ElementW]       = {1'b0, encoded[i]};
+      beat.strb[NarrowBytes*i+:NarrowBytes] = {NarrowBytes{lane_strb[i]}};
+      if (goldilocks && i % 2 == 1) begin
+        beat.data[ElementW*i+:ElementW] = '0;
       end
     end
   end
@@ -131,6 +138,6 @@ module gw_fenc
       .idle     (redc_idle)
   );
 
-  assign empty = !beat_valid && redc_idle;
+  assign empty = !head_valid && redc_idle;
 
 endmodule
