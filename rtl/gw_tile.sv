@@ -6,7 +6,8 @@
 // them. Every row gets its own write command, raised up to RowsAhead rows
 // ahead of its groups by a second row counter, and one adder steps the
 // address. Column-major batches go through the tile transposer in
-// gw_tile_col, which shares the adder.
+// gw_tile_col, which shares the adder. Both layouts end in a one-group hold
+// register, so gw_fenc's ready goes no further than that register.
 module gw_tile
   import gw_pkg::*;
 (
@@ -108,6 +109,22 @@ module gw_tile
   step_t                       col_addr_step;
   logic                        col_trace_done;
   logic                        col_empty;
+  logic                        col_tile_end;
+
+  // Output stage
+  logic                        live_valid;
+  group_t                      live_cells;
+  logic       [GroupCells-1:0] live_mask;
+  logic                        live_row_end;
+  logic                        live_tile_end;
+  logic                        hold_valid;
+  group_t                      hold_cells;
+  logic       [GroupCells-1:0] hold_mask;
+  logic                        hold_row_end;
+  logic                        hold_tile_end;
+  logic                        sent;
+  logic                        hold_load;
+  logic                        drop;
 
   assign col_layout = cfg.layout == LayoutColMajor;
   assign pad_rows   = cfg.height - cfg.real_rows;
@@ -140,7 +157,7 @@ module gw_tile
                   && !row_cmd_valid && rows_ahead != AheadW'(RowsAhead);
   assign row_valid = rows_ahead != '0 && (state == RowHead || state == RowTail
                                        || state == RowReal && rows_in.valid);
-  assign row_emit = row_valid && cells_out.ready;
+  assign row_emit = row_valid && !hold_valid;
   assign row_end = row_emit && last_group;
 
   // Sequencing
@@ -313,26 +330,59 @@ module gw_tile
   assign cmd.cmd_addr = {cmd_addr, BeatShift'(0)};
   assign cmd.cmd_beats = col_layout ? col_cmd_beats : (wide ? RowBeatsWide : RowBeats);
 
-  // Outputs. Zero rows come out of the AND-OR select with no source enabled.
+  // Rows enter only while the hold register is empty, so neither gw_decomp
+  // nor the tile banks see gw_fenc's ready
   assign rows_in.ready = cfg.stop || (col_layout ? col_in_ready
                                                  : state == RowReal
                                                    && rows_ahead != '0
-                                                   && cells_out.ready);
+                                                   && !hold_valid);
 
-  assign cells_out.valid = !cfg.stop && (row_valid || col_valid);
-  assign cells_out.cells = (rows_in.cells & {$bits(group_t) {state == RowReal}}) | col_cells;
+  // Group on offer. Zero rows come out of the AND-OR select with no source
+  // enabled.
+  assign live_valid = row_emit || col_valid;
+  assign live_cells = (rows_in.cells & {$bits(group_t) {state == RowReal}}) | col_cells;
+  assign live_tile_end = col_layout && col_tile_end;
 
   always_comb begin
-    cells_out.mask    = '1;
-    cells_out.row_end = last_group;
+    live_mask    = '1;
+    live_row_end = last_group;
     if (state == RowReal) begin
-      cells_out.mask = rows_in.mask;
+      live_mask = rows_in.mask;
     end
     if (col_layout) begin
-      cells_out.mask    = col_mask;
-      cells_out.row_end = col_row_end;
+      live_mask    = col_mask;
+      live_row_end = col_row_end;
     end
   end
+
+  // Hold register. A group that gw_fenc does not take waits here, and while
+  // it waits a column group read behind it is dropped for gw_tile_col to
+  // read again.
+  assign sent      = cells_out.valid && cells_out.ready;
+  assign hold_load = live_valid && (hold_valid ? sent : !sent);
+  assign drop      = hold_valid && col_valid && !sent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.stop) begin
+      hold_valid <= 1'b0;
+    end else if (hold_valid ? sent : live_valid && !sent) begin
+      hold_valid <= !hold_valid || live_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold_load) begin
+      hold_cells    <= live_cells;
+      hold_mask     <= live_mask;
+      hold_row_end  <= live_row_end;
+      hold_tile_end <= live_tile_end;
+    end
+  end
+
+  assign cells_out.valid   = !cfg.stop && (hold_valid || live_valid);
+  assign cells_out.cells   = hold_valid ? hold_cells : live_cells;
+  assign cells_out.mask    = hold_valid ? hold_mask : live_mask;
+  assign cells_out.row_end = hold_valid ? hold_row_end : live_row_end;
 
   gw_tile_col #(
       .StepW(StepW)
@@ -350,7 +400,10 @@ module gw_tile
       .out_cells  (col_cells),
       .out_mask   (col_mask),
       .out_row_end(col_row_end),
-      .out_ready  (cells_out.ready),
+      .out_tile_end(col_tile_end),
+      .hold_full  (hold_valid),
+      .drop       (drop),
+      .tile_sent  (sent && (hold_valid ? hold_tile_end : live_tile_end)),
       .cmd_valid  (col_cmd_valid),
       .cmd_ready  (cmd.cmd_ready),
       .cmd_beats  (col_cmd_beats),
@@ -362,6 +415,6 @@ module gw_tile
   );
 
   assign trace_done = row_trace_done || col_trace_done;
-  assign empty = state == RowIdle && !row_cmd_valid && col_empty;
+  assign empty = state == RowIdle && !row_cmd_valid && col_empty && !hold_valid;
 
 endmodule

@@ -2,10 +2,13 @@
 // while the other drains column by column, and each column of a tile goes out
 // as one write command. A bank word is a whole row group and row r goes to
 // bank r mod 8, so a group is one write and a column segment of up to 8 rows
-// reads every bank at one address, lane j from bank j. The group goes to the
-// encoder straight from the bank words. The tiles past the last real tile
-// hold only padding rows and go out first, two at a time and without buffer
-// reads, while the first real tiles fill.
+// reads every bank at one address, lane j from bank j. The group leaves
+// straight from the bank words into gw_tile's output stage, and the bank
+// pins follow our own flops only. When that stage is full and cannot pass
+// the group on, the group is dropped and the drain steps back to read it
+// again. The tiles past the last real tile hold only padding rows and go out
+// first, two at a time and without buffer reads, while the first real tiles
+// fill.
 module gw_tile_col
   import gw_pkg::*;
 #(
@@ -25,12 +28,17 @@ module gw_tile_col
     input  logic   last_row,
     input  logic   few_rows,
 
-    // Groups to gw_fenc
+    // Groups to the output stage in gw_tile, which tells us when it is
+    // full, when it drops the group on offer and when a tile's last group
+    // has left
     output logic                    out_valid,
     output group_t                  out_cells,
     output logic   [GroupCells-1:0] out_mask,
     output logic                    out_row_end,
-    input  logic                    out_ready,
+    output logic                    out_tile_end,
+    input  logic                    hold_full,
+    input  logic                    drop,
+    input  logic                    tile_sent,
 
     // Write commands, and address steps for the adder in gw_tile
     output logic             cmd_valid,
@@ -93,6 +101,7 @@ module gw_tile_col
   // Buffer ownership
   logic        [    Buffers-1:0] full;
   logic        [    Buffers-1:0] holds_last;
+  logic                          release_next;
 
   // Fill
   logic                          fill_busy;
@@ -158,14 +167,18 @@ module gw_tile_col
   logic        [            1:0] write_half;
   bank_addr_t                    drain_addr;
   logic                          issue;
-  logic                          blocked;
-  logic                          release_buffer;
+  logic                          stage_full;
+
+  // Drain state before the last group started, to step back to
+  logic                          back_on;
+  logic                          back_busy;
+  logic                          back_buffer;
+  logic        [    ColumnW-1:0] back_column;
+  units_t                        back_unit;
 
   // Group in flight, with the read of each bank half
   logic                          unit_valid;
   logic                          unit_final;
-  logic                          unit_read;
-  logic                          unit_buffer;
   logic                          unit_row_end;
   logic                          unit_tile_end;
   bank_addr_t                    half_addr       [      2];
@@ -200,7 +213,7 @@ module gw_tile_col
         ColSpan:   state <= ColLaunch;
         ColLaunch: state <= ColRun;
         ColRun: begin
-          if (!fill_busy && !drain_busy && !cmd_busy && !unit_valid) begin
+          if (!fill_busy && !drain_busy && !cmd_busy && !unit_valid && !hold_full) begin
             state <= ColIdle;
           end
         end
@@ -265,6 +278,7 @@ module gw_tile_col
       fill_group  <= '0;
       full        <= '0;
       holds_last  <= '0;
+      release_next <= 1'b0;
     end else begin
       if (launch) begin
         fill_busy <= has_tiles;
@@ -285,8 +299,10 @@ module gw_tile_col
         end
       end
 
-      if (release_buffer) begin
-        full[unit_buffer] <= 1'b0;
+      // Real tiles leave in fill order, so the buffers free in turn
+      if (tile_sent) begin
+        full[release_next] <= 1'b0;
+        release_next       <= !release_next;
       end
     end
   end
@@ -411,10 +427,11 @@ module gw_tile_col
   assign unit_row = wide ? ChunkRowW'(drain_unit) << 2 : ChunkRowW'(drain_unit) << 3;
   assign tile_real = drain_last ? last_real : (TileRowW + 1)'(TileRows);
 
-  assign blocked = unit_valid && !out_ready;
-  assign issue = drain_on && !blocked;
-  assign release_buffer = unit_valid && !blocked && unit_tile_end;
-  assign drain_start = drain_busy && !drain_on && tiles_commanded != '0
+  // A group may be dropped only while the output stage is full, so we issue
+  // nothing then, and no new tile starts under a group we may step back to.
+  assign stage_full = hold_full && unit_valid;
+  assign issue = drain_on && !stage_full;
+  assign drain_start = drain_busy && !drain_on && !stage_full && tiles_commanded != '0
                     && (queue_pad[queue_head] || full[drain_buffer]);
 
   always_comb begin
@@ -474,7 +491,14 @@ module gw_tile_col
         drain_pad <= queue_pad[queue_head];
       end
 
-      if (issue) begin
+      if (drop) begin
+        drain_on     <= back_on;
+        drain_busy   <= back_busy;
+        drain_buffer <= back_buffer;
+        drain_second <= 1'b0;
+        drain_column <= back_column;
+        drain_unit   <= back_unit;
+      end else if (issue) begin
         drain_second <= wide && !drain_second;
         drain_unit   <= unit_last ? '0 : unit_next;
         if (unit_last) begin
@@ -493,6 +517,17 @@ module gw_tile_col
     end
   end
 
+  // Step-back copy, taken as each group starts
+  always_ff @(posedge clk) begin
+    if (issue && !drain_second) begin
+      back_on     <= drain_on;
+      back_busy   <= drain_busy;
+      back_buffer <= drain_buffer;
+      back_column <= drain_column;
+      back_unit   <= drain_unit;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (drain_start) begin
       drain_short <= queue_short[queue_head];
@@ -503,23 +538,20 @@ module gw_tile_col
   // Every bank holds a row of the unit at one address: row half and group
   assign drain_addr = {unit_row[TileRowW-1], drain_column[ColumnW-1:BankSelW]};
 
-  // Group in flight. Its bank words arrive in the next cycle, and a group
-  // that the encoder does not take is read again, so it stays on the output
-  // until it is taken.
+  // Group in flight. Its bank words arrive in the next cycle and are on
+  // offer for that cycle only.
   assign unit_final = !wide || drain_second;
 
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.stop) begin
       unit_valid <= 1'b0;
-    end else if (!blocked) begin
+    end else begin
       unit_valid <= issue && unit_final;
     end
   end
 
   always_ff @(posedge clk) begin
     if (issue && unit_final) begin
-      unit_read     <= !drain_pad;
-      unit_buffer   <= drain_buffer;
       unit_row_end  <= unit_last;
       unit_tile_end <= unit_last && drain_column == LastColumn && !drain_pad;
     end
@@ -553,8 +585,8 @@ module gw_tile_col
     end
   end
 
-  assign read_on = blocked ? unit_read : issue && unit_final && !drain_pad;
-  assign read_buffer = blocked ? unit_buffer : drain_buffer;
+  assign read_on = issue && unit_final && !drain_pad;
+  assign read_buffer = drain_buffer;
 
   always_comb begin
     for (int h = 0; h < 2; h++) begin
@@ -617,9 +649,10 @@ module gw_tile_col
     end
   end
 
-  assign out_valid   = unit_valid;
-  assign out_mask    = lane_mask;
-  assign out_row_end = unit_row_end;
+  assign out_valid    = unit_valid;
+  assign out_mask     = lane_mask;
+  assign out_row_end  = unit_row_end;
+  assign out_tile_end = unit_tile_end;
 
   assign empty = state == ColIdle && !unit_valid;
 

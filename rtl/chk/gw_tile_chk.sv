@@ -30,8 +30,11 @@ module gw_tile_chk
     input logic                    trace_done,
     input logic                    empty,
 
-    // Row-major internals
+    // Row-major internals, and a row's last group waiting in the hold
+    // register
     input logic [3:0] rows_ahead,
+    input logic       held_row_end,
+    input logic       drop,
 
     // Column-major internals
     input logic [          1:0] full,
@@ -194,15 +197,21 @@ module gw_tile_chk
     !col_layout && cmd_take |-> cmd_addr == row_addr
                                 && cmd_beats == (wide ? 2 : 1) * RowGroups);
 
-  // Rows raised ahead are exactly the commands raised less the rows sent,
-  // and a row goes out only once its command is raised
+  // Rows raised ahead are exactly the commands raised less the rows sent or
+  // waiting in the hold register, and a row goes out only once its command
+  // is raised
   a_rows_ahead :
   assert property (@(posedge clk) disable iff (!rst_n || stop || start)
-    !col_layout |-> longint'(rows_ahead) == cmd_count + longint'(cmd_valid) - out_rows);
+    !col_layout |-> longint'(rows_ahead)
+                    == cmd_count + longint'(cmd_valid) - out_rows - longint'(held_row_end));
 
   a_row_commanded :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
-    !col_layout && out_valid |-> rows_ahead != '0);
+    !col_layout && out_valid |-> rows_ahead != '0 || held_row_end);
+
+  // Only a column group read behind a held group is ever dropped
+  a_drop_col :
+  assert property (@(posedge clk) disable iff (!rst_n || stop) drop |-> col_layout);
 
   // Buffer ownership: the fill writes only a free buffer and the drain reads
   // only a full one, so the one-port banks never see both in a cycle
@@ -269,6 +278,8 @@ bind gw_tile gw_tile_chk u_gw_tile_chk (
     .trace_done     (trace_done),
     .empty          (empty),
     .rows_ahead     (rows_ahead),
+    .held_row_end   (hold_valid && hold_row_end),
+    .drop           (drop),
     .full           (u_col.full),
     .fill_take      (u_col.fill_take),
     .fill_write     (u_col.fill_write),
