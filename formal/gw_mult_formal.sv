@@ -352,36 +352,57 @@ module gw_mult_formal
     end
   end
 
-  // Increments of the tracked entry in the offered group. The merge leaves
-  // at most one lane with the entry, so its amount, and the amounts already
-  // queued and queued now, are picked rather than added up.
+  // Increments of the tracked entry in the offered group as it is merged,
+  // and in the buffered group. The merge leaves at most one lane with the
+  // entry, so its amount, and the amounts already queued and queued now,
+  // are picked rather than added up.
   localparam int unsigned HitW = LaneW + 1;
 
   typedef logic [HitW:0] hit_t;
 
+  logic [LkpLanes-1:0] merge_hit;
+  hit_t                merge_amount;
+  hit_t                merge_hits;
   logic [LkpLanes-1:0] kept_hit;
   hit_t                kept_amount;
   hit_t                sent_amount;
   hit_t                pushed_amount;
-  hit_t                merge_hits;
 
   always_comb begin
+    merge_amount  = '0;
+    merge_hits    = '0;
     kept_amount   = '0;
     sent_amount   = '0;
     pushed_amount = '0;
-    merge_hits    = '0;
     for (int lane = 0; lane < LkpLanes; lane++) begin
-      kept_hit[lane] = u_dut.merge_keep[lane] && lkp_idx[lane] == track;
-      if (kept_hit[lane]) begin
-        kept_amount = kept_amount | (hit_t'(u_dut.merge_count[lane]) + 1'b1);
-      end
-      if (kept_hit[lane] && u_dut.lane_sent[lane]) begin
-        sent_amount = sent_amount | (hit_t'(u_dut.merge_count[lane]) + 1'b1);
-      end
-      if (kept_hit[lane] && u_dut.lane_go[lane]) begin
-        pushed_amount = pushed_amount | (hit_t'(u_dut.merge_count[lane]) + 1'b1);
+      merge_hit[lane] = u_dut.merge_keep[lane] && lkp_idx[lane] == track;
+      if (merge_hit[lane]) begin
+        merge_amount = merge_amount | (hit_t'(u_dut.merge_count[lane]) + 1'b1);
       end
       merge_hits = merge_hits + hit_t'(lane_valid[lane] && lkp_idx[lane] == track);
+
+      kept_hit[lane] = u_dut.pend_valid && u_dut.pend_keep[lane] && u_dut.pend_idx[lane] == track;
+      if (kept_hit[lane]) begin
+        kept_amount = kept_amount | (hit_t'(u_dut.pend_count[lane]) + 1'b1);
+      end
+      if (kept_hit[lane] && u_dut.lane_sent[lane]) begin
+        sent_amount = sent_amount | (hit_t'(u_dut.pend_count[lane]) + 1'b1);
+      end
+      if (kept_hit[lane] && u_dut.lane_go[lane]) begin
+        pushed_amount = pushed_amount | (hit_t'(u_dut.pend_count[lane]) + 1'b1);
+      end
+    end
+  end
+
+  // A buffered lane merged at most the lanes above it
+  logic pend_counts_ok;
+
+  always_comb begin
+    pend_counts_ok = 1'b1;
+    for (int lane = 0; lane < LkpLanes; lane++) begin
+      if (32'(u_dut.pend_count[lane]) >= LkpLanes - lane) begin
+        pend_counts_ok = 1'b0;
+      end
     end
   end
 
@@ -448,6 +469,11 @@ module gw_mult_formal
   assign flush_beats = wide ? {u_dut.scan_pos[LkpIdxW-1:LaneW], u_dut.beat_half}
                             : BeatW'(u_dut.scan_pos[LkpIdxW-1:LaneW]);
 
+  // Beats flushed once the line waiting to be zeroed had gone
+  logic [BeatW-1:0] zero_beats;
+
+  assign zero_beats = wide ? {u_dut.zero_line + 1'b1, 1'b0} : BeatW'(u_dut.zero_line) + 1'b1;
+
   always_comb begin
     if (rst_n) begin
       // Control state
@@ -455,7 +481,7 @@ module gw_mult_formal
       i_stop : assert (u_dut.stop_q == stop_prev);
       i_clear_line : assert (state != StClear || u_dut.clear_line <= 7'(MultTableLines - 1));
       i_end_pending : assert (!u_dut.end_pending
-          || ((state == StCount || state == StClear) && !events_open));
+          || ((state == StCount || state == StClear) && !events_open && !u_dut.pend_valid));
       i_events_open : assert (!events_open
           || ((state == StCount || state == StClear) && !u_dut.table_done && !released));
       i_first_clear : assert (!u_dut.first_clear || (state == StClear && !u_dut.scan_valid
@@ -472,12 +498,15 @@ module gw_mult_formal
       i_stop_ends : assert (!stop_prev || (!u_dut.end_pending && !events_open && !running
           && total == '0 && !released && beat_count == '0));
 
-      // Event path empty outside counting, and a group partly queued only
-      // while it is offered again
+      // Event path empty outside counting, a buffered group only while
+      // counting, and lanes sent only from a buffered group
       i_idle : assert (state == StCount && running && !released || state == StDrain
-          || (u_dut.lane_sent == '0 && bank_idle));
-      i_sent : assert (u_dut.lane_sent == '0 || (lkp_held && !stop_prev && state == StCount
-          && !u_dut.end_pending && (u_dut.lane_sent & ~u_dut.merge_keep) == '0));
+          || (!u_dut.pend_valid && u_dut.lane_sent == '0 && bank_idle));
+      i_pend : assert (!u_dut.pend_valid || (state == StCount && running && !released
+          && !stop_prev && !u_dut.end_pending && (events_open || u_dut.pend_last)));
+      i_pend_last : assert (!(u_dut.pend_valid && u_dut.pend_last) || !events_open);
+      i_sent : assert (u_dut.lane_sent == '0 || (u_dut.pend_valid
+          && (u_dut.lane_sent & ~u_dut.pend_keep) == '0));
       i_base : assert (!(add_valid && add_line == track_line) || bank_rdata == track_word);
 
       // Encoding and flush reads only in their passes, and multiply-reduce
@@ -501,8 +530,10 @@ module gw_mult_formal
       // The tracked count
       i_clear_count : assert (state != StClear || (total == '0 && !released && beat_count == '0
           && (u_dut.clear_line <= track_line || track_word == '0)));
-      i_merge : assert ((kept_hit & (kept_hit - 1'b1)) == '0 && kept_amount == merge_hits);
-      i_front : assert (bank_in == total + CountW'(sent_amount));
+      i_merge : assert ((merge_hit & (merge_hit - 1'b1)) == '0 && merge_amount == merge_hits);
+      i_kept : assert ((kept_hit & (kept_hit - 1'b1)) == '0);
+      i_pend_count : assert (!u_dut.pend_valid || pend_counts_ok);
+      i_front : assert (bank_in + CountW'(kept_amount) == total + CountW'(sent_amount));
       i_queue : assert (bank_in == read_in + CountW'(queue_pending));
       i_count : assert (!(state == StCount || state == StDrain)
           || (released ? '0 : read_in) == track_word + CountW'(pipe_pending));
@@ -514,7 +545,9 @@ module gw_mult_formal
       i_encode_read : assert (!(state == StEncode && u_dut.scan_valid && u_dut.scan_pos == track)
           || bank_rdata == track_word);
       i_flush_before : assert (state != StFlush || stop_prev || flush_beats <= release_beat
-          || track_word == '0);
+          || track_word == '0 || (u_dut.zero_valid && u_dut.zero_line == track_line));
+      i_zero : assert (!u_dut.zero_valid || (state == StFlush && !stop_prev
+          && flush_beats == zero_beats));
       i_flush_pending : assert (state != StFlush || stop_prev || flush_beats > release_beat
           || track_word == expected);
       i_flush_read : assert (!(state == StFlush && u_dut.scan_valid

@@ -1,10 +1,11 @@
 // Lookup multiplicity counters in eight banks. Equal indices of an event
-// group are merged into one increment, and each lane drops its increment into
-// its own queue at the bank that holds the entry, straight from the offered
-// group. At batch end we drain, run every count through the multiply-reduce
-// in Montgomery mode, and stream the table from the bank outputs line by
-// line, zeroing each line behind its last beat. A clearing pass zeroes the
-// banks after reset and after a batch stop.
+// group are merged as the group is taken into a one-group buffer, and each
+// lane of the buffered group drops its increment into its own queue at the
+// bank that holds the entry. Our event ready depends on that buffer and the
+// queues only. At batch end we drain, run every count through the
+// multiply-reduce in Montgomery mode, and stream the table from the bank
+// outputs line by line, zeroing each line behind its last beat. A clearing
+// pass zeroes the banks after reset and after a batch stop.
 module gw_mult
   import gw_pkg::*;
 (
@@ -66,12 +67,19 @@ module gw_mult
   logic                                    montgomery;
   line_t                                   clear_line;
 
-  // Event input
+  // Event input and the group buffer
   logic                                    take_events;
+  logic                                    event_take;
   logic                                    group_valid;
   logic                                    group_done;
+  logic                                    group_free;
   logic                                    event_fire;
   logic     [ LkpLanes-1:0]                lane_sent;
+  logic                                    pend_valid;
+  logic     [ LkpLanes-1:0]                pend_keep;
+  logic     [ LkpLanes-1:0][     IncW-1:0] pend_count;
+  lkp_idx_t [ LkpLanes-1:0]                pend_idx;
+  logic                                    pend_last;
 
   // Merge
   logic     [ LkpLanes-1:0][ LkpLanes-1:0] merge_same;
@@ -105,8 +113,12 @@ module gw_mult
   logic                                    scan_done;
   logic                                    scan_hold;
   logic                                    scan_issue;
+  lkp_idx_t                                scan_addr;
   logic                                    req_fire;
   logic                                    encode_done;
+  logic                                    line_done;
+  logic                                    zero_valid;
+  line_t                                   zero_line;
 
   // Table beats
   logic                                    beat_fire;
@@ -122,14 +134,33 @@ module gw_mult
   assign stop_rise   = cfg.stop && !stop_q;
 
   // Event input: events wait for the clearing pass after reset, and while
-  // batch stop is high they are taken and dropped. Each lane of the offered
-  // group goes to its queue as soon as that queue has room, and the group is
-  // taken once its last lane has gone.
+  // batch stop is high they are taken and dropped. Each lane of the buffered
+  // group goes to its queue as soon as that queue has room, and the next
+  // group is taken in the cycle the last lane goes.
   assign take_events = state == MultCount && !end_pending;
-  assign group_valid = lkp.valid && take_events && !stop_q && !cfg.stop;
-  assign group_done  = (merge_keep & ~lane_sent & ~lane_go) == '0;
-  assign lkp.ready   = stop_q || (take_events && group_done);
+  assign group_valid = pend_valid && !stop_q && !cfg.stop;
+  assign group_done  = (pend_keep & ~lane_sent & ~lane_go) == '0;
+  assign group_free  = !pend_valid || group_done;
+  assign lkp.ready   = stop_q || (take_events && group_free);
+  assign event_take  = lkp.valid && take_events && group_free && !stop_q && !cfg.stop;
   assign event_fire  = group_valid && group_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.stop) begin
+      pend_valid <= 1'b0;
+    end else if (group_free) begin
+      pend_valid <= event_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (event_take) begin
+      pend_keep  <= merge_keep;
+      pend_count <= merge_count;
+      pend_idx   <= lkp.idx;
+      pend_last  <= lkp.last;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.stop || event_fire) begin
@@ -172,9 +203,9 @@ module gw_mult
   always_comb begin
     push = '0;
     for (int lane = 0; lane < LkpLanes; lane++) begin
-      lane_bank[lane] = entry_bank_of(lkp.idx[lane]);
-      lane_line[lane] = lkp.idx[lane][LkpIdxW-1:LaneW];
-      lane_go[lane]   = group_valid && merge_keep[lane] && !lane_sent[lane]
+      lane_bank[lane] = entry_bank_of(pend_idx[lane]);
+      lane_line[lane] = pend_idx[lane][LkpIdxW-1:LaneW];
+      lane_go[lane]   = group_valid && pend_keep[lane] && !lane_sent[lane]
           && (!queued[lane_bank[lane]][lane] || grant[lane_bank[lane]][lane]);
       push[lane_bank[lane]][lane] = lane_go[lane];
     end
@@ -190,7 +221,7 @@ module gw_mult
         .kill       (cfg.stop),
         .push       (push[bank]),
         .push_line  (lane_line),
-        .push_count (merge_count),
+        .push_count (pend_count),
         .queued     (queued[bank]),
         .grant      (grant[bank]),
         .busy       (bank_busy[bank]),
@@ -203,29 +234,41 @@ module gw_mult
     );
   end
 
-  assign pipe_idle = lane_sent == '0 && bank_busy == '0;
+  assign pipe_idle = !pend_valid && lane_sent == '0 && bank_busy == '0;
 
   // Encoding and flush reads. The bank outputs are the request and the table
-  // beat, so a read is repeated until its data has been taken. Encoding
-  // reads one entry at a time and the flush one line, which the position
-  // counts in entries.
+  // beat, and the position counts entries. Encoding reads one entry a cycle,
+  // and the multiply-reduce takes every request. The flush reads the line on
+  // offer again every cycle, whether or not its beat is taken, so the beat
+  // holds without the table ready reaching the bank pins, and it moves on a
+  // line only after the line's last beat has gone. A line thus takes two
+  // cycles, and the two beats of a Goldilocks line take three.
   assign req_fire = redc.req_valid && redc.req_ready;
   assign beat_fire = table_src.valid && table_src.ready;
+  assign line_done = beat_fire && (!wide || beat_half || cfg.stop);
 
   assign scan_pass = state == MultEncode || state == MultFlush;
   assign scan_step = state == MultEncode ? lkp_idx_t'(1) : lkp_idx_t'(LkpLanes);
-  assign scan_done = state == MultEncode ? req_fire : beat_fire && (!wide || beat_half || cfg.stop);
+  assign scan_done = state == MultEncode ? req_fire : line_done;
   assign scan_hold = scan_valid && !scan_done;
-  assign scan_read = scan_valid && scan_done ? scan_pos + scan_step : scan_pos;
-  assign scan_issue = scan_hold || scan_pass && !cfg.stop && scan_read != ScanEnd;
+  assign scan_read = scan_valid && req_fire ? scan_pos + lkp_idx_t'(1) : scan_pos;
+  assign scan_addr = state == MultEncode ? scan_read : scan_pos;
+
+  always_comb begin
+    if (state == MultEncode) begin
+      scan_issue = scan_hold || !cfg.stop && scan_read != ScanEnd;
+    end else begin
+      scan_issue = state == MultFlush && (scan_valid || !cfg.stop && scan_pos != ScanEnd);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       scan_valid <= 1'b0;
       beat_half  <= 1'b0;
     end else begin
-      scan_valid <= scan_issue;
-      if (scan_done) begin
+      scan_valid <= state == MultFlush && scan_valid ? !line_done : scan_issue;
+      if (line_done) begin
         beat_half <= 1'b0;
       end else if (beat_fire) begin
         beat_half <= 1'b1;
@@ -236,9 +279,24 @@ module gw_mult
   always_ff @(posedge clk) begin
     if (!rst_n || state == MultDrain || encode_done) begin
       scan_pos <= '0;
-    end else if (scan_pass) begin
+    end else if (state == MultEncode) begin
       scan_pos <= scan_read;
+    end else if (line_done) begin
+      scan_pos <= scan_pos + scan_step;
     end
+  end
+
+  // A flushed line is zeroed in the cycle after its last beat
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      zero_valid <= 1'b0;
+    end else begin
+      zero_valid <= state == MultFlush && line_done && !cfg.stop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    zero_line <= scan_pos[LkpIdxW-1:LaneW];
   end
 
   assign redc.req_valid = scan_valid && state == MultEncode;
@@ -286,7 +344,7 @@ module gw_mult
   // in the flush
   always_comb begin
     maint_re    = '0;
-    maint_raddr = scan_read[LkpIdxW-1:LaneW];
+    maint_raddr = scan_addr[LkpIdxW-1:LaneW];
     if (scan_issue) begin
       if (state == MultEncode) begin
         maint_re[entry_bank_of(scan_read)] = 1'b1;
@@ -311,11 +369,9 @@ module gw_mult
         maint_waddr = redc.rsp_tag[LkpIdxW-1:LaneW];
         maint_wdata = redc.rsp_value;
       end
-      MultFlush: begin
-        maint_we    = scan_valid && scan_done && !cfg.stop ? '1 : '0;
-        maint_waddr = scan_pos[LkpIdxW-1:LaneW];
-      end
       default: begin
+        maint_we    = zero_valid ? '1 : '0;
+        maint_waddr = zero_line;
       end
     endcase
   end
@@ -368,7 +424,7 @@ module gw_mult
       if (cfg.start) begin
         table_done <= 1'b0;
       end
-      if (cfg.start && cfg.real_rows == '0 || event_fire && lkp.last) begin
+      if (cfg.start && cfg.real_rows == '0 || event_fire && pend_last) begin
         end_pending <= 1'b1;
       end
       if (lane_go != '0) begin
@@ -425,6 +481,7 @@ module gw_mult
 
   assign clearing = state == MultClear && first_clear;
 
-  assign empty = state == MultCount && !end_pending && !dirty && pipe_idle && !table_src.cmd_valid;
+  assign empty = state == MultCount && !end_pending && !dirty && pipe_idle && !zero_valid
+              && !table_src.cmd_valid;
 
 endmodule

@@ -382,7 +382,7 @@ bind gw_mult gw_mult_chk u_gw_mult_chk (
     .clearing      (clearing),
     .empty         (empty),
     .encoding_pass (state == MultEncode),
-    .lane_pending  (lkp.valid ? merge_keep & ~lane_sent : '0),
+    .lane_pending  (pend_valid ? pend_keep & ~lane_sent : '0),
     .push          (push),
     .queued        (queued),
     .grant         (grant)
