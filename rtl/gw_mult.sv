@@ -256,7 +256,7 @@ module gw_mult
 
   always_comb begin
     if (state == MultEncode) begin
-      scan_issue = scan_hold || !cfg.stop && scan_read != ScanEnd;
+      scan_issue = scan_valid && !req_fire || !cfg.stop && scan_read != ScanEnd;
     end else begin
       scan_issue = state == MultFlush && (scan_valid || !cfg.stop && scan_pos != ScanEnd);
     end
