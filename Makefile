@@ -61,6 +61,13 @@ elab:
 	    stat" || exit 1; \
 	done
 
+# Ready paths between units: at most one boundary and no macro pin each
+.PHONY: ready-paths
+ready-paths:
+	@mkdir -p $(BUILD)/ready_paths
+	@GW_RTL_F=$(RTL_F) GW_MACRO_F=$(MACRO_F) GW_WORK=$(BUILD)/ready_paths \
+	  $(YOSYS) -q -l $(BUILD)/ready_paths/yosys.log -c dv/scripts/ready_paths.tcl
+
 test:
 	@JOBS=$(JOBS) bash dv/scripts/run_tests.sh $(TESTS)
 

@@ -106,6 +106,65 @@ Units talk through SystemVerilog interfaces with modports (``rtl/if``), and
 every stream between units is a valid/ready handshake with no combinational
 path from ready back to valid. The top level, ``gw_top``, has flat ports.
 
+Ready paths
+-----------
+
+A ready may pass combinationally through one unit boundary, and it never
+reaches a macro's address or enable pins from another unit. The units are
+placed apart, so a ready that ran on through a second unit would leave
+little of the period for either, and a macro needs its pins early in the
+cycle. Where a ready would cross a second boundary, the unit in between
+takes its own ready from a flop of a buffer it already has, or of one
+entry we added where it had none.
+
+On the trace path the cuts fall as follows.
+
+=========================  ====================================================
+ready                      where it comes from
+=========================  ====================================================
+trace ready into gw_fenc   gw_wdma. It stops at gw_fenc's group buffer.
+cells ready into gw_tile   gw_fenc's group buffer has two entries, and the
+                           ready is high while the second is free. The head
+                           entry drives the encoding lanes, so a beat leaves
+                           gw_fenc through the lanes and not from a flop.
+cells ready into           gw_tile's hold register. A group that gw_fenc does
+gw_decomp                  not take waits there, and in row-major layout rows
+                           enter only while it is empty.
+lookup ready into          gw_mult's group buffer. The offered group is
+gw_decomp                  merged as it is taken, and the ready depends on the
+                           buffered group and the bank queues only.
+table ready into gw_mult   gw_wdma. It moves gw_mult's flush position but does
+                           not reach the bank pins.
+=========================  ====================================================
+
+Two places have no buffer to take a ready from, and we read again instead
+of adding one.
+
+* In column-major layout a group leaves gw_tile straight from the tile
+  bank outputs, which hold their data for one cycle only. The bank reads
+  follow the drain sequencer's flops. A group read while the hold register
+  is full, and while the held group is not taken, is dropped, and the
+  sequencer steps back to the start of that group and reads it again. No
+  read is started while the hold register is full and a group is on the
+  bank outputs, so at most one group is ever dropped and the step back is
+  one group deep. For example, if gw_fenc stalls for several cycles in
+  BabyBear, the first group waits in the hold register, the next one is
+  dropped, and reads resume one cycle after the held group is taken.
+* The table flush reads the line on offer again every cycle, taken or not,
+  so the beat holds until it is taken and the table ready stays away from
+  the bank pins. The flush moves on a line only after the line's last beat
+  has gone, and zeroes that line in the next cycle. A BabyBear or
+  KoalaBear line takes two cycles and a Goldilocks line, two beats, takes
+  three.
+
+``make ready-paths`` checks the rule on the elaborated design with Yosys. For
+every ready between units, and every ready port, it takes the
+combinational input and output cones at single-bit level and names the
+units whose logic, flops or macros they touch. The batch configuration and
+``rst_n`` are cut first, because every unit reads them and they hold still
+for a batch. A ready passes when its source units and the units it reaches
+add up to two at most and it reaches no macro.
+
 Clock and reset
 ---------------
 

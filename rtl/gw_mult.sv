@@ -113,7 +113,7 @@ module gw_mult
   logic                                    scan_done;
   logic                                    scan_hold;
   logic                                    scan_issue;
-  lkp_idx_t                                scan_addr;
+  line_t                                   scan_line;
   logic                                    req_fire;
   logic                                    encode_done;
   logic                                    line_done;
@@ -252,7 +252,7 @@ module gw_mult
   assign scan_done = state == MultEncode ? req_fire : line_done;
   assign scan_hold = scan_valid && !scan_done;
   assign scan_read = scan_valid && req_fire ? scan_pos + lkp_idx_t'(1) : scan_pos;
-  assign scan_addr = state == MultEncode ? scan_read : scan_pos;
+  assign scan_line = state == MultEncode ? scan_read[LkpIdxW-1:LaneW] : scan_pos[LkpIdxW-1:LaneW];
 
   always_comb begin
     if (state == MultEncode) begin
@@ -344,7 +344,7 @@ module gw_mult
   // in the flush
   always_comb begin
     maint_re    = '0;
-    maint_raddr = scan_addr[LkpIdxW-1:LaneW];
+    maint_raddr = scan_line;
     if (scan_issue) begin
       if (state == MultEncode) begin
         maint_re[entry_bank_of(scan_read)] = 1'b1;

@@ -254,11 +254,19 @@ None of the issues below loses or corrupts data or hangs the block.
   gw_decomp allows 28 in BabyBear. The core testbench's decomposer model is
   looser than that, so only the top-level latency and occupancy tests would
   see a regression there.
-- gw_mult does not buffer whole groups ahead of its queues, so gw_decomp
-  waits while a lane finds room, and `lkp.ready` depends on the offered
-  group. Row-major occupancy is 99.54% where group buffering gave 99.99%.
-- The ready path from gw_wdma through gw_fenc and gw_tile to gw_decomp and
-  the tile macro address pins is combinational.
+- Ready paths between units (`make ready-paths`, outside CI). Every ready
+  of gw_decomp, gw_mult, gw_tile and gw_fenc and every ready into them
+  passes, and 11 of 31 readies and ready ports fail the rule that a ready
+  crosses at most one unit boundary and reaches no macro pin. The paths
+  run through gw_pad, gw_sched and gw_round (`blk.ready`, `msg.ready`,
+  `sched.ready`, `sched.chain_ready`, `row.ready` through gw_round), through
+  gw_desc and gw_rdma (`desc_req.ready`, `desc_data.ready`,
+  `m_axi_arready`), through gw_round and gw_desc (`result_src.cmd_ready`),
+  and into gw_wdma's B queue macro (`m_axi_awready`).
+- The table flush takes two cycles for a BabyBear or KoalaBear line and
+  three for the two beats of a Goldilocks line, because it reads the line
+  on offer again rather than hold it in a register. That adds about 100
+  cycles to every latency figure.
 - m_axi_wdata comes from gw_wdma's source select, which follows the W order
   queue's register-file read data, not from a flop. It is the worst setup
   path at the ports after the clock tree.
