@@ -148,8 +148,9 @@ of adding one.
   read is started while the hold register is full and a group is on the
   bank outputs, so at most one group is ever dropped and the step back is
   one group deep. For example, if gw_fenc stalls for several cycles in
-  BabyBear, the first group waits in the hold register, the next one is
-  dropped, and reads resume one cycle after the held group is taken.
+  BabyBear, the first group waits in the hold register and the next one is
+  read again every other cycle. Once the held group is taken, the groups
+  follow one a cycle with no gap.
 * The table flush reads the line on offer again every cycle, taken or not,
   so the beat holds until it is taken and the table ready stays away from
   the bank pins. The flush moves on a line only after the line's last beat

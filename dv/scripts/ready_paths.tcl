@@ -118,12 +118,13 @@ foreach ready $readies {
   set to {}
   set crossings 0
   set macro_hits {}
+  set far_ends {}
   if {[lsearch -exact $out_ports $ready] >= 0} {
     set to fabric
     set crossings [llength $from]
   }
   if {[llength $to] > 0} {
-    yosys select -set readers none
+    yosys select -set readers @readers @readers %d
   }
   foreach unit [touched readers] {
     yosys select -set start @readers @unit_$unit %i
@@ -134,6 +135,19 @@ foreach ready $readies {
     set to [lsort -unique [concat $to $reached]]
     set crossings [expr {max($crossings, [llength $from] + [llength $reached] - 1)}]
     set macro_hits [concat $macro_hits [sel @forward_seq @macros %i]]
+
+    # Registers reached beyond the reading unit, for the report
+    foreach other $reached {
+      if {$other ne $unit} {
+        set far_ends [concat $far_ends [lrange [sel @forward_seq @unit_$other %i %co1 w:* %i] 0 2]]
+      }
+    }
+  }
+  set near_ends {}
+  foreach unit $from {
+    if {$unit ne "fabric" && [lsearch -exact $drivers $unit] < 0} {
+      set near_ends [concat $near_ends [lrange [sel @backward_seq @unit_$unit %i %co1 w:* %i] 0 2]]
+    }
   }
 
   # A unit on both sides counts twice: the path leaves it and comes back
@@ -154,8 +168,16 @@ foreach ready $readies {
     incr failures
   }
   puts [format "%-22s %-24s %-24s %s" $ready [join $from ,] [join $to ,] $verdict]
-  if {[llength $macro_hits] > 0} {
-    puts "    macros: [lindex $macro_hits 0] ..."
+  if {[string match FAIL* $verdict]} {
+    if {[llength $near_ends] > 0} {
+      puts "    from registers [join $near_ends {, }]"
+    }
+    if {[llength $far_ends] > 0} {
+      puts "    to registers [join $far_ends {, }]"
+    }
+    if {[llength $macro_hits] > 0} {
+      puts "    to macros [join [lrange $macro_hits 0 2] {, }]"
+    }
   }
 }
 

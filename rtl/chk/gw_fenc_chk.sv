@@ -21,7 +21,9 @@ module gw_fenc_chk
     input logic            rsp_valid,
     input logic     [31:0] rsp_value,
     input lkp_idx_t        rsp_tag,
-    input logic            empty
+    input logic            empty,
+    input logic            head_valid,
+    input logic            spare_valid
 );
 
   logic                       strb_shape_ok;
@@ -95,6 +97,14 @@ module gw_fenc_chk
   a_stop_no_beat :
   assert property (@(posedge clk) !rst_n || !stop || !stop_seen || !beat_valid);
 
+  // Group buffer: the spare entry fills only behind a held head, and our
+  // ready is the spare entry alone
+  a_spare_behind_head :
+  assert property (@(posedge clk) !rst_n || !spare_valid || head_valid);
+
+  a_ready_own :
+  assert property (@(posedge clk) !rst_n || stop || cell_ready == !spare_valid);
+
   a_empty :
   assert property (@(posedge clk) !rst_n || !empty || (!beat_valid && req_taken == '0));
 
@@ -131,5 +141,7 @@ bind gw_fenc gw_fenc_chk u_chk (
     .rsp_valid (redc.rsp_valid),
     .rsp_value (redc.rsp_value),
     .rsp_tag   (redc.rsp_tag),
-    .empty     (empty)
+    .empty     (empty),
+    .head_valid (head_valid),
+    .spare_valid(spare_valid)
 );

@@ -33,6 +33,8 @@ module gw_mult_chk
     // Internals
     input logic                                    encoding_pass,
     input logic      [ LkpLanes-1:0]               lane_pending,
+    input logic                                    group_buffered,
+    input logic      [ LkpLanes-1:0]               lane_sent,
     input logic      [MultBanks-1:0][LkpLanes-1:0] push,
     input logic      [MultBanks-1:0][LkpLanes-1:0] queued,
     input logic      [MultBanks-1:0][LkpLanes-1:0] grant
@@ -295,6 +297,10 @@ module gw_mult_chk
       lkp_lane_valid, lkp_idx
   )));
 
+  // Lanes go only from a buffered group
+  a_sent_buffered :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_sent == '0 || group_buffered);
+
   // Queues
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) (push & queued & ~grant) == '0);
@@ -383,6 +389,8 @@ bind gw_mult gw_mult_chk u_gw_mult_chk (
     .empty         (empty),
     .encoding_pass (state == MultEncode),
     .lane_pending  (pend_valid ? pend_keep & ~lane_sent : '0),
+    .group_buffered(pend_valid),
+    .lane_sent     (lane_sent),
     .push          (push),
     .queued        (queued),
     .grant         (grant)

@@ -35,6 +35,7 @@ module gw_tile_chk
     input logic [3:0] rows_ahead,
     input logic       held_row_end,
     input logic       drop,
+    input logic       stage_full,
 
     // Column-major internals
     input logic [          1:0] full,
@@ -209,6 +210,10 @@ module gw_tile_chk
   assert property (@(posedge clk) disable iff (!rst_n || stop)
     !col_layout && out_valid |-> rows_ahead != '0 || held_row_end);
 
+  // No bank read starts while a group could still be dropped
+  a_read_stage :
+  assert property (@(posedge clk) disable iff (!rst_n) read_on |-> !stage_full);
+
   // Only a column group read behind a held group is ever dropped
   a_drop_col :
   assert property (@(posedge clk) disable iff (!rst_n || stop) drop |-> col_layout);
@@ -280,6 +285,7 @@ bind gw_tile gw_tile_chk u_gw_tile_chk (
     .rows_ahead     (rows_ahead),
     .held_row_end   (hold_valid && hold_row_end),
     .drop           (drop),
+    .stage_full     (u_col.stage_full),
     .full           (u_col.full),
     .fill_take      (u_col.fill_take),
     .fill_write     (u_col.fill_write),

@@ -151,14 +151,14 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| latency, 55-byte message, 128-row batch, row-major BabyBear canonical | write beats + 300 = 6,677 cycles | 6,493 | `make test` (`top_latency`) |
-| the same, BabyBear Montgomery | 6,677 | 6,495 | `make test` (`top_latency_mont`) |
-| the same, KoalaBear Montgomery | 6,677 | 6,496 | `make test` (`top_latency_koalabear`) |
-| the same, column-major BabyBear | 6,677 | 6,560 | `make test` (`top_latency_col`) |
-| the same, Goldilocks | 13,052 | 12,853 | `make test` (`top_latency_goldilocks`) |
-| the same, column-major BabyBear Montgomery | 6,677 | 6,562 | `make test` (`top_latency_col_mont`) |
-| the same, column-major Goldilocks | 13,052 | 12,857 | `make test` (`top_latency_col_goldilocks`) |
-| W occupancy, 64 KiB message, row-major | at least 90% | 99.54% | `make test` (`top_occupancy_row`) |
+| latency, 55-byte message, 128-row batch, row-major BabyBear canonical | write beats + 300 = 6,677 cycles | 6,584 | `make test` (`top_latency`) |
+| the same, BabyBear Montgomery | 6,677 | 6,583 | `make test` (`top_latency_mont`) |
+| the same, KoalaBear Montgomery | 6,677 | 6,584 | `make test` (`top_latency_koalabear`) |
+| the same, column-major BabyBear | 6,677 | 6,662 | `make test` (`top_latency_col`) |
+| the same, Goldilocks | 13,052 | 12,955 | `make test` (`top_latency_goldilocks`) |
+| the same, column-major BabyBear Montgomery | 6,677 | 6,664 | `make test` (`top_latency_col_mont`) |
+| the same, column-major Goldilocks | 13,052 | 12,958 | `make test` (`top_latency_col_goldilocks`) |
+| W occupancy, 64 KiB message, row-major | at least 90% | 99.91% | `make test` (`top_occupancy_row`) |
 | W occupancy, 64 KiB message, column-major BabyBear | at least 80% | 96.96% | `make test` (`top_occupancy_col`) |
 | write bursts outstanding, row-major, B 100 to 120 cycles | 32 | 32, BabyBear and Goldilocks | `make test` (`top_write_outstanding`, `top_write_outstanding_goldilocks`) |
 | standard cells per instance, flat synthesis | under 50,000 | 44,628 | `make synth` |
@@ -288,7 +288,7 @@ None of the issues below loses or corrupts data or hangs the block.
 - Lookup content that sends many groups' lookups to one counter bank slows
   the row stream (gw_mult stalls gw_decomp), though no count is lost.
   Message bytes can steer only rows 0 to 16 of a block. The worst content
-  built so far gives 97.69% row-major W occupancy against 99.29% for random
+  built so far gives 98.66% row-major W occupancy against 99.66% for random
   content in the same form (`make test`, `top_rate_skew`). The occupancy
   targets assume random message bytes. The specification does not give the
   mapping of table entries to counter banks, which this test takes from the
