@@ -71,6 +71,9 @@ make lint elab test coverage mutants formal
   checkers. Every waiver is in `rtl/lint/` with its reason.
 - `make elab` has Yosys read the whole design and fails on any latch,
   combinational loop, undriven or multiply driven net.
+- `make ready-paths` has Yosys check that every ready between units passes
+  combinationally through at most one unit boundary and reaches no macro
+  pin. It stays outside CI while the paths listed under Known issues fail.
 - `make test` runs the 117 unit and top-level tests, the top-level ones
   under the C++ Verilator harness (reference model, constraint checker,
   OpenSSL digests, AXI memory models with random delays and error
@@ -254,15 +257,16 @@ None of the issues below loses or corrupts data or hangs the block.
   gw_decomp allows 28 in BabyBear. The core testbench's decomposer model is
   looser than that, so only the top-level latency and occupancy tests would
   see a regression there.
-- Ready paths between units (`make ready-paths`, outside CI). Every ready
-  of gw_decomp, gw_mult, gw_tile and gw_fenc and every ready into them
-  passes, and 11 of 31 readies and ready ports fail the rule that a ready
-  crosses at most one unit boundary and reaches no macro pin. The paths
-  run through gw_pad, gw_sched and gw_round (`blk.ready`, `msg.ready`,
-  `sched.ready`, `sched.chain_ready`, `row.ready` through gw_round), through
-  gw_desc and gw_rdma (`desc_req.ready`, `desc_data.ready`,
-  `m_axi_arready`), through gw_round and gw_desc (`result_src.cmd_ready`),
-  and into gw_wdma's B queue macro (`m_axi_awready`).
+- Ready paths between units (`make ready-paths`, outside CI). 9 of the 31
+  readies and ready ports fail the rule that a ready crosses at most one
+  unit boundary and reaches no macro pin. `row.ready` comes from gw_decomp's
+  own flops, but gw_round passes it on into gw_sched and to ten of its own
+  macros. `sched.ready`, `sched.chain_ready`, `blk.ready` and `msg.ready`
+  chain through gw_round, gw_sched, gw_pad and gw_rdma to gw_rdma's read
+  buffer, gw_sched's window and gw_desc. `desc_req.ready`,
+  `desc_data.ready` and `m_axi_arready` pass between gw_desc and gw_rdma in
+  both directions, and `desc_data.ready` reaches the read buffer.
+  `m_axi_awready` reaches gw_wdma's W and B queue macros.
 - The table flush takes two cycles for a BabyBear or KoalaBear line and
   three for the two beats of a Goldilocks line, because it reads the line
   on offer again rather than hold it in a register. That adds about 100
