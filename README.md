@@ -164,7 +164,7 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | W occupancy, 64 KiB message, row-major | at least 90% | 99.91% | `make test` (`top_occupancy_row`) |
 | W occupancy, 64 KiB message, column-major BabyBear | at least 80% | 96.96% | `make test` (`top_occupancy_col`) |
 | write bursts outstanding, row-major, B 100 to 120 cycles | 32 | 32, BabyBear and Goldilocks | `make test` (`top_write_outstanding`, `top_write_outstanding_goldilocks`) |
-| standard cells per instance, flat synthesis | under 50,000 | 44,628 | `make synth` |
+| standard cells per instance, flat synthesis | under 50,000 | 45,020 | `make synth` |
 | SRAM macros | at most 64 KiB | 49,128 bytes in 54 macros | `make synth` |
 | worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | +480.4 ps | `make sta` |
 | RTL line and branch coverage | at least 90% | 100.0% lines, 99.2% branches, 64 of 64 cover points | `make coverage` |
@@ -187,18 +187,18 @@ the breakdown below. It is a guide only, and the same RTL moves by 100 to
 
 | unit | cells | flops | target |
 |---|---|---|---|
-| gw_regs | 2,122 | 407 | 2,000 |
+| gw_regs | 2,078 | 407 | 2,000 |
 | gw_desc | 6,130 | 751 | 4,000 |
-| gw_rdma | 3,072 | 356 | 3,000 |
+| gw_rdma | 2,978 | 356 | 3,000 |
 | gw_pad | 852 | 159 | 1,300 |
 | gw_sched | 1,294 | 199 | 1,800 |
-| gw_round | 4,278 | 317 | 4,000 |
+| gw_round | 4,159 | 317 | 4,000 |
 | gw_decomp | 4,533 | 563 | 4,300 |
-| gw_mult | 8,371 | 887 | 8,500 |
-| gw_fenc | 8,461 | 514 | 9,900 |
-| gw_tile | 4,840 | 340 | 4,500 |
-| gw_wdma | 3,554 | 673 | 4,000 |
-| total | 47,509 | 5,166 | 47,300 |
+| gw_mult | 8,766 | 1,002 | 8,500 |
+| gw_fenc | 8,889 | 571 | 9,900 |
+| gw_tile | 5,644 | 493 | 4,500 |
+| gw_wdma | 3,467 | 673 | 4,000 |
+| total | 48,792 | 5,491 | 47,300 |
 
 Unit layouts on the final design, each unit as its own top from the same
 configuration and SDC (`make pnr PNR_TOPS=<unit>`). Slack is the worst at
@@ -247,8 +247,9 @@ None of the issues below loses or corrupts data or hangs the block.
   from gw_top, and do not time the wires between units. The thinnest setup
   slack at WC is 18.2 ps in gw_desc and 86.5 ps in gw_mult.
 - Unit targets: the flat total is under the limit, but gw_desc stays at
-  about 6,100 cells against its guide of 4,000, and gw_regs, gw_rdma,
-  gw_round, gw_decomp and gw_tile are a few percent over theirs (breakdown
+  about 6,100 cells against its guide of 4,000, gw_tile is about 25% over
+  its guide with the hold register that cuts the ready path, and gw_regs,
+  gw_round, gw_decomp and gw_mult are a few percent over theirs (breakdown
   above).
 - The hash core keeps its eight state words in eight 32 x 46 register-file
   macros and its H_out and result in two one-entry 64 x 256 macros. That
@@ -277,8 +278,8 @@ None of the issues below loses or corrupts data or hangs the block.
 - Message read bursts are at most 7 beats (descriptor bursts 8), and a
   continuation's block read starts only once its chaining state has arrived.
   Over 128 blocks in row-major BabyBear, one-block continuation entries take
-  36.4 cycles each beyond their write beats, against 26.3 for one-block
-  messages, with W occupancy 99.26% against 99.52% for one message
+  24.8 cycles each beyond their write beats, against 15.8 for one-block
+  messages, with W occupancy 99.65% against 99.91% for one message
   (`make test`, `top_rate_read`).
 - Row-major trace commands cover one row each, so a 49-beat row mostly
   leaves as bursts of 16, 16, 16 and 1 beats, and a Goldilocks row as six
