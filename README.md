@@ -166,7 +166,7 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | write bursts outstanding, row-major, B 100 to 120 cycles | 32 | 32, BabyBear and Goldilocks | `make test` (`top_write_outstanding`, `top_write_outstanding_goldilocks`) |
 | standard cells per instance, flat synthesis | under 50,000 | 45,020 | `make synth` |
 | SRAM macros | at most 64 KiB | 49,128 bytes in 54 macros | `make synth` |
-| worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | +480.4 ps | `make sta` |
+| worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | missed: -92.3 ps at `m_axi_wdata` (Known issues), +524.2 ps register to register | `make sta` |
 | RTL line and branch coverage | at least 90% | 100.0% lines, 99.2% branches, 64 of 64 cover points | `make coverage` |
 | formal proofs | pass | 2 of 2, by k-induction (gw_mult all eight banks, gw_wdma) | `make formal` |
 | mutants killed | every one, at most two waived | 29 of 30 killed, 1 waived as equivalent (m09) | `make mutants` |
@@ -274,7 +274,11 @@ None of the issues below loses or corrupts data or hangs the block.
   cycles to every latency figure.
 - m_axi_wdata comes from gw_wdma's source select, which follows the W order
   queue's register-file read data, not from a flop. It is the worst setup
-  path at the ports after the clock tree.
+  path at the ports after the clock tree. Since gw_fenc's encoding lanes
+  moved behind its group buffer, that path also runs through the lanes and
+  misses setup before placement by 92.3 ps. The same path into gw_wdma's
+  skid register has 524.2 ps of slack, so a W output register in gw_wdma
+  removes the miss.
 - Message read bursts are at most 7 beats (descriptor bursts 8), and a
   continuation's block read starts only once its chaining state has arrived.
   Over 128 blocks in row-major BabyBear, one-block continuation entries take
