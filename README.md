@@ -71,6 +71,9 @@ make lint elab test coverage mutants formal
   checkers. Every waiver is in `rtl/lint/` with its reason.
 - `make elab` has Yosys read the whole design and fails on any latch,
   combinational loop, undriven or multiply driven net.
+- `make ready-paths` has Yosys check that every ready between units passes
+  combinationally through at most one unit boundary and reaches no macro
+  pin. It stays outside CI while the paths listed under Known issues fail.
 - `make test` runs the 117 unit and top-level tests, the top-level ones
   under the C++ Verilator harness (reference model, constraint checker,
   OpenSSL digests, AXI memory models with random delays and error
@@ -151,14 +154,14 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| latency, 55-byte message, 128-row batch, row-major BabyBear canonical | write beats + 300 = 6,677 cycles | 6,493 | `make test` (`top_latency`) |
-| the same, BabyBear Montgomery | 6,677 | 6,495 | `make test` (`top_latency_mont`) |
-| the same, KoalaBear Montgomery | 6,677 | 6,496 | `make test` (`top_latency_koalabear`) |
-| the same, column-major BabyBear | 6,677 | 6,560 | `make test` (`top_latency_col`) |
-| the same, Goldilocks | 13,052 | 12,853 | `make test` (`top_latency_goldilocks`) |
-| the same, column-major BabyBear Montgomery | 6,677 | 6,562 | `make test` (`top_latency_col_mont`) |
-| the same, column-major Goldilocks | 13,052 | 12,857 | `make test` (`top_latency_col_goldilocks`) |
-| W occupancy, 64 KiB message, row-major | at least 90% | 99.54% | `make test` (`top_occupancy_row`) |
+| latency, 55-byte message, 128-row batch, row-major BabyBear canonical | write beats + 300 = 6,677 cycles | 6,584 | `make test` (`top_latency`) |
+| the same, BabyBear Montgomery | 6,677 | 6,583 | `make test` (`top_latency_mont`) |
+| the same, KoalaBear Montgomery | 6,677 | 6,584 | `make test` (`top_latency_koalabear`) |
+| the same, column-major BabyBear | 6,677 | 6,662 | `make test` (`top_latency_col`) |
+| the same, Goldilocks | 13,052 | 12,955 | `make test` (`top_latency_goldilocks`) |
+| the same, column-major BabyBear Montgomery | 6,677 | 6,664 | `make test` (`top_latency_col_mont`) |
+| the same, column-major Goldilocks | 13,052 | 12,958 | `make test` (`top_latency_col_goldilocks`) |
+| W occupancy, 64 KiB message, row-major | at least 90% | 99.91% | `make test` (`top_occupancy_row`) |
 | W occupancy, 64 KiB message, column-major BabyBear | at least 80% | 96.96% | `make test` (`top_occupancy_col`) |
 | write bursts outstanding, row-major, B 100 to 120 cycles | 32 | 32, BabyBear and Goldilocks | `make test` (`top_write_outstanding`, `top_write_outstanding_goldilocks`) |
 | standard cells per instance, flat synthesis | under 50,000 | 47,937 | `make synth` |
@@ -254,19 +257,32 @@ None of the issues below loses or corrupts data or hangs the block.
   gw_decomp allows 28 in BabyBear. The core testbench's decomposer model is
   looser than that, so only the top-level latency and occupancy tests would
   see a regression there.
-- gw_mult does not buffer whole groups ahead of its queues, so gw_decomp
-  waits while a lane finds room, and `lkp.ready` depends on the offered
-  group. Row-major occupancy is 99.54% where group buffering gave 99.99%.
-- The ready path from gw_wdma through gw_fenc and gw_tile to gw_decomp and
-  the tile macro address pins is combinational.
+- Ready paths between units (`make ready-paths`, outside CI). 9 of the 31
+  readies and ready ports fail the rule that a ready crosses at most one
+  unit boundary and reaches no macro pin. `row.ready` comes from gw_decomp's
+  own flops, but gw_round passes it on into gw_sched and to ten of its own
+  macros. `sched.ready`, `sched.chain_ready`, `blk.ready` and `msg.ready`
+  chain through gw_round, gw_sched, gw_pad and gw_rdma to gw_rdma's read
+  buffer, gw_sched's window and gw_desc. `desc_req.ready`,
+  `desc_data.ready` and `m_axi_arready` pass between gw_desc and gw_rdma in
+  both directions, and `desc_data.ready` reaches the read buffer.
+  `m_axi_awready` reaches gw_wdma's W and B queue macros.
+- The table flush takes two cycles for a BabyBear or KoalaBear line and
+  three for the two beats of a Goldilocks line, because it reads the line
+  on offer again rather than hold it in a register. That adds about 100
+  cycles to every latency figure.
 - m_axi_wdata comes from gw_wdma's source select, which follows the W order
   queue's register-file read data, not from a flop. It is the worst setup
-  path at the ports after the clock tree.
+  path at the ports after the clock tree. Since gw_fenc's encoding lanes
+  moved behind its group buffer, that path also runs through the lanes and
+  misses setup before placement by 92.3 ps. The same path into gw_wdma's
+  skid register has 524.2 ps of slack, so a W output register in gw_wdma
+  removes the miss.
 - Message read bursts are at most 7 beats (descriptor bursts 8), and a
   continuation's block read starts only once its chaining state has arrived.
   Over 128 blocks in row-major BabyBear, one-block continuation entries take
-  36.4 cycles each beyond their write beats, against 26.3 for one-block
-  messages, with W occupancy 99.26% against 99.52% for one message
+  24.8 cycles each beyond their write beats, against 15.8 for one-block
+  messages, with W occupancy 99.65% against 99.91% for one message
   (`make test`, `top_rate_read`).
 - Row-major trace commands cover one row each, so a 49-beat row mostly
   leaves as bursts of 16, 16, 16 and 1 beats, and a Goldilocks row as six
@@ -280,7 +296,7 @@ None of the issues below loses or corrupts data or hangs the block.
 - Lookup content that sends many groups' lookups to one counter bank slows
   the row stream (gw_mult stalls gw_decomp), though no count is lost.
   Message bytes can steer only rows 0 to 16 of a block. The worst content
-  built so far gives 97.69% row-major W occupancy against 99.29% for random
+  built so far gives 98.66% row-major W occupancy against 99.66% for random
   content in the same form (`make test`, `top_rate_skew`). The occupancy
   targets assume random message bytes. The specification does not give the
   mapping of table entries to counter banks, which this test takes from the
