@@ -242,15 +242,26 @@ module gw_rdma
     end
   end
 
-  // Outputs are held low while in reset, since the reset is synchronous.
-  assign m_axi_arvalid = ar_pending && rst_n;
+  // R is always taken, from the second cycle after reset on
+  logic rready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rready <= 1'b0;
+    end else begin
+      rready <= 1'b1;
+    end
+  end
+
+  // Port outputs, every one a flop or a constant
+  assign m_axi_arvalid = ar_pending;
   assign m_axi_araddr  = {ar_beat_addr, 5'b0};
   assign m_axi_arlen   = {5'b0, ar_len};
   assign m_axi_arsize  = 3'b101;
   assign m_axi_arburst = 2'b01;
   assign m_axi_arcache = 4'b0011;
   assign m_axi_arprot  = 3'b000;
-  assign m_axi_rready  = rst_n;
+  assign m_axi_rready  = rready;
 
   // Destination of each burst in flight, oldest first
   logic                 burst_dest[MaxReadOutstanding];

@@ -51,7 +51,12 @@ module tb_axi_rd_slave
     end
   endtask
 
+  // The master's outputs are flops, so they are checked from the second edge
+  // in reset on
+  bit reset_seen = 1'b0;
+
   always @(posedge clk) begin
+    reset_seen <= !rst_n;
     if (!rst_n) begin
       bursts.delete();
       cycle <= 0;
@@ -60,8 +65,8 @@ module tb_axi_rd_slave
       arready <= 1'b0;
       rvalid  <= 1'b0;
       ar_wait <= 1'b0;
-      if (arvalid || rready) begin
-        fail("VALID or READY high in reset");
+      if (reset_seen && (arvalid || rready)) begin
+        fail("VALID or READY high after the first edge in reset");
       end
     end else begin
       cycle <= cycle + 1;

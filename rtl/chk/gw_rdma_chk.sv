@@ -12,6 +12,8 @@ module gw_rdma_chk
     input logic  [7:0] arlen,
     input logic  [2:0] arsize,
     input logic  [1:0] arburst,
+    input logic  [3:0] arcache,
+    input logic  [2:0] arprot,
     input logic        rvalid,
     input logic        rready,
     input logic        rlast,
@@ -90,16 +92,30 @@ module gw_rdma_chk
     end
   end
 
-  // Reset
-  a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !arvalid && !rready);
+  // Reset. The outputs are flops, low in every cycle after an edge in reset.
+  logic was_reset;
 
-  // AR channel
+  always_ff @(posedge clk) begin
+    was_reset <= !rst_n;
+  end
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |=> !arvalid && !rready);
+
+  // AR channel. A presented AR holds, batch stop included.
   a_ar_hold :
   assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
       araddr
   ) && $stable(
       arlen
+  ) && $stable(
+      arsize
+  ) && $stable(
+      arburst
+  ) && $stable(
+      arcache
+  ) && $stable(
+      arprot
   ));
   a_ar_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -133,7 +149,7 @@ module gw_rdma_chk
   a_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(buf_read && buf_write));
   a_r_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) rready);
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) rready);
 
   // Read port: data is used only in the cycle after its own read, and only
   // for the beat at the head of its queue
@@ -241,6 +257,8 @@ bind gw_rdma gw_rdma_chk u_gw_rdma_chk (
     .arlen         (m_axi_arlen),
     .arsize        (m_axi_arsize),
     .arburst       (m_axi_arburst),
+    .arcache       (m_axi_arcache),
+    .arprot        (m_axi_arprot),
     .rvalid        (m_axi_rvalid),
     .rready        (m_axi_rready),
     .rlast         (m_axi_rlast),
