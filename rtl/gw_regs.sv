@@ -1,11 +1,12 @@
 // AXI4-Lite register file: ring registers, doorbell, interrupts, error log, counters
 //
-// The slave takes one access at a time, and a new one only in the cycle after
-// the previous response was taken. A write needs its address and data together.
-// It is decoded as it is taken and performed in the next cycle from registered
-// copies, so the host pins reach gw_desc only through flops. DRING_HEAD and
-// CRING_TAIL live in gw_desc, which moves them while a batch runs, and host
-// writes reach it as one-cycle requests.
+// The slave takes one access at a time. Its readies are flops, so it picks the
+// next access a cycle ahead, while idle or in the cycle the previous response
+// is taken, and a write is picked only once its address and data are both
+// valid. A write is decoded as it is taken and performed in the next cycle
+// from registered copies, so the host pins reach gw_desc only through flops.
+// DRING_HEAD and CRING_TAIL live in gw_desc, which moves them while a batch
+// runs, and host writes reach it as one-cycle requests.
 module gw_regs
   import gw_pkg::*;
 #(
@@ -93,26 +94,35 @@ module gw_regs
   logic       [       31:0] cnt_beats;
 
   // Access acceptance
-  logic                     free;
+  logic                     write_ready;
+  logic                     read_ready;
+  logic                     response_taken;
+  logic                     pick_open;
+  logic                     pick_write;
+  logic                     pick_read;
   logic                     write_accept;
   logic                     read_accept;
   word_addr_t               write_word;
   logic       [       31:0] strobe_mask;
-  logic                     bvalid_next;
-  logic                     rvalid_next;
 
-  // Readies depend on the request valids only. A read waits only while a
-  // whole write is offered, so the write goes first in a tie, and a host that
-  // holds write data back until a read returns cannot lock the port.
-  assign write_accept = rst_n && free && s_axil_awvalid && s_axil_wvalid;
-  assign read_accept = rst_n && free && s_axil_arvalid && !(s_axil_awvalid && s_axil_wvalid);
+  // A read is picked only while no whole write is offered, so the write goes
+  // first in a tie, and a host that holds write data back until a read
+  // returns cannot lock the port. Request valids hold until their handshake,
+  // so the access picked is still on offer when its ready rises.
+  assign response_taken = (bvalid && s_axil_bready) || (rvalid && s_axil_rready);
+  assign pick_open = (!write_ready && !read_ready && !bvalid && !rvalid) || response_taken;
+  assign pick_write = pick_open && s_axil_awvalid && s_axil_wvalid;
+  assign pick_read = pick_open && s_axil_arvalid && !(s_axil_awvalid && s_axil_wvalid);
 
-  assign s_axil_awready = write_accept;
-  assign s_axil_wready = write_accept;
-  assign s_axil_arready = read_accept;
-  assign s_axil_bvalid = rst_n && bvalid;
+  assign write_accept = write_ready && s_axil_awvalid && s_axil_wvalid;
+  assign read_accept = read_ready && s_axil_arvalid;
+
+  assign s_axil_awready = write_ready;
+  assign s_axil_wready = write_ready;
+  assign s_axil_arready = read_ready;
+  assign s_axil_bvalid = bvalid;
   assign s_axil_bresp = RespOkay;
-  assign s_axil_rvalid = rst_n && rvalid;
+  assign s_axil_rvalid = rvalid;
   assign s_axil_rdata = rdata;
   assign s_axil_rresp = RespOkay;
 
@@ -301,7 +311,13 @@ module gw_regs
     end
   end
 
-  assign irq = |(irq_status & irq_enable);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq <= 1'b0;
+    end else begin
+      irq <= |(irq_status & irq_enable);
+    end
+  end
 
   // Error log: the first error since the last clear, and a new one beats the clear
   always_ff @(posedge clk) begin
@@ -378,19 +394,18 @@ module gw_regs
     endcase
   end
 
-  // Responses
-  assign bvalid_next = write_accept || (bvalid && !s_axil_bready);
-  assign rvalid_next = read_accept || (rvalid && !s_axil_rready);
-
+  // Readies and responses
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bvalid <= 1'b0;
-      rvalid <= 1'b0;
-      free   <= 1'b1;
+      write_ready <= 1'b0;
+      read_ready  <= 1'b0;
+      bvalid      <= 1'b0;
+      rvalid      <= 1'b0;
     end else begin
-      bvalid <= bvalid_next;
-      rvalid <= rvalid_next;
-      free   <= !bvalid_next && !rvalid_next;
+      write_ready <= pick_write || (write_ready && !write_accept);
+      read_ready  <= pick_read || (read_ready && !read_accept);
+      bvalid      <= write_accept || (bvalid && !s_axil_bready);
+      rvalid      <= read_accept || (rvalid && !s_axil_rready);
     end
   end
 

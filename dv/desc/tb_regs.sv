@@ -192,9 +192,9 @@ module tb_regs;
     @(posedge clk);
   endtask
 
-  // First cycle after reset: the access waits through reset and is taken at once
+  // First cycles after reset: the access waits through reset, is picked in the
+  // first cycle and taken in the second, since the readies are flops
   task automatic test_first_cycle();
-    int unsigned rise;
     rst_n   <= 1'b0;
     awvalid <= 1'b1;
     awaddr  <= RegIrqEnable;
@@ -204,16 +204,20 @@ module tb_regs;
     repeat (6) begin
       @(posedge clk);
       checks++;
-      if (awready || wready || arready || bvalid || rvalid) begin
-        fail("a handshake signal is high in reset");
+      if (awready || wready || arready || bvalid || rvalid || irq) begin
+        fail("a handshake signal or irq is high in reset");
       end
     end
     rst_n <= 1'b1;
-    rise = cycle;
+    @(posedge clk);
+    checks++;
+    if (awready || wready) begin
+      fail("write taken in the first cycle after reset");
+    end
     @(posedge clk);
     checks++;
     if (!(awvalid && awready)) begin
-      fail("write not taken in the first cycle after reset");
+      fail("write not taken in the second cycle after reset");
     end
     awvalid <= 1'b0;
     wvalid  <= 1'b0;
@@ -230,8 +234,13 @@ module tb_regs;
     rst_n <= 1'b1;
     @(posedge clk);
     checks++;
+    if (arready) begin
+      fail("read taken in the first cycle after reset");
+    end
+    @(posedge clk);
+    checks++;
     if (!(arvalid && arready)) begin
-      fail("read not taken in the first cycle after reset");
+      fail("read not taken in the second cycle after reset");
     end
     arvalid <= 1'b0;
     rready  <= 1'b1;
@@ -476,7 +485,7 @@ module tb_regs;
     fork
       write_reg(RegIrqStatus, 32'h6, 4'hf, accepted);
       begin
-        @(posedge clk);
+        do @(posedge clk); while (!(awvalid && awready));
         ev_error <= 1'b1;
         event_cycle = cycle;
         @(posedge clk);
@@ -523,7 +532,7 @@ module tb_regs;
     fork
       write_reg(RegErrLog, 32'h0, 4'hf, accepted);
       begin
-        @(posedge clk);
+        do @(posedge clk); while (!(awvalid && awready));
         err_valid <= 1'b1;
         err_code  <= 8'd6;
         err_addr  <= 48'h0000_0800_0040;
@@ -563,12 +572,14 @@ module tb_regs;
     wr(RegCntBeats, 32'h0);
     expect_reg(RegCntBeats, 32'd3, "counters are read-only");
 
-    arvalid  <= 1'b1;
-    araddr   <= RegCntBeats;
+    // An idle port picks the read in the first cycle and takes it in the second
+    arvalid <= 1'b1;
+    araddr  <= RegCntBeats;
+    @(posedge clk);
     cnt_beat <= 1'b1;
     @(posedge clk);
     checks++;
-    if (!(arvalid && arready)) fail("counter read not taken at once");
+    if (!(arvalid && arready)) fail("counter read not taken in the second cycle");
     cnt_beat <= 1'b0;
     arvalid  <= 1'b0;
     rready   <= 1'b1;
@@ -607,11 +618,13 @@ module tb_regs;
     @(posedge clk);
     checks++;
     if (!rvalid || rdata !== 32'h3) fail("read after the write");
-    // Reset with the read response pending: it is dropped
+    // Reset with the read response pending: it is dropped. RVALID is a flop,
+    // so it falls at the first edge in reset.
     rst_n <= 1'b0;
     @(posedge clk);
+    @(negedge clk);
     checks++;
-    if (rvalid || bvalid) fail("response still valid in reset");
+    if (rvalid || bvalid) fail("response still valid after the first edge in reset");
     rready <= 1'b1;
     rst_n  <= 1'b1;
     repeat (5) begin
@@ -633,8 +646,9 @@ module tb_regs;
     @(posedge clk);
     rst_n <= 1'b0;
     @(posedge clk);
+    @(negedge clk);
     checks++;
-    if (bvalid) fail("write response still valid in reset");
+    if (bvalid) fail("write response still valid after the first edge in reset");
     bready <= 1'b1;
     rst_n  <= 1'b1;
     repeat (5) begin

@@ -28,8 +28,17 @@ module gw_regs_chk
     input logic [2:0] irq_enable
 );
 
-  // Nothing handshakes while in reset
-  assert property (@(posedge clk) !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid);
+  // Outputs are flops with a synchronous reset, so they are low in every
+  // cycle after an edge in reset
+  logic was_reset;
+
+  always_ff @(posedge clk) begin
+    was_reset <= !rst_n;
+  end
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |=> !awready && !wready && !arready && !bvalid && !rvalid
+      && !irq);
 
   // Requests from the master hold until taken
   assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
@@ -65,9 +74,11 @@ module gw_regs_chk
   ) && rvalid |-> $past(
       arvalid && arready
   ));
+  a_b_hold :
   assert property (@(posedge clk) disable iff (!rst_n) bvalid && !bready |=> bvalid && $stable(
       bresp
   ));
+  a_r_hold :
   assert property (@(posedge clk) disable iff (!rst_n) rvalid && !rready |=> rvalid && $stable(
       rdata
   ) && $stable(
@@ -76,8 +87,11 @@ module gw_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> bresp == RespOkay);
   assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> rresp == RespOkay);
 
-  // Level interrupt
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
+  // Level interrupt, registered
+  a_irq :
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) irq == $past(
+      |(irq_status & irq_enable)
+  ));
 
 endmodule
 
