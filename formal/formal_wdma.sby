@@ -26,6 +26,7 @@ gw_cfg_if.sv
 gw_wsrc_if.sv
 gw_ram_1r1w.sv
 fakeregfile_32x46.sv
+gw_skid.sv
 gw_wdma_cut.sv
 gw_wdma.sv
 gw_wdma_formal.sv
@@ -36,6 +37,7 @@ gw_wdma_formal.sv
 ../rtl/if/gw_wsrc_if.sv
 ../rtl/ram/gw_ram_1r1w.sv
 ../dv/macros/fakeregfile_32x46.sv
+../rtl/gw_skid.sv
 ../rtl/gw_wdma_cut.sv
 ../rtl/gw_wdma.sv
 gw_wdma_formal.sv

@@ -128,6 +128,7 @@ module gw_wdma_formal
   logic               w_fire;
   logic               b_fire;
   logic [Sources-1:0] cmd_fire;
+  logic [Sources-1:0] cmd_opens;
 
   assign aw_fire = awvalid && awready;
   assign w_fire  = wvalid && wready;
@@ -135,7 +136,8 @@ module gw_wdma_formal
 
   always_comb begin
     for (int s = 0; s < Sources; s++) begin
-      cmd_fire[s] = cmd_valid[s] && cmd_ready[s] && (s == Cpl || !stop);
+      cmd_fire[s]  = cmd_valid[s] && cmd_ready[s] && (s == Cpl || !stop);
+      cmd_opens[s] = cmd_fire[s] && cmd_beats[s] != '0;
     end
   end
 
@@ -192,7 +194,8 @@ module gw_wdma_formal
   // the source's command lengths, and an AW of the source ends its command
   // when the same sum over the source's AWs reaches that end. Two commands
   // can be open per source, one in the cutter and one whose last burst waits
-  // in the AW register.
+  // in the AW register. A command of zero beats opens nothing, so any AW it
+  // caused would fail a_aw_in_cmd.
   localparam int unsigned OpenCmds = 2;
 
   typedef logic [1:0] source_t;
@@ -230,7 +233,7 @@ module gw_wdma_formal
           next_cmd_open[s]   = next_cmd_open[s] - 1'b1;
         end
       end
-      if (cmd_fire[s]) begin
+      if (cmd_opens[s]) begin
         next_cmd_sum[s] = next_cmd_sum[s] + SumW'(cmd_beats[s]);
         next_cmd_end[s][next_cmd_open[s][0]] = next_cmd_sum[s];
         next_cmd_open[s] = next_cmd_open[s] + 1'b1;
@@ -317,16 +320,16 @@ module gw_wdma_formal
       // space, and no command runs past the end of its quarter
       for (int s = 0; s < Sources; s++) begin
         assume (!cmd_valid[s] || (cmd_addr[s][AddrW-1-:2] == 2'(s)
-            && cmd_addr[s][BeatShift-1:0] == '0 && cmd_beats[s] != '0
+            && cmd_addr[s][BeatShift-1:0] == '0
             && SpanW'(cmd_addr[s][AddrW-3:BeatShift]) + SpanW'(cmd_beats[s])
             <= SpanW'(1) << QuarterBeatW));
       end
 
       // Results and the completion record are one beat, the table at most
-      // two beats per line
-      assume (!cmd_valid[1] || cmd_beats[1] == 32'd1);
+      // two beats per line, and any command may be empty
+      assume (!cmd_valid[1] || cmd_beats[1] <= 32'd1);
       assume (!cmd_valid[2] || cmd_beats[2] <= 2 * MultTableLines);
-      assume (!cmd_valid[3] || cmd_beats[3] == 32'd1);
+      assume (!cmd_valid[3] || cmd_beats[3] <= 32'd1);
 
       // Batch sources offer commands only while their batch runs
       for (int s = 0; s < Cpl; s++) begin
@@ -386,7 +389,7 @@ module gw_wdma_formal
 
   for (genvar s = 0; s < Sources; s++) begin : g_open
     always_comb begin
-      if (rst_n && cmd_fire[s]) begin
+      if (rst_n && cmd_opens[s]) begin
         a_open_bound : assert (start || cmd_open[s] < 2'(OpenCmds)
             || aw_fire && aw_label == 2'(s) && aw_ends_cmd);
       end
@@ -416,15 +419,43 @@ module gw_wdma_formal
   localparam int unsigned PageBeatW = 12 - BeatShift;
   localparam int unsigned WEntryW = 2 + 4;
 
-  logic               skid_last;
+  // The W skid: the output entry on the pins and the spare behind it, each
+  // with its WLAST in bit 0
+  logic               out_valid;
+  logic               out_last;
+  logic               spare_valid;
+  logic               spare_last;
+  logic [        1:0] skid_lasts;
+  logic [        4:0] built_beat;
+  logic               newest_ends;
   seq_t               w_base;
   seq_t               track_ahead;
   logic [WEntryW-1:0] head_entry;
   logic [        3:0] head_len;
   logic [        3:0] track_queued_len;
 
-  assign skid_last        = u_dut.skid_valid && u_dut.skid_last;
-  assign w_base           = w_seq + SeqW'(skid_last);
+  assign out_valid   = u_dut.u_w_skid.out_valid;
+  assign out_last    = out_valid && u_dut.u_w_skid.out_data[0];
+  assign spare_valid = u_dut.u_w_skid.spare_valid;
+  assign spare_last  = spare_valid && u_dut.u_w_skid.spare_data[0];
+  assign skid_lasts  = 2'(out_last) + 2'(spare_last);
+
+  // Beat number the builder must be at, counted from the channel's beat past
+  // what the skid holds
+  always_comb begin
+    if (spare_valid) begin
+      built_beat  = spare_last ? '0 : out_last ? 5'd1 : w_beat + 5'd2;
+      newest_ends = spare_last;
+    end else if (out_valid) begin
+      built_beat  = out_last ? '0 : w_beat + 5'd1;
+      newest_ends = out_last;
+    end else begin
+      built_beat  = w_beat;
+      newest_ends = w_beat == '0;
+    end
+  end
+
+  assign w_base           = w_seq + SeqW'(skid_lasts);
   assign track_ahead      = track_aw - w_base;
   assign head_entry       = u_dut.u_w_queue.g_macro.g_32x46.u_macro.mem[u_dut.w_head][WEntryW-1:0];
   assign head_len         = u_dut.w_front.len;
@@ -457,21 +488,21 @@ module gw_wdma_formal
       i_pointers : assert (u_dut.w_tail == aw_seq[QueueW-1:0]
           && u_dut.w_head == w_base[QueueW-1:0] && u_dut.b_tail == aw_seq[QueueW-1:0]
           && u_dut.b_head == b_seq[QueueW-1:0]);
-      i_w_count : assert (OutW'(u_dut.w_count) == w_open - OutW'(skid_last));
+      i_w_count : assert (OutW'(u_dut.w_count) == w_open - OutW'(skid_lasts));
 
       // The queue head as read back from the macro or the bypass
       i_w_front : assert (u_dut.w_count == '0 || u_dut.w_front == head_entry);
 
-      // Beats of the burst on the W channel
-      i_w_beat : assert (u_dut.skid_valid
-          ? (u_dut.skid_last ? u_dut.w_beat == '0 : 5'(u_dut.w_beat) == w_beat + 1'b1)
-          : 5'(u_dut.w_beat) == w_beat);
-      i_w_idle : assert (u_dut.w_count != '0 || (u_dut.w_beat == '0
-          && (u_dut.skid_valid ? u_dut.skid_last : w_beat == '0)));
+      // Beats of the burst on the W channel and in the skid
+      i_skid_order : assert (!spare_valid || out_valid);
+      i_w_beat : assert (5'(u_dut.w_beat) == built_beat);
+      i_w_idle : assert (u_dut.w_count != '0 || (u_dut.w_beat == '0 && newest_ends));
       i_w_head : assert (u_dut.w_count == '0 || u_dut.w_beat <= head_len);
       i_w_track : assert (7'(track_ahead) >= 7'(u_dut.w_count) || track_queued_len == track_len);
-      i_w_skid : assert (!(u_dut.skid_valid && w_seq == track_aw)
-          || u_dut.skid_last == (w_beat == 5'(track_len)));
+      i_w_out : assert (!(out_valid && w_seq == track_aw)
+          || u_dut.u_w_skid.out_data[0] == (w_beat == 5'(track_len)));
+      i_w_spare : assert (!(spare_valid && w_seq + SeqW'(out_last) == track_aw)
+          || u_dut.u_w_skid.spare_data[0] == ((out_last ? '0 : w_beat + 5'd1) == 5'(track_len)));
 
       // Burst shape
       i_cut : assert (cut_ok == '1);

@@ -2,9 +2,10 @@
 // sources has a cutter that offers one burst at a time, and a fixed-priority
 // arbiter (results, table, trace, completion) loads the AW register while
 // fewer than 32 bursts are out. W beats follow in AW order from a queue of
-// accepted bursts, and B responses return in the same order, so a second
-// queue entry per burst tells which source to report to and which address
-// failed. Both queues sit in register-file macros.
+// accepted bursts into a two-entry skid that drives the W pins, and B
+// responses return in the same order, so a second queue entry per burst tells
+// which source to report to and which address failed. Both queues sit in
+// register-file macros.
 module gw_wdma
   import gw_pkg::*;
 (
@@ -75,6 +76,12 @@ module gw_wdma
     logic [BeatAddrW-1:0] addr;
   } b_entry_t;
 
+  typedef struct packed {
+    data_t data;
+    strb_t strb;
+    logic  last;
+  } w_beat_t;
+
   typedef logic [AddrW-1:12] page_t;
   typedef logic [PageBeatW-1:0] offset_t;
 
@@ -135,15 +142,12 @@ module gw_wdma
   logic                        w_end;
 
   // W skid
-  logic                        skid_valid;
-  data_t                       skid_data;
-  strb_t                       skid_strb;
-  logic                        skid_last;
+  logic                        skid_ready;
+  logic                        w_valid;
+  w_beat_t                     w_out;
   logic                        w_sent;
   logic     [     Sources-1:0] w_pick;
-  data_t                       beat_data;
-  strb_t                       beat_strb;
-  logic                        beat_last;
+  w_beat_t                     beat;
 
   // B queue and responses
   logic                        bready;
@@ -404,33 +408,28 @@ module gw_wdma
   // WSTRB zero instead of waiting for data that will never come.
   assign w_fill  = flush[w_front.source];
   assign w_end   = w_beat == w_front.len;
-  assign w_take  = w_count != '0 && !skid_valid && (w_fill || data_valid[w_front.source]);
+  assign w_take  = w_count != '0 && skid_ready && (w_fill || data_valid[w_front.source]);
 
   always_comb begin
     for (int s = 0; s < Sources; s++) begin
-      w_pick[s] = w_count != '0 && !skid_valid && w_front.source == source_e'(s);
+      w_pick[s] = w_count != '0 && skid_ready && w_front.source == source_e'(s);
     end
   end
 
   assign data_ready = flush | w_pick;
 
-  // Beat on offer, the held one or that of the head burst's source. The
-  // source select is one-hot, so the 256-bit multiplexer is a plain AND-OR,
-  // and it is not gated by the queue count because WVALID covers that.
+  // Beat of the head burst's source. The source select is one-hot, so the
+  // 256-bit multiplexer is a plain AND-OR, and it is not gated by the queue
+  // count because w_take covers that.
   always_comb begin
-    beat_data = '0;
-    beat_strb = '0;
+    beat.data = '0;
+    beat.strb = '0;
     for (int s = 0; s < Sources; s++) begin
-      beat_data = beat_data | (w_front.source == source_e'(s) ? data[s] : '0);
-      beat_strb = beat_strb | (w_front.source == source_e'(s) && !flush[s] ? strb[s] : '0);
+      beat.data = beat.data | (w_front.source == source_e'(s) ? data[s] : '0);
+      beat.strb = beat.strb | (w_front.source == source_e'(s) && !flush[s] ? strb[s] : '0);
     end
-    if (skid_valid) begin
-      beat_data = skid_data;
-      beat_strb = skid_strb;
-    end
+    beat.last = w_end;
   end
-
-  assign beat_last = skid_valid ? skid_last : w_end;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -440,34 +439,30 @@ module gw_wdma
     end
   end
 
-  // W skid. A beat goes straight out and is caught in the skid only when
-  // WREADY is low, and source ready depends on the skid alone, so it never
-  // waits on WREADY.
-  assign w_sent = m_axi_wvalid && m_axi_wready;
+  // W skid. Its output entry drives the pins and its ready is a flop, so
+  // neither WREADY nor the queue read reaches a pin or a source ready. Batch
+  // stop never flushes it, because a beat on the pins must stay until taken.
+  gw_skid #(
+      .Width($bits(w_beat_t))
+  ) u_w_skid (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (w_take),
+      .in_ready (skid_ready),
+      .in_data  (beat),
+      .out_valid(w_valid),
+      .out_ready(m_axi_wready),
+      .out_data (w_out)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      skid_valid <= 1'b0;
-    end else if (skid_valid) begin
-      skid_valid <= !m_axi_wready;
-    end else begin
-      skid_valid <= w_take && !m_axi_wready;
-    end
-  end
-
-  // The skid follows the beat on offer, which is the skid itself while it
-  // is full, so it needs no load enable
-  always_ff @(posedge clk) begin
-    skid_data <= beat_data;
-    skid_strb <= beat_strb;
-    skid_last <= beat_last;
-  end
+  assign w_sent = w_valid && m_axi_wready;
 
   // B queue. The head entry is read again every cycle. A read that meets the
   // write of the same entry returns undefined data, but the B of that burst
-  // comes at least two cycles after the write (its first W beat leaves the
-  // cycle after AW at the earliest), so the entry has been read back cleanly
-  // by then.
+  // comes at least two cycles after the write (its first W beat reaches the
+  // pins two cycles after AW at the earliest), so the entry has been read
+  // back cleanly by then.
   assign b_write_entry = '{source: aw_source, last: aw_last, addr: aw_addr};
   assign b_read_addr   = b_head + QueueW'(b_taken);
 
@@ -511,6 +506,9 @@ module gw_wdma
   assign b_taken = m_axi_bvalid && m_axi_bready;
   assign b_error = m_axi_bresp[1];
 
+  // A command cut short by batch stop never gets the B of its last burst,
+  // so its source's error is dropped once every B of the batch is back.
+  // Otherwise it would show in the done of the next batch's first command.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err_acc  <= '0;
@@ -522,6 +520,9 @@ module gw_wdma
         err_acc[b_front.source]  <= !b_front.last && (err_acc[b_front.source] || b_error);
         done[b_front.source]     <= b_front.last;
         done_err[b_front.source] <= err_acc[b_front.source] || b_error;
+      end
+      if (batch_reserved == '0) begin
+        err_acc <= err_acc & ~flush;
       end
     end
   end
@@ -552,19 +553,19 @@ module gw_wdma
     end
   end
 
-  // AXI outputs, all VALID and READY low while in reset
-  assign m_axi_awvalid = aw_valid && rst_n;
+  // Port outputs, every one a flop or a constant
+  assign m_axi_awvalid = aw_valid;
   assign m_axi_awaddr = {aw_addr, BeatShift'(0)};
   assign m_axi_awlen = 8'(aw_len);
   assign m_axi_awsize = SizeBeat;
   assign m_axi_awburst = BurstIncr;
   assign m_axi_awcache = CacheModifiable;
   assign m_axi_awprot = '0;
-  assign m_axi_wvalid = (skid_valid || w_take) && rst_n;
-  assign m_axi_wdata = beat_data;
-  assign m_axi_wstrb = beat_strb;
-  assign m_axi_wlast = beat_last;
-  assign m_axi_bready = bready && rst_n;
+  assign m_axi_wvalid = w_valid;
+  assign m_axi_wdata = w_out.data;
+  assign m_axi_wstrb = w_out.strb;
+  assign m_axi_wlast = w_out.last;
+  assign m_axi_bready = bready;
 
   assign idle = reserved == '0 && burst_valid == '0;
   assign empty = batch_reserved == '0 && !burst_valid[SrcTrace] && !burst_valid[SrcResult]

@@ -5,7 +5,7 @@
 // number is stepped by the one incrementer in gw_wdma behind the source
 // select. The burst length follows from the beats left and the offset with
 // small compares. Sources whose commands are always one beat (BeatsW of 1)
-// only hold the address.
+// only hold the address. A command of zero beats is taken and dropped.
 module gw_wdma_cut
   import gw_pkg::*;
 #(
@@ -51,17 +51,15 @@ module gw_wdma_cut
   assign burst_offset = offset;
 
   if (BeatsW == 1) begin : g_one
-    logic  unused_beats;
     page_t unused_next_page;
 
-    assign unused_beats     = cmd_beats[0];
     assign unused_next_page = next_page;
 
     always_ff @(posedge clk) begin
       if (!rst_n || flush) begin
         valid <= 1'b0;
       end else if (load) begin
-        valid <= 1'b1;
+        valid <= cmd_beats[0];
       end else if (burst_grant) begin
         valid <= 1'b0;
       end
@@ -98,7 +96,7 @@ module gw_wdma_cut
       if (!rst_n || flush) begin
         valid <= 1'b0;
       end else if (load) begin
-        valid <= 1'b1;
+        valid <= cmd_beats != '0;
       end else if (burst_grant && burst_last) begin
         valid <= 1'b0;
       end

@@ -1,5 +1,5 @@
 // gw_wdma testbench: four write sources against an AXI4 write slave model.
-// +test=bursts, errors, stop or rate selects the scenario.
+// +test=bursts, errors, stop, stop_error or rate selects the scenario.
 module tb_gw_wdma;
   import gw_pkg::*;
 
@@ -142,7 +142,9 @@ module tb_gw_wdma;
   int unsigned       b_jitter;
   int unsigned       err_percent;
   bit                err_cpl_only;
+  bit                err_next_trace;
   bit                b_hold;
+  bit                w_hold;
   bit                b_taken;
   bit                saw_error;
   logic        [1:0] first_err_resp;
@@ -154,6 +156,7 @@ module tb_gw_wdma;
   int unsigned       trace_w_beats;
   int unsigned       stop_cycle;
   int unsigned       data_beats_after_stop;
+  bit                reset_before;
 
   // Stimulus helpers
   function automatic bit rand_percent(input int unsigned percent);
@@ -241,10 +244,12 @@ module tb_gw_wdma;
       $fatal(1, "watchdog: outstanding %0d, idle %0b", outstanding, idle);
     end
     b_taken <= m_axi_bvalid && m_axi_bready;
+    reset_before <= !rst_n;
 
+    // The outputs are flops, so they fall at the first edge in reset
     if (!rst_n) begin
-      if (m_axi_awvalid || m_axi_wvalid || m_axi_bready) begin
-        $error("valid or ready high during reset");
+      if (cycle != 0 && reset_before && (m_axi_awvalid || m_axi_wvalid || m_axi_bready)) begin
+        $error("valid or ready high after the first edge in reset");
         errors++;
       end
     end else begin
@@ -348,6 +353,10 @@ module tb_gw_wdma;
                     (!err_cpl_only || commands[burst.command].source == SrcCpl)) begin
               burst.resp = ($urandom_range(1) == 0) ? RespSlverr : RespDecerr;
             end
+            if (err_next_trace && commands[burst.command].source == SrcTrace) begin
+              burst.resp     = RespSlverr;
+              err_next_trace = 1'b0;
+            end
             b_wait.push_back(burst);
           end else begin
             w_wait[0] = burst;
@@ -387,7 +396,7 @@ module tb_gw_wdma;
   // AXI slave drivers
   always @(negedge clk) begin
     m_axi_awready <= $urandom_range(99) < aw_percent;
-    m_axi_wready  <= $urandom_range(99) < w_percent;
+    m_axi_wready  <= !w_hold && $urandom_range(99) < w_percent;
     if (b_taken || !rst_n) begin
       m_axi_bvalid <= 1'b0;
     end
@@ -421,7 +430,12 @@ module tb_gw_wdma;
         index = command_todo[s].pop_front();
         if (!cfg.stop || s == SrcCpl) begin
           commands[index].accepted = 1'b1;
-          command_open[s].push_back(index);
+          // A command of zero beats writes nothing and gets no done
+          if (commands[index].beats == 0) begin
+            commands[index].done = 1'b1;
+          end else begin
+            command_open[s].push_back(index);
+          end
         end
         if (s != SrcTrace) begin
           release_at[s].push_back(cycle + $urandom_range(data_delay));
@@ -777,6 +791,107 @@ module tb_gw_wdma;
     random_batch(10, 300, "batch after stop");
   endtask
 
+  // A write error on a trace burst, then batch stop cutting that command
+  // short while WREADY is held low under a W beat. The error belongs to the
+  // stopped batch only, so in the clean batch that follows every done, the
+  // completion's included, comes with err clear. Commands of zero beats in
+  // the clean batch write nothing.
+  task automatic run_stop_error();
+    int unsigned cut;
+    int unsigned cpl_index;
+    reset_batch_state();
+    start_batch();
+    aw_percent     = 100;
+    w_percent      = 100;
+    b_percent      = 100;
+    b_jitter       = 0;
+    cmd_percent    = 100;
+    data_percent   = 100;
+    b_hold         = 1'b1;
+    err_next_trace = 1'b1;
+    cut            = commands.size();
+    add_command(SrcTrace, 1000);
+    add_command(SrcTrace, 40);
+    while (outstanding < MaxWriteOutstanding) begin
+      @(negedge clk);
+    end
+    b_hold = 1'b0;
+    while (!commands[cut].err) begin
+      @(negedge clk);
+    end
+    w_hold = 1'b1;
+    wait_cycles(2);
+    cfg.stop   = 1'b1;
+    stop_cycle = cycle;
+    $display("stop_error: batch stop %0d cycles after its latest B, %0d of %0d beats acknowledged",
+             cycle - commands[cut].last_b_cycle, commands[cut].acked, commands[cut].beats);
+    if (!m_axi_wvalid) begin
+      $error("stop_error: no W beat on the pins when batch stop rose");
+      errors++;
+    end
+    wait_cycles(20);
+    w_hold = 1'b0;
+    while (outstanding != 0 || !idle || !empty) begin
+      @(negedge clk);
+    end
+    if (commands[cut].acked >= commands[cut].beats) begin
+      $error("stop_error: the trace command was not cut short");
+      errors++;
+    end
+
+    // Sources empty themselves during stop, and the completion goes through
+    data_percent = 0;
+    wait_cycles(4);
+    for (int s = 0; s < Sources; s++) begin
+      beat_todo[s].delete();
+      release_at[s].delete();
+      release_beats[s].delete();
+      beats_released[s] = 0;
+      if (s != SrcCpl) begin
+        command_open[s].delete();
+        command_todo[s].delete();
+      end
+    end
+    data_percent = 100;
+    cpl_index    = commands.size();
+    add_command(SrcCpl, 1);
+    wait_idle();
+    if (!commands[cpl_index].done) begin
+      $error("stop_error: completion not written during batch stop");
+      errors++;
+    end
+    cfg.stop = 1'b0;
+    wait_cycles(4);
+
+    // Clean batch
+    reset_batch_state();
+    start_batch();
+    cmd_percent  = 70;
+    data_percent = 80;
+    aw_percent   = 70;
+    w_percent    = 75;
+    add_command(SrcTrace, 40);
+    add_command(SrcTrace, 0);
+    add_command(SrcResult, 1);
+    add_command(SrcTable, 0);
+    add_command(SrcTrace, 20);
+    add_command(SrcTable, 30);
+    add_command(SrcCpl, 1);
+    wait_idle();
+    wait_cycles(4);
+    build_expected();
+    compare_memory("clean batch after stop_error");
+    check_done();
+    foreach (commands[i]) begin
+      if (commands[i].err) begin
+        $error("stop_error: command %0d of source %0d got an error response", i,
+               commands[i].source);
+        errors++;
+      end
+    end
+    check_wr_err();
+  endtask
+
   task automatic measure(input string label, input int unsigned percent);
     int unsigned span = trace_last_w - trace_first_w + 1;
     int unsigned occupancy = (trace_w_beats * 1000) / span;
@@ -854,7 +969,9 @@ module tb_gw_wdma;
     b_jitter              = 40;
     err_percent           = 0;
     err_cpl_only          = 1'b0;
+    err_next_trace        = 1'b0;
     b_hold                = 1'b0;
+    w_hold                = 1'b0;
     stop_cycle            = 0;
     w_beats               = 0;
     beat_pulses           = 0;
@@ -904,6 +1021,8 @@ module tb_gw_wdma;
       run_errors();
     end else if (test_name == "stop") begin
       run_stop();
+    end else if (test_name == "stop_error") begin
+      run_stop_error();
     end else if (test_name == "rate") begin
       run_rate();
     end else begin

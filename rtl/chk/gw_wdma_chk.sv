@@ -126,7 +126,7 @@ module gw_wdma_chk
   always_comb begin
     for (int s = 0; s < Sources; s++) begin
       forget[s]     = start || (s != Cpl && stop && empty);
-      cmd_push[s]   = cmd_valid[s] && cmd_ready[s] && (s == Cpl || !stop);
+      cmd_push[s]   = cmd_valid[s] && cmd_ready[s] && (s == Cpl || !stop) && cmd_beats[s] != '0;
       cmd_pop[s]    = done[s] && !forget[s];
       returned[s]   = (b_taken && aw_label[b_head] == 2'(s)) ? 32'(aw_beats[b_head]) : '0;
       open_head[s]  = forget[s] ? '0 : cmd_head[s];
@@ -170,6 +170,10 @@ module gw_wdma_chk
   logic aw_waiting;
   addr_t waiting_awaddr;
   logic [7:0] waiting_awlen;
+  logic [2:0] waiting_awsize;
+  logic [1:0] waiting_awburst;
+  logic [3:0] waiting_awcache;
+  logic [2:0] waiting_awprot;
   logic w_waiting;
   data_t waiting_wdata;
   strb_t waiting_wstrb;
@@ -177,9 +181,13 @@ module gw_wdma_chk
   logic err_held;
 
   always_ff @(posedge clk) begin
-    aw_waiting     <= rst_n && m_axi_awvalid && !m_axi_awready;
-    waiting_awaddr <= m_axi_awaddr;
-    waiting_awlen  <= m_axi_awlen;
+    aw_waiting      <= rst_n && m_axi_awvalid && !m_axi_awready;
+    waiting_awaddr  <= m_axi_awaddr;
+    waiting_awlen   <= m_axi_awlen;
+    waiting_awsize  <= m_axi_awsize;
+    waiting_awburst <= m_axi_awburst;
+    waiting_awcache <= m_axi_awcache;
+    waiting_awprot  <= m_axi_awprot;
     w_waiting      <= rst_n && m_axi_wvalid && !m_axi_wready;
     waiting_wdata  <= m_axi_wdata;
     waiting_wstrb  <= m_axi_wstrb;
@@ -214,10 +222,13 @@ module gw_wdma_chk
   a_outstanding_limit :
   assert property (@(posedge clk) !rst_n || outstanding <= (AwIdxW + 1)'(MaxWriteOutstanding));
 
-  // AXI write channel rules
+  // AXI write channel rules. A presented AW or W beat holds until taken,
+  // through batch stop too.
   a_aw_hold :
   assert property (@(posedge clk) !rst_n || !aw_waiting || (m_axi_awvalid
-      && m_axi_awaddr == waiting_awaddr && m_axi_awlen == waiting_awlen));
+      && m_axi_awaddr == waiting_awaddr && m_axi_awlen == waiting_awlen
+      && m_axi_awsize == waiting_awsize && m_axi_awburst == waiting_awburst
+      && m_axi_awcache == waiting_awcache && m_axi_awprot == waiting_awprot));
 
   a_w_hold :
   assert property (@(posedge clk) !rst_n || !w_waiting || (m_axi_wvalid
@@ -227,8 +238,9 @@ module gw_wdma_chk
   a_aw_fields :
   assert property (@(posedge clk) !rst_n || !m_axi_awvalid || (aw_fields_ok && aw_page_ok));
 
+  // The outputs are flops, low in every cycle after an edge in reset
   a_reset_quiet :
-  assert property (@(posedge clk) rst_n || (!m_axi_awvalid && !m_axi_wvalid && !m_axi_bready));
+  assert property (@(posedge clk) !rst_n |=> !m_axi_awvalid && !m_axi_wvalid && !m_axi_bready);
 
   // Status
   a_idle :
@@ -263,14 +275,15 @@ module gw_wdma_chk
   assign b_order_ok = !b_taken || w_head != b_head;
 
   // Result slots and the completion record are single beats, and the table
-  // fits the cutter's 8-bit count
+  // fits the cutter's 8-bit count. Any source may send a command of zero
+  // beats, which is dropped.
   localparam int unsigned Result = 1;
   localparam int unsigned Table = 2;
   localparam int unsigned TableBeatsMax = 2 * MultTableLines;
 
   function automatic logic beats_ok(input int unsigned source, input logic [31:0] beats);
     if (source == Result || source == Cpl) begin
-      return beats == 32'd1;
+      return beats <= 32'd1;
     end
     if (source == Table) begin
       return beats <= TableBeatsMax;
@@ -297,8 +310,7 @@ module gw_wdma_chk
 
     assign cmd_ok[s] = (stop || !waiting
         || (cmd_valid[s] && source_addr == waiting_addr && source_beats == waiting_beats))
-        && (!cmd_valid[s] || (source_beats != '0 && beats_ok(s, source_beats)
-        && source_addr[BeatShift-1:0] == '0))
+        && (!cmd_valid[s] || (beats_ok(s, source_beats) && source_addr[BeatShift-1:0] == '0))
         && cmd_count[s] < (CmdIdxW + 1)'(CmdDepth);
   end
 

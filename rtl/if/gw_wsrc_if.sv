@@ -5,7 +5,8 @@ interface gw_wsrc_if;
   // A command writes beats consecutive 32-byte beats from addr (32-byte
   // aligned); gw_wdma cuts it into bursts. The data beats follow in command
   // order. done pulses when every B of a command has returned, with err set
-  // if any of them carried an error.
+  // if any of them carried an error. A command of zero beats writes nothing
+  // and gets no done.
   logic cmd_valid;
   logic cmd_ready;
   addr_t cmd_addr;
