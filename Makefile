@@ -41,11 +41,20 @@ lint:
 # read_slang ties an unassigned variable to X, which check cannot see. X
 # inputs of multiplexers are don't-cares, so we drop those and then fail on
 # any X constant that is left.
+#
+# Every output of gw_top must come straight from a flop. The select fails on
+# an output that is an alias of an input, or that has a driver cell other than
+# a flop, and lists those outputs. An output bit tied to a constant has no
+# driver cell and passes, since no path reaches it.
+ELAB_PORTS := select -assert-none o:* %a i:* %i %a o:* %i \
+              o:* %a %ci1 w:* %d t:\$$*dff* %d %co1 %a o:* %i %u;
+
 elab:
 	@mkdir -p $(BUILD)/elab
 	@for entry in $(ELAB_TOPS); do \
 	  set -- $$(echo $$entry | tr : ' '); top=$$1; shift; \
 	  echo "elab $$top $$*"; \
+	  ports=; [ $$top != gw_top ] || ports="$(ELAB_PORTS)"; \
 	  $(YOSYS) -q -l $(BUILD)/elab/$$(echo $$entry | tr ':=' '_-').log -p " \
 	    read_slang -D SYNTHESIS --ignore-assertions $(addprefix --blackboxed-module ,$(MACROS)) \
 	      -f $(RTL_F) -f $(MACRO_F) --top $$top $$*; \
@@ -58,6 +67,7 @@ elab:
 	    setundef -anyseq; \
 	    opt_clean; \
 	    select -assert-none t:\$$anyseq %co:+[Y] t:\$$anyseq %d; \
+	    $$ports \
 	    stat" || exit 1; \
 	done
 
