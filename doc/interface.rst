@@ -145,6 +145,35 @@ the bytes of the rows that exist, which are a prefix of the last beat. In a
 batch that is being stopped, beats of bursts already issued that have no data
 left go out with ``wstrb`` zero (see Batch stop).
 
+Port timing
+-----------
+
+Every output of ``gw_top`` is driven straight from a flop or tied to a
+constant, and none depends combinationally on an input, so the fabric gets
+the whole period less one clock-to-output delay on every port. ``make elab``
+checks this on the elaborated design and fails when an output has a driver
+other than a flop or is wired to an input. Output bits tied to a constant
+have no driver and pass, since no timing path ends at them. These are
+``m_axi_arsize``, ``m_axi_arburst``, ``m_axi_arcache`` and ``m_axi_arprot``,
+the same four AW outputs, the upper bits of ``m_axi_arlen`` and
+``m_axi_awlen``, the low five address bits, ``s_axil_bresp`` and
+``s_axil_rresp``.
+
+A beat on the AR, AW or W outputs stays there, VALID and payload unchanged,
+until its handshake. This holds during batch stop as well, where only beats
+not yet on the pins become ``wstrb``-zero fillers. W is sent from a
+two-entry buffer, so a beat goes out in every cycle in which ``m_axi_wready``
+is high and the block has data.
+
+The readies of the register slave are flops as well. The slave picks the
+next access one cycle ahead, while it is idle or in the cycle the previous
+response is taken, with the order rules of Same-cycle and overlapping
+outcomes. A read offered to an idle slave in cycle n is therefore taken at
+the end of cycle n + 1, and so is a read that waits behind a write response
+taken at the end of cycle n. ``irq`` is registered too. It rises in the
+cycle after an enabled ``IRQ_STATUS`` bit is set and falls in the cycle
+after the last one is cleared or disabled.
+
 Register map
 ------------
 
@@ -769,18 +798,40 @@ halted), which drains every outstanding transfer.
 
 While ``rst_n`` is low:
 
-* Every VALID and READY output of the block is low in every cycle in which
-  ``rst_n`` is low, including the first. No clock edge at which ``rst_n`` is
-  low completes a transfer on any port.
-* ``irq`` is low from the first clock edge at which ``rst_n`` is low.
+* Every output is a flop (see Port timing), and the reset clears the flops
+  at the first clock edge at which ``rst_n`` is low. From that edge until
+  ``rst_n`` rises, every VALID and READY output and ``irq`` is low. Before
+  that edge the outputs still show what they showed before the reset.
+* The block ignores every handshake at an edge at which ``rst_n`` is low,
+  the first one included, and the fabric port must too, since it is reset
+  with the block. No clock edge at which ``rst_n`` is low completes a
+  transfer on any port.
 * A register access that was accepted but not yet answered gets no response.
+* Address, length, data, strobe and ``wlast`` outputs and ``s_axil_rdata``
+  are not reset, and mean nothing while their VALID is low.
 
-After ``rst_n`` rises:
+After ``rst_n`` rises, the first cycle is the one that ends at the first
+edge at which ``rst_n`` is high. Every VALID and READY output and ``irq`` is
+low in that cycle, and each can be high from the cycle below.
+
+=================================================  ==========================================
+output                                             first cycle it can be high
+=================================================  ==========================================
+``m_axi_rready``, ``m_axi_bready``                 the second, and from then on always
+``s_axil_awready``, ``s_axil_wready``,             the second, for an access offered in the
+``s_axil_arready``                                 first
+``s_axil_bvalid``, ``s_axil_rvalid``               the third, after an access taken in the
+                                                   second
+``m_axi_arvalid``, ``m_axi_awvalid``,              once there is a read or write to make,
+``m_axi_wvalid``                                   which takes a doorbell first
+``irq``                                            the cycle after an enabled
+                                                   ``IRQ_STATUS`` bit is set
+=================================================  ==========================================
 
 * Every register holds its reset value, so the rings must be programmed
   again. Memory outside the block is untouched.
-* The register port accepts an access in the first cycle, and a doorbell
-  written then starts a fetch at once.
+* The register port takes an access offered in the first cycle at the end
+  of the second, and a doorbell written then starts a fetch at once.
 * gw_mult clears its counter banks in a pass of 103 cycles, while
   ``STATUS.CLEARING`` reads 1. Only the counting of lookups waits for it, and
   the first lookup of a batch comes long after the pass has ended.

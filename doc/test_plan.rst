@@ -96,6 +96,10 @@ test                       what it checks
 ``wdma_stop``              Stop with 32 bursts outstanding. Every issued burst
                            completes with zero strobes where it has no data, and a
                            completion command still goes through.
+``wdma_stop_error``        An error B on a trace burst, then stop cutting that
+                           command while WREADY is held low under a W beat. In the
+                           clean batch after it every done comes with err clear,
+                           and commands of zero beats write nothing.
 ``rdma_sweep``             Every start offset 0 to 31 with lengths 1 to 200 and
                            long ones, 4 KiB crossings at odd addresses, both
                            destinations with a stalled consumer, stop in

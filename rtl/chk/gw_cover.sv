@@ -535,10 +535,12 @@ module gw_cover
   cp_errlog_set_clear :
   cover property (@(posedge clk) disable iff (!rst_n) err_log_clear_q && ctl_err_valid);
 
-  // Reset
+  // Reset. An access offered in the first cycle is taken in the second,
+  // since the readies are flops.
   cp_first_cycle :
   cover property (@(posedge clk)
-    !rst_n ##1 rst_n && ((s_axil_arvalid && s_axil_arready) || axil_write));
+    !rst_n ##1 rst_n && (s_axil_arvalid || (s_axil_awvalid && s_axil_wvalid))
+    ##1 (s_axil_arvalid && s_axil_arready) || axil_write);
   cp_reset_traffic :
   cover property (@(posedge clk) rst_n && reads_out != '0 && writes_out != '0 ##1 !rst_n);
 

@@ -70,7 +70,8 @@ make lint elab test coverage mutants formal
 - `make lint` runs Verilator `-Wall` and slang on the shipped design and the
   checkers. Every waiver is in `rtl/lint/` with its reason.
 - `make elab` has Yosys read the whole design and fails on any latch,
-  combinational loop, undriven or multiply driven net.
+  combinational loop, undriven or multiply driven net, and on any output of
+  gw_top that is not driven straight from a flop or a constant.
 - `make test` runs the 117 unit and top-level tests, the top-level ones
   under the C++ Verilator harness (reference model, constraint checker,
   OpenSSL digests, AXI memory models with random delays and error
@@ -259,9 +260,6 @@ None of the issues below loses or corrupts data or hangs the block.
   group. Row-major occupancy is 99.54% where group buffering gave 99.99%.
 - The ready path from gw_wdma through gw_fenc and gw_tile to gw_decomp and
   the tile macro address pins is combinational.
-- m_axi_wdata comes from gw_wdma's source select, which follows the W order
-  queue's register-file read data, not from a flop. It is the worst setup
-  path at the ports after the clock tree.
 - Message read bursts are at most 7 beats (descriptor bursts 8), and a
   continuation's block read starts only once its chaining state has arrived.
   Over 128 blocks in row-major BabyBear, one-block continuation entries take
@@ -295,11 +293,6 @@ None of the issues below loses or corrupts data or hangs the block.
   (5 of 26 descriptor reads in `top_dr17_desc_outstanding`). No setting
   tried put one beside a plain message burst, which the unit test
   `rdma_stall` covers.
-- In gw_wdma, a source's error flag is not cleared when batch stop cuts its
-  command short, and a zero-beat command would leave as a 16-beat burst.
-  Neither can be seen today. Only gw_desc uses a done and error, those of
-  the completion record, which batch stop never cuts short, and no source
-  issues a zero-beat command (the checker asserts it).
 - `ERR_LOG` keeps the first error until cleared, so a completion write error
   that follows an uncleared error is visible only through `IRQ_STATUS`
   (ERROR and HALT) and `STATUS.HALTED`.
