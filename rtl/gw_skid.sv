@@ -33,12 +33,20 @@ module gw_skid #(
     end
   end
 
-  // Data
+  // Data. The output entry keeps its beat, takes the spare or takes the
+  // input, one-hot, so every bit is one AND-OR gate in front of its flop.
+  logic out_keep;
+  logic out_from_spare;
+  logic out_from_in;
+
+  assign out_keep       = out_valid && !out_ready;
+  assign out_from_spare = !out_keep && spare_valid;
+  assign out_from_in    = !out_keep && !spare_valid;
+
   always_ff @(posedge clk) begin
-    if (!out_valid || out_ready) begin
-      out_data <= spare_valid ? spare_data : in_data;
-    end
-    if (in_valid && in_ready && out_valid && !out_ready) begin
+    out_data <= ({Width{out_keep}} & out_data) | ({Width{out_from_spare}} & spare_data)
+              | ({Width{out_from_in}} & in_data);
+    if (in_valid && in_ready && out_keep) begin
       spare_data <= in_data;
     end
   end
