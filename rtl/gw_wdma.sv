@@ -464,7 +464,7 @@ module gw_wdma
   // pins two cycles after AW at the earliest), so the entry has been read
   // back cleanly by then.
   assign b_write_entry = '{source: aw_source, last: aw_last, addr: aw_addr};
-  assign b_read_addr   = b_head + QueueW'(b_taken);
+  assign b_read_addr = b_head + QueueW'(b_taken);
 
   gw_ram_1r1w #(
       .DEPTH(MaxWriteOutstanding),

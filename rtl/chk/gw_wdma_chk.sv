@@ -188,11 +188,11 @@ module gw_wdma_chk
     waiting_awburst <= m_axi_awburst;
     waiting_awcache <= m_axi_awcache;
     waiting_awprot  <= m_axi_awprot;
-    w_waiting      <= rst_n && m_axi_wvalid && !m_axi_wready;
-    waiting_wdata  <= m_axi_wdata;
-    waiting_wstrb  <= m_axi_wstrb;
-    waiting_wlast  <= m_axi_wlast;
-    err_held       <= rst_n && wr_err && !start;
+    w_waiting       <= rst_n && m_axi_wvalid && !m_axi_wready;
+    waiting_wdata   <= m_axi_wdata;
+    waiting_wstrb   <= m_axi_wstrb;
+    waiting_wlast   <= m_axi_wlast;
+    err_held        <= rst_n && wr_err && !start;
   end
 
   logic aw_fields_ok;
