@@ -70,7 +70,8 @@ make lint elab test coverage mutants formal
 - `make lint` runs Verilator `-Wall` and slang on the shipped design and the
   checkers. Every waiver is in `rtl/lint/` with its reason.
 - `make elab` has Yosys read the whole design and fails on any latch,
-  combinational loop, undriven or multiply driven net.
+  combinational loop, undriven or multiply driven net, and on any output of
+  gw_top that is not driven straight from a flop or a constant.
 - `make ready-paths` has Yosys check that every ready between units passes
   combinationally through at most one unit boundary and reaches no macro
   pin. It stays outside CI while the paths listed under Known issues fail.
@@ -271,13 +272,6 @@ None of the issues below loses or corrupts data or hangs the block.
   three for the two beats of a Goldilocks line, because it reads the line
   on offer again rather than hold it in a register. That adds about 100
   cycles to every latency figure.
-- m_axi_wdata comes from gw_wdma's source select, which follows the W order
-  queue's register-file read data, not from a flop. It is the worst setup
-  path at the ports after the clock tree. Since gw_fenc's encoding lanes
-  moved behind its group buffer, that path also runs through the lanes and
-  misses setup before placement by 92.3 ps. The same path into gw_wdma's
-  skid register has 524.2 ps of slack, so a W output register in gw_wdma
-  removes the miss.
 - Message read bursts are at most 7 beats (descriptor bursts 8), and a
   continuation's block read starts only once its chaining state has arrived.
   Over 128 blocks in row-major BabyBear, one-block continuation entries take
@@ -311,11 +305,6 @@ None of the issues below loses or corrupts data or hangs the block.
   (5 of 26 descriptor reads in `top_dr17_desc_outstanding`). No setting
   tried put one beside a plain message burst, which the unit test
   `rdma_stall` covers.
-- In gw_wdma, a source's error flag is not cleared when batch stop cuts its
-  command short, and a zero-beat command would leave as a 16-beat burst.
-  Neither can be seen today. Only gw_desc uses a done and error, those of
-  the completion record, which batch stop never cuts short, and no source
-  issues a zero-beat command (the checker asserts it).
 - `ERR_LOG` keeps the first error until cleared, so a completion write error
   that follows an uncleared error is visible only through `IRQ_STATUS`
   (ERROR and HALT) and `STATUS.HALTED`.
