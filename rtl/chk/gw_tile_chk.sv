@@ -59,6 +59,7 @@ module gw_tile_chk
   logic                   cmd_take;
   logic                   out_take;
   logic                   done_prev;
+  logic                   row_batch;
   int unsigned            cmd_column;
   addr_t                  prev_addr;
   logic            [31:0] phase_beats;
@@ -198,12 +199,23 @@ module gw_tile_chk
     !col_layout && cmd_take |-> cmd_addr == row_addr
                                 && cmd_beats == (wide ? 2 : 1) * RowGroups);
 
+  // The next batch's layout is in the configuration before its start, while
+  // the counts still belong to the batch before, so the count check follows
+  // the layout of the batch that started last
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_batch <= 1'b0;
+    end else if (start) begin
+      row_batch <= !col_layout;
+    end
+  end
+
   // Rows raised ahead are exactly the commands raised less the rows sent or
   // waiting in the hold register, and a row goes out only once its command
   // is raised
   a_rows_ahead :
   assert property (@(posedge clk) disable iff (!rst_n || stop || start)
-    !col_layout |-> longint'(rows_ahead)
+    row_batch |-> longint'(rows_ahead)
                     == cmd_count + longint'(cmd_valid) - out_rows - longint'(held_row_end));
 
   a_row_commanded :
