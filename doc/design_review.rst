@@ -5,7 +5,9 @@ The architecture plan was reviewed before design work by working concrete
 cases through it, recomputing its budgets, and keeping only faults that could
 be shown with a failing case. Each fault below changed the plan, and no
 requirement was eased. DR-12 to DR-15 came from later cases, and DR-16 and
-DR-17 from the rework of the units for area. They were reviewed the same way.
+DR-17 from the rework of the units for area, and DR-18 and DR-21 from the
+review of the port rules that came with the Keccak-256 and SHA3-256 path.
+They were reviewed the same way.
 The last column names the tests of ``make test`` and the make targets that
 cover each fault. Where a run does not exist yet, the entry says so.
 
@@ -65,7 +67,9 @@ cover each fault. Where a run does not exist yet, the entry says so.
      - ``rst_n`` is a system reset, applied together with the instance's
        fabric port. Recovery without a reset is an abort and a ring restart,
        which drain every transfer.
-     - ``top_reset_mid``, ``top_first_cycle``, ``top_two_instances``
+     - ``top_reset_mid``, ``top_first_cycle``, ``top_two_instances``,
+       ``top_reset_pins`` (reset with an AR, AW and W beat waiting on the
+       pins)
    * - DR-05
      - high
      - gw_fenc built as eight 16 x 31 Montgomery multiply-reduce lanes costs
@@ -199,6 +203,33 @@ cover each fault. Where a run does not exist yet, the entry says so.
        the time and slow B, with descriptor lines read between message
        reads), ``top_dr17_desc_outstanding`` (descriptor lines read while
        continuation data bursts are still outstanding, counted and required)
+   * - DR-18
+     - missed target
+     - The SHA-256 block with its hash core state back in flops comes to about
+       47,000 cells. Register slices at every unit boundary would add about
+       3,800 more, and the Keccak path about 8,000, which puts a build with
+       the path on by default at 57,000 to 59,000 against under 50,000.
+     - The Keccak path is off by default, and ``make synth`` judges the
+       default build. The ready chain is cut only where a ready would cross
+       a second unit boundary, with credits from buffers that exist before
+       any added register. gw_desc pays for the flops.
+     - ``make synth`` (flat total of the default build under 50,000)
+   * - DR-21
+     - protocol violation, hang
+     - An abort with 32 bursts outstanding while WVALID is high and WREADY
+       is held low. Discarding the W skid at batch stop would withdraw or
+       change the beat on the pins before its handshake, which AXI4 forbids,
+       and a fabric that locks its W route on WVALID would hang.
+     - Every output of gw_top is a flop. W leaves through a two-entry skid
+       that batch stop never clears, so a presented beat stays until it is
+       taken, and only beats not yet presented become fillers with
+       ``wstrb`` zero. The checkers assert VALID and payload stability on
+       AR, AW and W, and so does the harness on every top-level test.
+     - ``top_dr21_abort_wready`` and its variants ``_col``, ``_wvalid``,
+       ``_berror``, ``_sweep`` and ``_sweep_col`` (abort with 32 bursts
+       outstanding and WREADY held low, next batch in another field checked
+       byte for byte), ``top_reset_pins``, ``wdma_stop_error``, ``make elab``
+       (every output driven by a flop)
 
 Two notes from the review are not faults. Heights below 65 hold only an
 empty batch, and the column-major write ceiling with two-beat bursts is about
