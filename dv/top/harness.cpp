@@ -377,11 +377,15 @@ void AxilMaster::sample(uint64_t cycle) {
     aw_pending_ = false;
     result_.aw_cycle = cycle;
   }
-  if (w_pending_ && *port_.axil_wready) w_pending_ = false;
+  if (w_pending_ && *port_.axil_wready) {
+    w_pending_ = false;
+    result_.w_cycle = cycle;
+  }
   if (access_.write && !aw_pending_ && !w_pending_ && !result_.write_cycle) result_.write_cycle = cycle;
   if (bvalid && b_ready_) {
     b_done_ = true;
     result_.bresp = *port_.axil_bresp;
+    result_.b_cycle = cycle;
   }
   b_wait_ = bvalid && !b_ready_;
   b_resp_seen_ = *port_.axil_bresp;
@@ -614,7 +618,12 @@ void Host::verify(Expected& x, uint64_t cycle) {
     if (!image.empty()) fail("memory differs from the model", x.stimulus, "model image", image);
 
     const std::string digests = check_digests(b, h_.memory, &h_.memory);
-    if (!digests.empty()) fail("digest differs from OpenSSL", x.stimulus, "OpenSSL SHA-256", digests);
+    if (!digests.empty()) {
+      const char* reference = b.config.hash == kHashKeccak256 ? "model Keccak-256"
+                              : b.config.hash == kHashSha3    ? "OpenSSL SHA3-256"
+                                                              : "OpenSSL SHA-256";
+      fail("digest differs from its reference", x.stimulus, reference, digests);
+    }
   }
   std::printf("batch %zu ok: %s, %llu W beats, record at cycle %llu\n", checked, b.describe().c_str(),
               static_cast<unsigned long long>(x.beats), static_cast<unsigned long long>(cycle));
@@ -775,16 +784,17 @@ Harness::Harness(const std::string& test, uint64_t seed, int instances, const Ti
 
 Harness::~Harness() { top_->final(); }
 
-void Harness::check_reset_outputs(Instance& in) {
+void Harness::check_handshake_outputs(const Instance& in, const std::string& when) {
   const Port& p = in.port;
   const std::pair<const char*, bool> outputs[] = {
       {"s_axil_awready", *p.axil_awready != 0}, {"s_axil_wready", *p.axil_wready != 0},
       {"s_axil_bvalid", *p.axil_bvalid != 0},   {"s_axil_arready", *p.axil_arready != 0},
       {"s_axil_rvalid", *p.axil_rvalid != 0},   {"m_axi_arvalid", *p.arvalid != 0},
       {"m_axi_rready", *p.rready != 0},         {"m_axi_awvalid", *p.awvalid != 0},
-      {"m_axi_wvalid", *p.wvalid != 0},         {"m_axi_bready", *p.bready != 0}};
+      {"m_axi_wvalid", *p.wvalid != 0},         {"m_axi_bready", *p.bready != 0},
+      {"irq", *p.irq != 0}};
   for (const auto& o : outputs) {
-    if (o.second) fail(std::string(o.first) + " high during reset");
+    if (o.second) fail(std::string(o.first) + " high " + when, "", "low", "high");
   }
 }
 
@@ -797,14 +807,24 @@ void Harness::step() {
   top_->clk = 0;
   top_->eval();
   context_->timeInc(1);
-  for (auto& in : inst_) {
-    if (!*in->port.rst_n) {
-      if (in->was_reset || check_first_reset_cycle) check_reset_outputs(*in);
+  for (size_t i = 0; i < inst_.size(); i++) {
+    Instance& in = *inst_[i];
+    if (!*in.port.rst_n) {
+      // The outputs are flops, so they fall at the first edge in reset
+      if (watch_reset) watch_reset(static_cast<int>(i), !in.was_reset);
+      if (in.was_reset) check_handshake_outputs(in, "after the first edge in reset");
       continue;
     }
-    in->reader->sample(cycle);
-    in->writer->sample(cycle);
-    in->axil->sample(cycle);
+    if (in.was_reset) {
+      in.released = cycle;
+      check_handshake_outputs(in, "in the first cycle after reset");
+    } else if (check_ready_always && (!*in.port.rready || !*in.port.bready)) {
+      fail(std::string(*in.port.rready ? "m_axi_bready" : "m_axi_rready") + " low after the first cycle after reset",
+           "", "high from cycle " + std::to_string(in.released + 1), "low");
+    }
+    in.reader->sample(cycle);
+    in.writer->sample(cycle);
+    in.axil->sample(cycle);
   }
   top_->clk = 1;
   top_->eval();

@@ -238,7 +238,7 @@ class AxilMaster {
     uint8_t bresp = 0, rresp = 0;
     uint32_t rdata = 0;
     uint64_t write_cycle = 0;  // cycle of the later of the AW and W handshakes
-    uint64_t aw_cycle = 0, ar_cycle = 0, r_cycle = 0;
+    uint64_t aw_cycle = 0, w_cycle = 0, b_cycle = 0, ar_cycle = 0, r_cycle = 0;
     bool irq_at_r = false;
   };
 
@@ -387,9 +387,11 @@ class Harness {
   Memory memory;
   uint64_t cycle = 0;
   uint64_t watchdog = 2000000;
-  // Also checks the outputs in the first cycle of a reset, which the
-  // power-up reset from random state leaves out
-  bool check_first_reset_cycle = false;
+  // Called in every cycle an instance spends in reset, before the edge that
+  // ends the cycle; first marks the cycle before the first edge in reset
+  std::function<void(int i, bool first)> watch_reset;
+  // Requires RREADY and BREADY high from the second cycle after reset on
+  bool check_ready_always = false;
   std::mt19937_64 rng;
 
  private:
@@ -400,8 +402,9 @@ class Harness {
     std::unique_ptr<WriteSlave> writer;
     std::unique_ptr<AxilMaster> axil;
     bool was_reset = false;  // rst_n low at the previous edge
+    uint64_t released = 0;   // first cycle after the last reset
   };
-  void check_reset_outputs(Instance& in);
+  void check_handshake_outputs(const Instance& in, const std::string& when);
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vgw_harness> top_;

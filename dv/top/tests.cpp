@@ -462,35 +462,69 @@ void test_latency(Harness& h) {
   h.pass("latency " + std::to_string(latency) + " of " + std::to_string(bound));
 }
 
-// Register accesses in the first cycle after reset, and a write and a read
-// issued in the same cycle
-void test_first_cycle(Harness& h) {
-  const uint64_t released = h.cycle;
-  AxilMaster::Result r = h.access(0, {true, false, kRegDringBaseLo, 0x12345660, 0xf, 0});
-  if (r.aw_cycle != released) {
-    fail("register write not accepted in the first cycle after reset", "write DRING_BASE_LO",
-         "AW handshake at cycle " + std::to_string(released), "cycle " + std::to_string(r.aw_cycle));
+// Checks that an access offered in the first cycle after reset was taken at
+// the end of the second and answered no earlier than the third
+void check_first_access(const AxilMaster::Result& r, bool write, uint64_t released, const std::string& what) {
+  const uint64_t taken = released + 1;
+  if (write && (r.aw_cycle != taken || r.w_cycle != taken)) {
+    fail("write offered in the first cycle after reset not taken at the end of the second", what,
+         "AW and W handshakes at cycle " + std::to_string(taken),
+         "AW at cycle " + std::to_string(r.aw_cycle) + ", W at cycle " + std::to_string(r.w_cycle));
   }
-  uint32_t v = h.read_reg(0, kRegDringBaseLo);
-  if (v != 0x12345660) fail("DRING_BASE_LO read back", "", hex(0x12345660), hex(v));
+  if (!write && r.ar_cycle != taken) {
+    fail("read offered in the first cycle after reset not taken at the end of the second", what,
+         "AR handshake at cycle " + std::to_string(taken), "cycle " + std::to_string(r.ar_cycle));
+  }
+  const uint64_t response = write ? r.b_cycle : r.r_cycle;
+  if (response < taken + 1) {
+    fail("response before the third cycle after reset", what, "at cycle " + std::to_string(taken + 1) + " or later",
+         "cycle " + std::to_string(response));
+  }
+}
 
-  // Second reset, then a read in the first cycle
+// Register accesses offered in the very first cycle after reset, with the
+// registered readies of the register port, and a write and a read issued in
+// the same cycle
+void test_first_cycle(Harness& h) {
+  h.check_ready_always = true;
+  uint64_t released = h.cycle;
+  AxilMaster::Result r = h.access(0, {true, false, kRegDringBaseLo, 0x12345660, 0xf, 0});
+  check_first_access(r, true, released, "write DRING_BASE_LO");
+  uint32_t v = h.read_reg(0, kRegDringBaseLo);
+  if (v != 0x12345660) fail("DRING_BASE_LO read back", "write DRING_BASE_LO in the first cycle", hex(0x12345660), hex(v));
+
+  // A read in the first cycle
   h.reset(0, 5);
-  const uint64_t released2 = h.cycle;
+  released = h.cycle;
   r = h.access(0, {false, true, 0, 0, 0xf, kRegId});
-  if (r.ar_cycle != released2) {
-    fail("register read not accepted in the first cycle after reset", "read ID",
-         "AR handshake at cycle " + std::to_string(released2), "cycle " + std::to_string(r.ar_cycle));
-  }
-  if (r.rdata != 0x67571000u) fail("ID register", "", hex(0x67571000u), hex(r.rdata));
+  check_first_access(r, false, released, "read ID");
+  if (r.rdata != 0x67571000u) fail("ID register", "read ID in the first cycle", hex(0x67571000u), hex(r.rdata));
   v = h.read_reg(0, kRegDringBaseLo);
   if (v != 0) fail("DRING_BASE_LO after reset", "", "0", hex(v));
 
-  // Write and read of one register in the same cycle
+  // A write and a read of one register offered together in the first cycle.
+  // The write goes first, and the read waits behind its response.
+  h.reset(0, 5);
+  released = h.cycle;
   r = h.access(0, {true, true, kRegIrqEnable, 5, 0xf, kRegIrqEnable});
+  check_first_access(r, true, released, "write IRQ_ENABLE 5 and read it in the same cycle");
+  if (r.ar_cycle != r.b_cycle + 1) {
+    fail("read behind a write response not taken in the next cycle", "write IRQ_ENABLE 5 and read it",
+         "AR handshake at cycle " + std::to_string(r.b_cycle + 1), "cycle " + std::to_string(r.ar_cycle));
+  }
   if (r.rdata != 5) fail("read issued with a write in the same cycle", "write IRQ_ENABLE 5 and read it", "5", hex(r.rdata));
 
-  // A doorbell in the first cycle after a third reset
+  // A write taken just before a reset gets no response, and the register
+  // port flags any response that comes after the reset
+  h.start_access(0, {true, false, kRegIrqEnable, 3, 0xf, 0});
+  h.run_until([&] { return h.axil(0).result().write_cycle != 0; }, 100, "the IRQ_ENABLE write handshake");
+  if (h.axil(0).result().b_cycle != 0) fail("test setup: write answered in the cycle it was taken");
+  h.reset(0, 1);
+  h.run(20);
+  v = h.read_reg(0, kRegIrqEnable);
+  if (v != 0) fail("IRQ_ENABLE after a reset that cut its write's response", "write IRQ_ENABLE 3, then reset", "0", hex(v));
+
+  // A batch right after a fifth reset, configured from the first cycle
   Stimulus s = stimulus(h, 0);
   const uint64_t dring = s.alloc().take(32 << 4, 32);
   const uint64_t cring = s.alloc().take(32 << 4, 32);
@@ -813,7 +847,7 @@ void test_malformed_rank(Harness& h) {
       {"batch-start at offset 2 with a reserved bit", 2,
        [](Desc& w) {
          w = Desc{};
-         w[0] = kDescStart | 1u << 9 | 3u << 16;
+         w[0] = kDescStart | 1u << 10 | 3u << 16;
          w[1] = 128;
        },
        kMalReserved},
@@ -2402,7 +2436,9 @@ void test_layout_switch(Harness& h) {
 }
 
 // Reset while an AR, an AW and a W beat each wait on the pins, with the
-// memory port reset alongside, then good batches
+// memory port reset alongside, then good batches. The outputs are flops, so
+// the waiting beats stay on the pins until the first edge in reset, and from
+// that edge every VALID and READY output and irq must be low.
 void test_reset_pins(Harness& h) {
   Stimulus s = stimulus(h, 0);
   bring_up(h, 0, s);
@@ -2432,9 +2468,25 @@ void test_reset_pins(Harness& h) {
               "outstanding\n",
               static_cast<unsigned long long>(h.cycle), hex(*p.araddr).c_str(), hex(*p.awaddr).c_str(),
               writer.outstanding(), reader.outstanding());
-  h.check_first_reset_cycle = true;
+  const bool ar_valid = *p.arvalid, aw_valid = *p.awvalid, w_valid = *p.wvalid;
+  const uint64_t ar_addr = *p.araddr, aw_addr = *p.awaddr;
+  const uint32_t w_strobe = *p.wstrb;
+  unsigned reset_cycles = 0;
+  h.watch_reset = [&](int, bool first) {
+    reset_cycles++;
+    if (!first) return;
+    if (*p.arvalid != ar_valid || *p.awvalid != aw_valid || *p.wvalid != w_valid || *p.araddr != ar_addr ||
+        *p.awaddr != aw_addr || *p.wstrb != w_strobe) {
+      fail("outputs changed before the first edge in reset", "reset with AR, AW and W waiting",
+           "AR " + hex(ar_addr) + ", AW " + hex(aw_addr) + " and W still presented",
+           "ARVALID " + std::to_string(*p.arvalid) + " addr " + hex(*p.araddr) + ", AWVALID " +
+               std::to_string(*p.awvalid) + " addr " + hex(*p.awaddr) + ", WVALID " + std::to_string(*p.wvalid));
+    }
+  };
+  h.check_ready_always = true;
   h.reset(0, 10);
-  h.check_first_reset_cycle = false;
+  h.watch_reset = nullptr;
+  if (reset_cycles != 10) fail("test setup: reset cycles seen", "", "10", std::to_string(reset_cycles));
   reader.hold_ar = nullptr;
   writer.hold_aw = nullptr;
   writer.hold_w = nullptr;
