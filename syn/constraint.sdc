@@ -13,7 +13,8 @@ set inputs [delete_from_list [all_inputs] [get_ports clk]]
 # first layout of gw_top) an ideal edge at the pin would move every port path
 # by that much. Before the clock tree the reference pin sees the ideal edge,
 # as the clock pin does.
-set io_ref [get_pins -quiet {u_rdma.ar_pending*/CLK}]
+# The flop that drives m_axi_arvalid takes the port's name in the netlist
+set io_ref [get_pins -quiet {u_rdma.m_axi_arvalid*/CLK u_rdma.ar_pending*/CLK}]
 if {[llength $io_ref] == 1} {
   set io_clock [list -clock core_clock -reference_pin $io_ref]
 } elseif {[llength [get_cells -quiet {u_rdma.*}]] == 0} {
