@@ -4,7 +4,7 @@ set rtl_f   $::env(GW_RTL_F)
 set macro_f $::env(GW_MACRO_F)
 set work    $::env(GW_WORK)
 
-set units {regs desc rdma pad sched round decomp mult tile fenc wdma}
+set units {regs desc rdma pad sched round result decomp mult tile fenc wdma}
 set seq_types {$_*DFF* $_DLATCH* $mem* fakeram* fakeregfile*}
 
 # Names of the objects in a selection, without the module
@@ -50,8 +50,8 @@ yosys simplemap
 yosys splitnets
 yosys opt_clean
 
-# Objects of each unit: cells by source file, and the RAM wrappers' cells by
-# the unit's nets they drive
+# Objects of each unit: cells by source file, the RAM wrappers' cells by the
+# unit's nets they drive, and the cells of its skid buffers
 set seq_sel {}
 foreach type $seq_types {
   lappend seq_sel t:$type
@@ -61,9 +61,22 @@ for {set i 1} {$i < [llength $seq_types]} {incr i} {
 }
 yosys select -set seq {*}$seq_sel
 yosys select -set macros t:fakeram* t:fakeregfile* %u
+yosys select -set skid a:src=*rtl/gw_skid.sv*
+yosys select -set global w:clk w:rst_n w:cfg.* %u
 foreach unit $units {
   yosys select -set unit_$unit a:src=*rtl/gw_$unit.sv* a:src=*rtl/gw_${unit}_*.sv* %u \
     c:u_$unit.* %u w:u_$unit.* %ci1 a:src=*rtl/ram/* %i %u
+
+  # Skid cells have no name of their own after mapping, so we walk from the
+  # unit's nets through skid cells only, never across the clock, the reset
+  # or the batch configuration
+  yosys select -set walk w:u_$unit.* @global %d %x1 @skid %i
+  set size -1
+  while {[count @walk] != $size} {
+    set size [count @walk]
+    yosys select -set walk @walk %x1 @global %d %x1 @skid %i @walk %u
+  }
+  yosys select -set unit_$unit @unit_$unit @walk %u
 }
 
 # Readies between units, and ready ports
