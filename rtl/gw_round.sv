@@ -92,6 +92,7 @@ module gw_round
   logic batch_last_q;
   slot_t slot_q;
   logic digest_owed_q;
+  logic sched_ready_q;
 
   logic [31:0] a;
   logic [31:0] b;
@@ -285,7 +286,19 @@ module gw_round
 
   assign sched.chain_ready = cfg.stop || ((state_q inside {StIdle, StChain}) && !digest_owed_q);
   assign chain_fire = sched.chain_valid && sched.chain_ready && !cfg.stop;
-  assign sched.ready = cfg.stop || round_fire;
+
+  // The schedule record is released one cycle after its row has gone, from a
+  // flop, so gw_decomp's ready stops here. The record stays on offer in that
+  // cycle, which is harmless because step 0 of the next round reads no W.
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.stop) begin
+      sched_ready_q <= 1'b0;
+    end else begin
+      sched_ready_q <= round_fire;
+    end
+  end
+
+  assign sched.ready = cfg.stop || sched_ready_q;
 
   assign final_carry = (state_q == StFinal) && (cpa_op == CpaCarry);
   assign rotate = final_carry || (state_q == StCopy);

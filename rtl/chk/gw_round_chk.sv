@@ -213,8 +213,13 @@ module gw_round_chk
 
   a_sched_with_row :
   assert property (row_valid && !is_final |->
-      sched_valid && (sched_round == row_rec.ctrl.round) && (sched_ready == row_ready))
+      sched_valid && (sched_round == row_rec.ctrl.round) && !sched_ready)
   else $error("round record without its schedule record");
+
+  // The schedule record is released from a flop in the cycle after its row
+  a_sched_after_row :
+  assert property (!stop |-> sched_ready == $past(row_fire && !is_final && !stop))
+  else $error("schedule record not released exactly once after its row");
 
   a_chain_idle :
   assert property (chain_valid && chain_ready && !stop |->
