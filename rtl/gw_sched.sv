@@ -4,7 +4,8 @@
 // For rounds 16 to 63 we read the four taps one a cycle into the record's tap
 // registers and add them on a two-lane adder as they arrive, so the half
 // carries cw.lo and cw.hi come out with W. Chaining words pass through to
-// gw_round between blocks.
+// gw_round between entries whenever gw_round was ready for them in the cycle
+// before, which holds because it stays ready until it has all eight.
 module gw_sched
   import gw_pkg::*;
 (
@@ -69,6 +70,9 @@ module gw_sched
   logic cont_q;
   logic batch_last_q;
   slot_t slot_q;
+  logic chain_due_q;
+  logic chain_open_q;
+  logic window_write_q;
 
   logic sched_on;
   logic msg_word;
@@ -84,15 +88,31 @@ module gw_sched
 
   assign sched_on = round_q >= 6'(SchedStartRound);
 
-  // Block words
+  // Block words. The ready comes from our own flops only, so it must not
+  // look at the word kind: while chaining words are due it waits for
+  // gw_round, and otherwise a word is taken whenever a round has room.
   assign msg_word = blk.valid && (blk.kind == BlkMsgWord);
   assign chain_word = blk.valid && (blk.kind == BlkChainWord);
   assign load = msg_word && (state_q == StLoad) && !cfg.stop;
-  assign blk.ready = cfg.stop || ((blk.kind == BlkMsgWord) && (state_q == StLoad)) ||
-      ((blk.kind == BlkChainWord) && sched.chain_ready && (state_q == StLoad) && (round_q == '0));
+  assign blk.ready = cfg.stop || ((state_q == StLoad) && (!chain_due_q || chain_open_q));
 
-  // Chaining words are only passed between blocks
-  assign sched.chain_valid = chain_word && (state_q == StLoad) && (round_q == '0) && !cfg.stop;
+  // Chaining words are due from reset and after the last block of an entry,
+  // until gw_round's chaining ready falls after the eighth
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.stop) begin
+      chain_due_q <= 1'b1;
+      chain_open_q <= 1'b0;
+    end else begin
+      chain_open_q <= sched.chain_ready;
+      if (advance && (round_q == 6'(RoundRows - 1)) && last_q) begin
+        chain_due_q <= 1'b1;
+      end else if (chain_open_q && !sched.chain_ready) begin
+        chain_due_q <= 1'b0;
+      end
+    end
+  end
+
+  assign sched.chain_valid = chain_word && (state_q == StLoad) && chain_open_q && !cfg.stop;
   assign sched.chain_word = blk.word;
 
   // Schedule record
@@ -126,15 +146,24 @@ module gw_sched
 
   assign read_index = round_q[WindowW-1:0] - tap;
 
-  // The word written at an advance is the round's own W, which no tap of the
-  // next round reads, so a read never meets the write to its address.
+  // The round's own W is written in its first cycle on offer, so that
+  // gw_round's ready never reaches the macro. The read in that cycle is the
+  // round before, so a read never meets the write to its address.
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.stop) begin
+      window_write_q <= 1'b0;
+    end else begin
+      window_write_q <= load || (state_q == StCarry);
+    end
+  end
+
   gw_ram_1r1w #(
     .DEPTH      (RamDepth),
     .WIDTH      (32),
     .FORCE_MACRO(1'b1)
   ) u_window (
     .clk  (clk),
-    .we   (advance),
+    .we   (window_write_q),
     .waddr(RamAddrW'(round_q[WindowW-1:0])),
     .wdata(sched.w),
     .re   (1'b1),

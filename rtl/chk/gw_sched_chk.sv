@@ -40,14 +40,42 @@ module gw_sched_chk
 
   localparam int unsigned BlockWords = 16;
 
+  localparam int unsigned ChainWords = 8;
+
   logic msg_fire;
+  logic chain_in;
+  logic chain_fire;
   logic advance;
   logic [4:0] loads_q;
   logic [5:0] next_round;
+  logic [3:0] chain_count_q;
+  logic written_q;
 
   assign msg_fire = blk_valid && blk_ready && (blk_kind == BlkMsgWord) && !stop;
+  assign chain_in = blk_valid && blk_ready && (blk_kind == BlkChainWord) && !stop;
+  assign chain_fire = chain_valid && chain_ready && !stop;
   assign advance = sched_valid && sched_ready;
   assign next_round = sched_round + 6'd1;
+
+  // Chaining words passed on since the entry began
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop) begin
+      chain_count_q <= '0;
+    end else if (chain_fire) begin
+      chain_count_q <= (chain_count_q == 4'(ChainWords - 1)) ? '0 : chain_count_q + 4'd1;
+    end
+  end
+
+  // Whether the record on offer has had its W written to the window
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop) begin
+      written_q <= 1'b0;
+    end else if (advance) begin
+      written_q <= 1'b0;
+    end else if (window_write) begin
+      written_q <= 1'b1;
+    end
+  end
 
   // Message words taken since the last block ended
   always_ff @(posedge clk) begin
@@ -90,6 +118,21 @@ module gw_sched_chk
   assert property (advance && (sched_round == 6'(BlockWords - 1)) |-> loads_q == 5'(BlockWords))
   else $error("schedule started without a full window");
 
+  // A chaining word is taken from gw_pad only in the cycle gw_round takes
+  // it, which rests on gw_round holding its ready until the eighth word
+  a_chain_through :
+  assert property (chain_in |-> chain_fire)
+  else $error("chaining word taken but not passed on");
+
+  a_chain_offer :
+  assert property (chain_valid && !stop |-> chain_ready)
+  else $error("chaining word offered while gw_round cannot take it");
+
+  a_chain_ready_held :
+  assert property (chain_ready && !stop ##1 !chain_ready && !stop |->
+      $past(chain_fire) && ($past(chain_count_q) == 4'(ChainWords - 1)))
+  else $error("gw_round dropped its chaining ready before the eighth word");
+
   a_chain_between_blocks :
   assert property (chain_valid |-> empty && (loads_q == '0))
   else $error("chaining word inside a block");
@@ -104,6 +147,14 @@ module gw_sched_chk
   a_window_hazard :
   assert property (window_write |-> window_raddr != window_waddr)
   else $error("window read meets the write to its address");
+
+  a_window_own :
+  assert property (window_write && !stop |-> sched_valid && (window_waddr == sched_round[3:0]))
+  else $error("window written outside the record on offer");
+
+  a_window_before_advance :
+  assert property (advance && !stop |-> written_q || window_write)
+  else $error("record left before its W reached the window");
 
   // Round counter
   a_round_step :
@@ -159,7 +210,7 @@ bind gw_sched gw_sched_chk u_gw_sched_chk (
   .chain_ready     (sched.chain_ready),
   .chain_word      (sched.chain_word),
   .empty           (empty),
-  .window_write    (advance),
+  .window_write    (window_write_q),
   .window_waddr    (round_q[3:0]),
   .window_raddr    (read_index)
 );
