@@ -1,9 +1,10 @@
 // SHA-256 padding in front of the hash core. Each job starts with eight
 // chaining words (the IV for a message, the stored state for a continuation)
 // and then streams 16 words per block, taking gw_rdma's message words one at
-// a time, so only the output word is stored. A message gets 0x80, zeros and
+// a time, so only the output words are stored. A message gets 0x80, zeros and
 // its bit length after the data, and the block count from its length marks
-// the last block before it starts.
+// the last block before it starts. The output is a two-entry skid, so the
+// message ready comes from our own flops at one word a cycle.
 module gw_pad
   import gw_pkg::*;
 (
@@ -39,7 +40,8 @@ module gw_pad
   logic      [            3:0] word_pos;
   logic      [            2:0] chain_word;
   logic                        last_block;
-  logic                        blk_valid;
+  logic                        out_room;
+  logic                        out_empty;
 
   assign last_block = (blocks_left == BlockCountW'(1));
 
@@ -65,7 +67,8 @@ module gw_pad
   // left, because the slot and kind registers drive the output directly.
   logic intake;
 
-  assign intake = (state == StIdle) && job.valid && !blk_valid;
+  assign out_empty = !blk.valid && out_room;
+  assign intake = (state == StIdle) && job.valid && out_empty;
 
   // Next word
   logic        need_word;
@@ -76,7 +79,7 @@ module gw_pad
   assign need_word = (state == StData) || (state == StChain && kind == JobContinue);
   assign can_emit  = (state == StChain || state == StData || state == StPad80 || state == StZero)
                      && (!need_word || msg.valid);
-  assign emit = can_emit && (!blk.valid || blk.ready);
+  assign emit = can_emit && out_room;
 
   always_comb begin
     next_word = '0;
@@ -94,8 +97,8 @@ module gw_pad
     endcase
   end
 
-  assign msg.ready = (emit && need_word) || cfg.stop;
-  assign job.ready = (state == StIdle && !blk_valid) || cfg.stop;
+  assign msg.ready = (need_word && out_room) || cfg.stop;
+  assign job.ready = (state == StIdle && out_empty) || cfg.stop;
 
   // Sequencing
   logic block_end;
@@ -174,30 +177,45 @@ module gw_pad
     end
   end
 
-  // Output word
-  always_ff @(posedge clk) begin
-    if (!rst_n || cfg.stop) begin
-      blk_valid <= 1'b0;
-    end else if (emit) begin
-      blk_valid <= 1'b1;
-    end else if (blk.ready) begin
-      blk_valid <= 1'b0;
-    end
-  end
+  // Output words
+  typedef struct packed {
+    blk_kind_e   kind;
+    logic [31:0] word;
+    logic        first;
+    logic        last;
+    logic        batch_last;
+  } out_word_t;
 
-  always_ff @(posedge clk) begin
-    if (emit) begin
-      blk.kind       <= (state == StChain) ? BlkChainWord : BlkMsgWord;
-      blk.word       <= next_word;
-      blk.first      <= first_block;
-      blk.last       <= last_block;
-      blk.batch_last <= batch_last && last_block;
-    end
-  end
+  out_word_t out_next;
+  out_word_t out_head;
 
-  assign blk.valid = blk_valid;
-  assign blk.cont  = (kind == JobContinue);
-  assign blk.slot  = slot;
-  assign empty     = (state == StIdle) && !blk_valid;
+  assign out_next.kind       = (state == StChain) ? BlkChainWord : BlkMsgWord;
+  assign out_next.word       = next_word;
+  assign out_next.first      = first_block;
+  assign out_next.last       = last_block;
+  assign out_next.batch_last = batch_last && last_block;
+
+  gw_skid #(
+      .Width($bits(out_word_t))
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (cfg.stop),
+      .in_valid (emit),
+      .in_ready (out_room),
+      .in_data  (out_next),
+      .out_valid(blk.valid),
+      .out_ready(blk.ready),
+      .out_data (out_head)
+  );
+
+  assign blk.kind       = out_head.kind;
+  assign blk.word       = out_head.word;
+  assign blk.first      = out_head.first;
+  assign blk.last       = out_head.last;
+  assign blk.batch_last = out_head.batch_last;
+  assign blk.cont       = (kind == JobContinue);
+  assign blk.slot       = slot;
+  assign empty          = (state == StIdle) && out_empty;
 
 endmodule

@@ -9,7 +9,7 @@ PAD_SIM   := $(PAD_DIR)/sim/tb_gw_pad
 PAD_SEEDS ?= 1 2 3
 
 PAD_SRC := rtl/gw_pkg.sv rtl/if/gw_cfg_if.sv rtl/if/gw_rdreq_if.sv rtl/if/gw_rddata_if.sv rtl/if/gw_msg_if.sv \
-           rtl/if/gw_job_if.sv rtl/if/gw_blk_if.sv rtl/ram/gw_ram_sp.sv \
+           rtl/if/gw_job_if.sv rtl/if/gw_blk_if.sv rtl/ram/gw_ram_sp.sv rtl/gw_skid.sv \
            dv/macros/fakeram7_64x256.sv rtl/gw_rdma_req.sv rtl/gw_rdma_align.sv rtl/gw_rdma.sv \
            rtl/gw_pad.sv rtl/chk/gw_rdma_chk.sv rtl/chk/gw_pad_chk.sv dv/rdma/tb_rdma_pkg.sv \
            dv/rdma/tb_axi_rd_slave.sv dv/pad/tb_gw_pad.sv

@@ -21,7 +21,9 @@ module gw_pad_chk
     input slot_t            blk_slot,
 
     input logic       idle,
+    input logic       wants_word,
     input logic       consuming,
+    input logic       out_room,
     input logic       message,
     input logic       data_word,
     input logic       pad80_word,
@@ -43,9 +45,11 @@ module gw_pad_chk
   logic   [3:0] chain_count;
   logic   [4:0] block_words;
   logic         blk_fire;
+  logic         blk_wait;
 
   assign flags    = '{blk_first, blk_last, blk_cont, blk_batch_last, blk_slot};
   assign blk_fire = blk_valid && blk_ready;
+  assign blk_wait = blk_valid && !blk_ready;
 
   // Block structure as seen on the output
   always_ff @(posedge clk) begin
@@ -104,7 +108,20 @@ module gw_pad_chk
   assert property (@(posedge clk) disable iff (!rst_n || stop) job_valid && job_ready |-> !blk_valid);
   a_word_needed :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
-    msg_ready |-> msg_valid && consuming);
+    msg_valid && msg_ready |-> consuming);
+  a_ready_needed :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    msg_ready |-> wants_word && out_room);
+
+  // Output skid: the spare entry only ever holds a word behind a waiting head,
+  // and it drains before the head takes anything new
+  a_spare_behind :
+  assert property (@(posedge clk) disable iff (!rst_n || stop) !out_room |-> blk_valid);
+  a_spare_filled :
+  assert property (@(posedge clk) disable iff (!rst_n || stop) out_room && !blk_wait |=> out_room);
+  a_spare_drained :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    !out_room && blk_ready |=> out_room && blk_valid);
 
   a_empty :
   assert property (@(posedge clk) disable iff (!rst_n) empty |-> !blk_valid && idle);
@@ -114,6 +131,8 @@ module gw_pad_chk
     message && pad80_word && word_pos >= 4'd14);
   c_continuation :
   cover property (@(posedge clk) disable iff (!rst_n || stop) blk_fire && blk_cont && blk_last);
+  c_spare_used :
+  cover property (@(posedge clk) disable iff (!rst_n || stop) !out_room && blk_ready);
 
 endmodule
 
@@ -135,7 +154,9 @@ bind gw_pad gw_pad_chk u_gw_pad_chk (
     .blk_batch_last(blk.batch_last),
     .blk_slot      (blk.slot),
     .idle          (state == StIdle),
+    .wants_word    (need_word),
     .consuming     (emit && need_word),
+    .out_room      (out_room),
     .message       (kind == JobMessage),
     .data_word     (emit && state == StData),
     .pad80_word    (emit && state == StPad80),
