@@ -139,6 +139,42 @@ table ready into gw_mult   gw_wdma. It moves gw_mult's flush position but does
                            not reach the bank pins.
 =========================  ====================================================
 
+In the front end and the hash core the cuts fall as follows.
+
+=========================  ====================================================
+ready                      where it comes from
+=========================  ====================================================
+row ready into gw_round    gw_decomp's own flops. gw_round uses it for the
+                           row handshake only.
+schedule ready into        A flop in gw_round, set in the cycle after a round
+gw_sched                   row has been taken. The schedule record stays on
+                           offer for that one cycle, which does no harm
+                           because the first step of a round reads no W.
+chaining ready into        gw_round's state. gw_sched keeps a copy from the
+gw_sched                   cycle before and passes a chaining word on only
+                           while the copy is high.
+block ready into gw_pad    gw_sched's state and its copy of the chaining
+                           ready. It does not look at the word on offer.
+message ready into         gw_pad's output skid. It has two entries, and the
+gw_rdma                    ready is high while the second is free and gw_pad
+                           is reading message bytes.
+=========================  ====================================================
+
+The copy of the chaining ready works because gw_round, once it is ready for
+an entry's chaining words, stays ready until it has taken all eight. Since
+the block ready cannot look at the word kind, gw_sched tracks whether
+chaining words are due. They are due from reset or batch stop and after the
+last round of an entry's last block, and they stop being due when the copy
+sees gw_round's ready fall after the eighth word. For example, at the start
+of an entry gw_round's ready rises in cycle t, gw_sched passes the eight
+words on in cycles t + 1 to t + 8, and the first message word can follow in
+t + 9.
+
+The copy delays the first chaining word of each entry by one cycle, which
+shows only in batches of short entries (see Performance). gw_sched writes each round's W into its window in the first cycle the
+record is on offer, not when gw_round takes it, so the schedule ready never
+reaches the window macro.
+
 Two places have no buffer to take a ready from, and we read again instead
 of adding one.
 
@@ -163,10 +199,11 @@ of adding one.
 ``make ready-paths`` checks the rule on the elaborated design with Yosys. For
 every ready between units, and every ready port, it takes the
 combinational input and output cones at single-bit level and names the
-units whose logic, flops or macros they touch. The batch configuration and
-``rst_n`` are cut first, because every unit reads them and they hold still
-for a batch. A ready passes when its source units and the units it reaches
-add up to two at most and it reaches no macro.
+units whose logic, flops or macros they touch. The cells of the shared RAM
+wrappers and skid buffers count for the unit that instantiates them. The
+batch configuration and ``rst_n`` are cut first, because every unit reads
+them and they hold still for a batch. A ready passes when its source units
+and the units it reaches add up to two at most and it reaches no macro.
 
 Clock and reset
 ---------------

@@ -159,12 +159,12 @@ case                            measured                                        
                                 region.
 64 KiB, 8 padding-only rows     96.95% over the batch against the target of at    ``top_rate_col_pad``
                                 least 80%. The region alone 48.57%.
-one message                     W 99.52%, 2,276 cycles over the write beats, R    ``make test``,
+one message                     W 99.91%, 781 cycles over the write beats, R      ``make test``,
                                 busy 0.06%.                                       ``top_rate_read``
-16-block continuations          W 99.51%, 304.6 cycles over the write beats per   ``top_rate_read``
+16-block continuations          W 99.90%, 120.1 cycles over the write beats per   ``top_rate_read``
                                 entry.
-one-block continuations         W 99.26%, 36.4 cycles per entry, R busy 0.19%.    ``top_rate_read``
-one-block messages              W 99.56%, 26.3 cycles per entry, R busy 0.14%.    ``top_rate_read``
+one-block continuations         W 99.62%, 25.9 cycles per entry, R busy 0.19%.    ``top_rate_read``
+one-block messages              W 99.85%, 17.8 cycles per entry, R busy 0.14%.    ``top_rate_read``
 bank 0 crowded                  W 97.69% against 99.29% for random content in     ``make test``,
                                 the same form.                                    ``top_rate_skew``
 ==============================  ================================================  ======================
@@ -178,7 +178,7 @@ cycles for its 392 beats, so it costs about 350 cycles once per batch.
 
 Every batch of ``top_rate_read`` is exactly as high as its real rows, so no
 padding rows hide the read side. Message bursts are at most 7 beats and a
-chaining state is one beat. A one-block continuation costs about 10 cycles
+chaining state is one beat. A one-block continuation costs about 8 cycles
 more than a one-block message. That is what shows of the chaining-state read
 that its block read waits for, since most of it hides behind the rows of the
 entry before. The read channel is busy on at most 0.19% of cycles.
