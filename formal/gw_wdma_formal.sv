@@ -455,6 +455,14 @@ module gw_wdma_formal
     end
   end
 
+  // The queues take a burst in the cycle after it loads into the AW
+  // register, so a burst still held there is in them already
+  logic aw_held;
+  seq_t aw_written;
+
+  assign aw_held    = u_dut.aw_valid && !u_dut.aw_fresh;
+  assign aw_written = aw_seq + SeqW'(aw_held);
+
   assign w_base           = w_seq + SeqW'(skid_lasts);
   assign track_ahead      = track_aw - w_base;
   assign head_entry       = u_dut.u_w_queue.g_macro.g_32x46.u_macro.mem[u_dut.w_head][WEntryW-1:0];
@@ -485,9 +493,10 @@ module gw_wdma_formal
           && b_open <= OutW'(MaxWriteOutstanding));
       i_reserved : assert (u_dut.reserved == 6'(outstanding) + 6'(u_dut.aw_valid)
           && u_dut.reserved <= 6'(MaxWriteOutstanding));
-      i_pointers : assert (u_dut.w_tail == aw_seq[QueueW-1:0]
-          && u_dut.w_head == w_base[QueueW-1:0] && u_dut.b_tail == aw_seq[QueueW-1:0]
+      i_pointers : assert (u_dut.w_tail == aw_written[QueueW-1:0]
+          && u_dut.w_head == w_base[QueueW-1:0] && u_dut.b_tail == aw_written[QueueW-1:0]
           && u_dut.b_head == b_seq[QueueW-1:0]);
+      i_aw_fresh : assert (!u_dut.aw_fresh || u_dut.aw_valid);
       i_w_count : assert (OutW'(u_dut.w_count) == w_open - OutW'(skid_lasts));
 
       // The queue head as read back from the macro or the bypass
@@ -519,11 +528,16 @@ module gw_wdma_formal
   // A B queue read that met the write of its own entry returns junk for one
   // cycle, and that entry's burst cannot have its B yet
   always_ff @(posedge clk) begin
-    collided <= rst_n && aw_fire && u_dut.b_tail == u_dut.b_read_addr;
+    collided <= rst_n && u_dut.aw_fresh && u_dut.b_tail == u_dut.b_read_addr;
   end
 
-  logic [EntryW-1:0] track_entry;
-  logic              track_queued;
+  logic [ EntryW-1:0] track_entry;
+  logic               track_queued;
+  logic [ EntryW-1:0] b_newest;
+  logic [WEntryW-1:0] w_newest;
+
+  assign w_newest = u_dut.u_w_queue.g_macro.g_32x46.u_macro.mem[u_dut.w_tail - 1'b1][WEntryW-1:0];
+  assign b_newest = u_dut.u_b_queue.g_macro.g_32x46.u_macro.mem[u_dut.b_tail - 1'b1][EntryW-1:0];
 
   assign track_entry  = u_dut.u_b_queue.g_macro.g_32x46.u_macro.mem[track_aw[QueueW-1:0]][EntryW-1:0];
   assign track_queued = OutW'(track_aw - b_seq) < outstanding;
@@ -587,6 +601,8 @@ module gw_wdma_formal
       i_b_front : assert (!(b_seq == track_aw && outstanding != '0 && !collided)
           || (u_dut.b_front.source == track_label && u_dut.b_front.last == track_ends));
       i_collided : assert (!collided || b_open == '0);
+      i_aw_written : assert (!aw_held || (w_newest == {u_dut.aw_source, u_dut.aw_len}
+          && b_newest == {u_dut.aw_source, u_dut.aw_last, u_dut.aw_addr}));
     end
   end
 

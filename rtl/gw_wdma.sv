@@ -123,6 +123,7 @@ module gw_wdma
   logic                        aw_last;
   logic                        aw_load;
   logic                        aw_taken;
+  logic                        aw_fresh;
   logic     [OutstandingW-1:0] reserved;
   logic     [OutstandingW-1:0] batch_reserved;
 
@@ -300,10 +301,14 @@ module gw_wdma
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       aw_valid <= 1'b0;
-    end else if (aw_load) begin
-      aw_valid <= 1'b1;
-    end else if (aw_taken) begin
-      aw_valid <= 1'b0;
+      aw_fresh <= 1'b0;
+    end else begin
+      aw_fresh <= aw_load;
+      if (aw_load) begin
+        aw_valid <= 1'b1;
+      end else if (aw_taken) begin
+        aw_valid <= 1'b0;
+      end
     end
   end
 
@@ -353,14 +358,17 @@ module gw_wdma
     end
   end
 
-  // W order queue
+  // W order queue. Both queues take a burst in the cycle after it loads
+  // into the AW register, from that register, so AWREADY never reaches a
+  // macro pin. That cycle is at the latest the AW handshake. Only bursts
+  // whose AW has been accepted count for W.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       w_head  <= '0;
       w_tail  <= '0;
       w_count <= '0;
     end else begin
-      if (aw_taken) begin
+      if (aw_fresh) begin
         w_tail <= w_tail + 1'b1;
       end
       if (w_take && w_end) begin
@@ -382,7 +390,7 @@ module gw_wdma
       .FORCE_MACRO(1'b1)
   ) u_w_queue (
       .clk  (clk),
-      .we   (aw_taken),
+      .we   (aw_fresh),
       .waddr(w_tail),
       .wdata(w_write_entry),
       .re   (1'b1),
@@ -394,7 +402,7 @@ module gw_wdma
     if (!rst_n) begin
       w_bypass <= 1'b0;
     end else begin
-      w_bypass <= aw_taken && w_tail == w_read_addr;
+      w_bypass <= aw_fresh && w_tail == w_read_addr;
     end
   end
 
@@ -460,9 +468,9 @@ module gw_wdma
 
   // B queue. The head entry is read again every cycle. A read that meets the
   // write of the same entry returns undefined data, but the B of that burst
-  // comes at least two cycles after the write (its first W beat reaches the
-  // pins two cycles after AW at the earliest), so the entry has been read
-  // back cleanly by then.
+  // comes at least two cycles after the write (the write is no later than
+  // AW, and the first W beat reaches the pins two cycles after AW at the
+  // earliest), so the entry has been read back cleanly by then.
   assign b_write_entry = '{source: aw_source, last: aw_last, addr: aw_addr};
   assign b_read_addr = b_head + QueueW'(b_taken);
 
@@ -472,7 +480,7 @@ module gw_wdma
       .FORCE_MACRO(1'b1)
   ) u_b_queue (
       .clk  (clk),
-      .we   (aw_taken),
+      .we   (aw_fresh),
       .waddr(b_tail),
       .wdata(b_write_entry),
       .re   (1'b1),
@@ -485,7 +493,7 @@ module gw_wdma
       b_head <= '0;
       b_tail <= '0;
     end else begin
-      if (aw_taken) begin
+      if (aw_fresh) begin
         b_tail <= b_tail + 1'b1;
       end
       if (b_taken) begin

@@ -29,13 +29,15 @@ module gw_wdma_chk
 
     input logic  [ 3:0] cmd_valid,
     input logic  [ 3:0] cmd_ready,
-    input logic  [31:0] cmd_beats[4],
-    input addr_t        cmd_addr [4],
+    input logic  [31:0] cmd_beats  [4],
+    input addr_t        cmd_addr   [4],
     input logic  [ 3:0] done,
     input logic  [ 1:0] aw_source,
     input logic  [ 3:0] grant,
     input logic  [ 3:0] owed,
     input logic  [ 3:0] built,
+    input logic         queue_write,
+    input logic  [ 4:0] queue_tail,
 
     input logic idle,
     input logic empty,
@@ -48,6 +50,7 @@ module gw_wdma_chk
   localparam int unsigned BeatShift = $clog2(BeatBytes);
   localparam int unsigned AwIdxW = $clog2(AwDepth);
   localparam int unsigned CmdIdxW = $clog2(CmdDepth);
+  localparam int unsigned QueueW = $clog2(MaxWriteOutstanding);
 
   logic aw_taken;
   logic w_taken;
@@ -250,6 +253,15 @@ module gw_wdma_chk
   a_wr_err_sticky :
   assert property (@(posedge clk) !rst_n || !err_held || wr_err);
 
+  // The W and B queues take each burst once, from the AW register, in the
+  // cycle after it loads and no later than its AW handshake
+  a_queue_write_held :
+  assert property (@(posedge clk) !rst_n || !queue_write || m_axi_awvalid);
+
+  a_queue_written :
+  assert property (@(posedge clk) !rst_n
+      || queue_tail == aw_tail[QueueW-1:0] + QueueW'(m_axi_awvalid && !queue_write));
+
   a_one_grant :
   assert property (@(posedge clk) !rst_n || (grant & (grant - 4'd1)) == '0);
 
@@ -374,6 +386,8 @@ bind gw_wdma gw_wdma_chk u_chk (
     .grant        (grant),
     .owed         ({w_owed[3] != '0, w_owed[2] != '0, w_owed[1] != '0, w_owed[0] != '0}),
     .built        (built),
+    .queue_write  (aw_fresh),
+    .queue_tail   (w_tail),
     .idle         (idle),
     .empty        (empty),
     .wr_err       (wr_err)
