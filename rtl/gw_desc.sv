@@ -340,8 +340,14 @@ module gw_desc
                       || state == StAddr || state == StPost;
   assign check_clear = can_start;
 
-  // Batch-start read taken, which is its AR handshake
+  // Batch-start read taken. gw_rdma takes a request in the cycle after the
+  // AR handshake of its last burst, and an abort written in the AR's cycle
+  // reaches us in that same later cycle, so it counts from the request
+  // handshake on.
   logic head_issued;
+  logic head_running;
+
+  assign head_running = head_issued || (desc_req.valid && desc_req.ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n || state != StHead) begin
@@ -374,7 +380,7 @@ module gw_desc
 
       // A batch runs from the AR of its batch-start on, so an abort counts
       // from there even before the batch-start arrives
-      if (ctl.abort && ((state == StHead && head_issued) || state == StSetup || state == StBody
+      if (ctl.abort && ((state == StHead && head_running) || state == StSetup || state == StBody
                         || state == StCheckEnd)) begin
         abort_seen <= 1'b1;
       end

@@ -5,7 +5,9 @@
 // output and the message realigner read it back in the cycles without a
 // write. The buffer's read data is valid only in the cycle after a read, so
 // each reader repeats its read for as long as it needs the beat, and the two
-// take turns when both do.
+// take turns when both do. Reads are chosen from our own flops only, so a
+// reader that may finish its beat reads the next one ahead and reads its
+// head again if it did not.
 module gw_rdma
   import gw_pkg::*;
 (
@@ -115,8 +117,21 @@ module gw_rdma
     end
   end
 
-  // During stop a request is dropped at once, unless ARADDR still shows it
-  assign desc_req.ready = (desc_ar_done && (desc_last_burst || clear)) || (clear && !desc_ar_wait);
+  // A request is taken in the cycle after its last burst is accepted on AR,
+  // so neither ARREADY nor the request's own range reaches the ready. It
+  // issues nothing more in that cycle. During stop a request is dropped at
+  // once, unless ARADDR still shows it.
+  logic desc_sent;
+
+  assign desc_req.ready = desc_sent || (clear && !desc_ar_wait);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_sent <= 1'b0;
+    end else begin
+      desc_sent <= desc_ar_done && (desc_last_burst || clear);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -139,6 +154,8 @@ module gw_rdma
   logic            desc_info_full;
   logic            desc_info_push;
   logic            desc_info_pop;
+  logic [LenW-1:0] desc_beat;
+  logic            desc_out_last;
 
   assign desc_info_full = desc_info_count == 2'(DescInfoDepth);
 
@@ -205,7 +222,7 @@ module gw_rdma
   logic issue;
 
   assign can_issue = !drop && !ar_pending && (outstanding < OutstW'(MaxReadOutstanding));
-  assign desc_ok   = desc_req.valid && desc_fits && (desc_second || !desc_info_full);
+  assign desc_ok   = desc_req.valid && !desc_sent && desc_fits && (desc_second || !desc_info_full);
   assign msg_ok    = msg_burst_valid && msg_fits;
   assign desc_take = can_issue && desc_ok && (desc_turn || !msg_ok);
   assign msg_take  = can_issue && msg_ok && !(desc_turn && desc_ok);
@@ -309,7 +326,8 @@ module gw_rdma
 
   // Buffer port. R writes win, and the readers share the other cycles. The
   // read data belongs to the reader that read in the last cycle, and any
-  // other access, a write included, takes it away.
+  // other access, a write included, takes it away. port_valid says that the
+  // beat read is still the head of its reader's queue.
   logic                    port_valid;
   rd_dest_e                port_dest;
   logic     [         1:0] read_resp;
@@ -320,6 +338,11 @@ module gw_rdma
   logic                    desc_fire;
   logic                    msg_pop;
   logic                    align_want;
+  logic                    align_ends;
+  logic                    desc_shown;
+  logic                    msg_shown;
+  logic                    desc_ahead;
+  logic                    msg_ahead;
   logic                    desc_want;
   logic                    msg_want;
   logic                    read_turn;
@@ -328,6 +351,7 @@ module gw_rdma
   logic                    buf_read;
   logic     [DescPtrW-1:0] desc_head;
   logic     [BufAddrW-1:0] msg_head;
+  logic     [BufAddrW-1:0] msg_next;
   logic     [BufAddrW-1:0] buf_addr;
   data_t                   buf_rdata;
 
@@ -335,12 +359,22 @@ module gw_rdma
   assign desc_write = buf_write && head_dest == RdDestDesc;
   assign msg_write = buf_write && head_dest == RdDestPad;
 
-  // A reader that takes its beat this cycle reads the next one at once
-  assign desc_head = desc_rd_ptr + DescPtrW'(desc_fire);
-  assign msg_head = !msg_pop ? msg_rd_ptr : (msg_rd_ptr == MsgLast) ? '0 : msg_rd_ptr + 1'b1;
-  assign desc_want  = !clear && (desc_stored > 4'(desc_fire))
-                      && (desc_info_count > 2'(desc_info_pop));
-  assign msg_want = !clear && (msg_stored > 6'(msg_pop)) && align_want;
+  // Read address. While a reader's head is on the port and may be done with
+  // this cycle, it reads the beat behind it, and a head that stays is read
+  // again in the next turn. A beat of the next descriptor request is read
+  // only once that request has been taken.
+  assign desc_shown = port_valid && port_dest == RdDestDesc;
+  assign msg_shown = port_valid && port_dest == RdDestPad;
+  assign desc_ahead = desc_shown && desc_stored > 4'd1
+                      && (!desc_out_last || desc_info_count > 2'd1);
+  assign msg_ahead = msg_shown && align_ends && msg_stored > 6'd1;
+  assign desc_head = desc_rd_ptr + DescPtrW'(desc_ahead);
+  assign msg_next = (msg_rd_ptr == MsgLast) ? '0 : msg_rd_ptr + 1'b1;
+  assign msg_head = msg_ahead ? msg_next : msg_rd_ptr;
+
+  // Port turns
+  assign desc_want = !clear && desc_stored != '0 && desc_info_count != '0;
+  assign msg_want = !clear && msg_stored != '0 && align_want;
   assign desc_read = !buf_write && desc_want && (!msg_want || read_turn);
   assign msg_read = !buf_write && msg_want && !desc_read;
   assign buf_read = desc_read || msg_read;
@@ -409,15 +443,17 @@ module gw_rdma
       desc_reserved <= '0;
       msg_reserved  <= '0;
     end else begin
-      port_valid <= buf_read;
+      port_valid <= (desc_read && desc_ahead == desc_fire) || (msg_read && msg_ahead == msg_pop);
       if (desc_write) begin
         desc_wr_ptr <= desc_wr_ptr + 1'b1;
       end
-      desc_rd_ptr <= desc_head;
+      desc_rd_ptr <= desc_rd_ptr + DescPtrW'(desc_fire);
       if (msg_write) begin
         msg_wr_ptr <= (msg_wr_ptr == MsgLast) ? '0 : msg_wr_ptr + 1'b1;
       end
-      msg_rd_ptr <= msg_head;
+      if (msg_pop) begin
+        msg_rd_ptr <= msg_next;
+      end
       desc_stored <= desc_stored + 4'(desc_write) - 4'(desc_fire);
       msg_stored <= msg_stored + 6'(msg_write) - 6'(msg_pop);
 
@@ -428,15 +464,12 @@ module gw_rdma
   end
 
   // Descriptor output, straight from the read port
-  logic [LenW-1:0] desc_beat;
-  logic            desc_out_last;
-
   assign desc_fire       = desc_data.valid && desc_data.ready && !clear;
   assign desc_out_last   = desc_beat == desc_info[desc_info_rd];
   assign desc_info_push  = desc_ar_done && desc_last_burst && !clear;
   assign desc_info_pop   = desc_fire && desc_out_last;
 
-  assign desc_data.valid = port_valid && port_dest == RdDestDesc;
+  assign desc_data.valid = desc_shown;
   assign desc_data.data  = buf_rdata;
   assign desc_data.bytes = 6'd32;
   assign desc_data.last  = desc_out_last;
@@ -484,11 +517,12 @@ module gw_rdma
       .load_left  (msg_stored - 6'(msg_pop)),
       .open       (align_open),
       .waiting    (align_waiting),
-      .beat_valid (port_valid && port_dest == RdDestPad),
+      .beat_valid (msg_shown),
       .beat_data  (buf_rdata),
       .beat_err   (read_err),
       .last_alone (msg_idle && msg_reserved == 6'd1),
       .beat_done  (msg_pop),
+      .beat_ends  (align_ends),
       .want_beat  (align_want),
       .out        (msg),
       .idle       (align_idle)

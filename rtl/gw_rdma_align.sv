@@ -28,6 +28,7 @@ module gw_rdma_align
     input  logic  beat_err,
     input  logic  last_alone,
     output logic  beat_done,
+    output logic  beat_ends,
     output logic  want_beat,
 
     gw_msg_if.src out,
@@ -80,9 +81,10 @@ module gw_rdma_align
   assign beat_done = lane_step && (lane == '1 || last_lane);
   assign closing   = lane_step && last_lane && tail_word;
 
-  // The beat on the read port is only worth keeping there while a word can
-  // move on in the next cycle
-  assign want_beat = word_free && !tail_pending && !closing;
+  // What gw_rdma may know before out.ready: whether a step would finish the
+  // beat, and whether a beat can be used at all
+  assign beat_ends = open && !tail_pending && (lane == '1 || last_lane);
+  assign want_beat = !tail_pending;
 
   // Lane select and byte merge. The held bytes sit at the top of the holding
   // register, so the word is a 4-byte window into {lane, held} that starts

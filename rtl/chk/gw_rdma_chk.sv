@@ -170,6 +170,22 @@ module gw_rdma_chk
   a_msg_stored :
   assert property (@(posedge clk) disable iff (!rst_n || stop) align_beat |-> msg_stored != 6'd0);
 
+  // A reader reads its head or, ahead of the handshake, the stored beat
+  // behind it, never a slot that holds nothing
+  logic [2:0] desc_ahead;
+  logic [5:0] msg_ahead;
+
+  assign desc_ahead = buf_addr[2:0] - desc_rd_ptr;
+  assign msg_ahead = (buf_addr >= msg_rd_ptr) ? buf_addr - msg_rd_ptr
+                   : buf_addr + 6'(MsgSlots) - msg_rd_ptr;
+
+  a_desc_read_stored :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    desc_read |-> desc_ahead <= 3'd1 && 4'(desc_ahead) < desc_stored);
+  a_msg_read_stored :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    msg_read |-> msg_ahead <= 6'd1 && msg_ahead < msg_stored);
+
   // Requests in
   a_desc_req_shape :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
@@ -184,6 +200,14 @@ module gw_rdma_chk
       desc_req_addr
   ) && $stable(
       desc_req_len
+  ));
+
+  // A descriptor request is taken in the cycle after the AR of its last
+  // burst, while it is still offered
+  a_desc_req_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    desc_req_ready |-> desc_req_valid && $past(
+      arvalid && arready
   ));
   a_msg_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
@@ -241,6 +265,14 @@ module gw_rdma_chk
   cover property (@(posedge clk) disable iff (!rst_n) $past(
       desc_valid && !desc_ready
   ) && !desc_valid);
+  c_desc_ahead_missed :
+  cover property (@(posedge clk) disable iff (!rst_n || stop) $past(
+      desc_read && desc_ahead != 3'd0
+  ) && !desc_valid);
+  c_msg_ahead_missed :
+  cover property (@(posedge clk) disable iff (!rst_n || stop) $past(
+      msg_read && msg_ahead != 6'd0
+  ) && !align_beat);
   c_msg_stalled_desc :
   cover property (@(posedge clk) disable iff (!rst_n)
     msg_valid && !msg_ready && desc_valid && desc_ready);
