@@ -254,10 +254,13 @@ test                                   case
                                        batches and the data latency.
 ``top_abort_sweep``,                   An abort swept one cycle at a time over the first 360 cycles
 ``top_abort_sweep_random``             after the doorbell: before the batch-start is read, through the
-                                       check pass and into the first trace beats. With a fixed memory
-                                       latency the status must change once, from 0 to 5. No point may
-                                       halt the ring, and every batch is checked in full. The random
-                                       variant sweeps 160 points with random delays.
+                                       check pass and into the first trace beats. A point must end
+                                       with status 0 when its ``CTRL`` write completes before the AR
+                                       handshake of the batch-start's read, and with status 5 when it
+                                       completes in that cycle or later. With a fixed memory latency
+                                       the status must change once, from 0 to 5. No point may halt the
+                                       ring, and every batch is checked in full. The random variant
+                                       sweeps 160 points with random delays.
 ``top_ring_full``,                     Batches whose count equals the descriptor ring's size, posted
 ``top_ring_full_two``                  into an empty ring so that it is full, in rings of 8 and 2
                                        entries, from index 0 and across the ring's end.

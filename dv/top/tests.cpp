@@ -3756,10 +3756,11 @@ void test_reset_regs(Harness& h) {
 
 // Abort swept over the first cycles of a batch, one cycle apart, from before
 // its batch-start is read through the check pass and the start of the run
-// pass. An abort before the batch-start is fetched has no effect, and every
-// later one ends the batch with status 5. Each point is a fresh batch, so the
-// batch after an abort is checked in full, and the ring must not halt. With
-// +fixed the outcome must change once, from status 0 to status 5.
+// pass. An abort completed before the AR handshake of the batch-start's read
+// has no effect, and one completed in that cycle or later ends the batch with
+// status 5. Each point is a fresh batch, so the batch after an abort is
+// checked in full, and the ring must not halt. With +fixed the outcome must
+// change once, from status 0 to status 5.
 void test_abort_sweep(Harness& h) {
   Stimulus s = stimulus(h, 0);
   bring_up(h, 0, s);
@@ -3775,6 +3776,23 @@ void test_abort_sweep(Harness& h) {
     record_w = cycle;
     if (record_status == kStatusAborted && !host.expected.empty()) expect_aborted(host.expected.front());
   };
+  // The batch runs from the AR handshake of the read that carries its
+  // batch-start, or of that read's second burst where 4 KiB splits it
+  uint64_t start_slot = 0;
+  uint64_t start_ar = 0;
+  uint64_t start_line_end = 0;
+  h.reader(0).watch_ar = [&](const Burst& b, uint64_t cycle) {
+    const uint64_t end = b.addr + 32ull * (b.len + 1);
+    if (start_ar == 0 && b.addr <= start_slot && start_slot < end) {
+      start_ar = cycle;
+      start_line_end = end;
+    } else if (start_ar != 0 && b.addr == start_line_end && b.addr % 4096 == 0) {
+      start_ar = cycle;
+      start_line_end = 0;
+    } else {
+      start_line_end = 0;
+    }
+  };
   const AxilMaster::Access abort_write{true, false, kRegCtrl, kCtrlEnable | kCtrlAbort, 0xf, 0};
   const unsigned points = static_cast<unsigned>(g_args.num("points", 360));
   unsigned aborted = 0;
@@ -3783,9 +3801,12 @@ void test_abort_sweep(Harness& h) {
     h.watchdog = h.cycle + 200000;
     BatchSpec spec = spec_of({message(55), continuation(1)});
     spec.height = 140;
+    start_slot = host.model_rings.desc_addr(host.model_rings.dring_head);
     host.post(s.build(spec));
     const std::string stimulus_text = host.expected.front().stimulus;
     record_status = 0xff;
+    start_ar = 0;
+    start_line_end = 0;
     host.doorbell();
     const uint64_t abort_start = h.cycle + k;
     while (h.cycle < abort_start) h.step();
@@ -3798,6 +3819,17 @@ void test_abort_sweep(Harness& h) {
                               " cycles after the doorbell: " + stimulus_text;
     if (record_status != kStatusOk && record_status != kStatusAborted) {
       fail("record status in the abort sweep", where, "0 or 5", std::to_string(record_status));
+    }
+    if (start_ar == 0) fail("no AR carried the batch-start", where);
+    const std::string against = "batch-start AR " + std::to_string(start_ar - host.doorbell_cycle) +
+                                " cycles after the doorbell";
+    if (abort_cycle < start_ar && record_status != kStatusOk) {
+      fail("abort completed before the batch-start's AR", where, "status 0, " + against,
+           "status " + std::to_string(record_status));
+    }
+    if (abort_cycle >= start_ar && abort_cycle < record_w && record_status != kStatusAborted) {
+      fail("abort completed in or after the batch-start's AR cycle", where, "status 5, " + against,
+           "status " + std::to_string(record_status));
     }
     if (record_status == kStatusAborted) {
       if (first_aborted < 0) first_aborted = static_cast<int64_t>(k);
@@ -3818,6 +3850,7 @@ void test_abort_sweep(Harness& h) {
     if ((h.read_reg(0, kRegStatus) & 2) != 0) fail("ring halted after an abort", where);
   }
   writer.watch_w = nullptr;
+  h.reader(0).watch_ar = nullptr;
   if (first_aborted <= 0 || aborted == 0) {
     fail("test setup: the sweep did not start before the batch-start was read", "", "some points with status 0",
          std::to_string(first_aborted));
