@@ -139,7 +139,30 @@ table ready into gw_mult   gw_wdma. It moves gw_mult's flush position but does
                            not reach the bank pins.
 =========================  ====================================================
 
-Two places have no buffer to take a ready from, and we read again instead
+On the read and write side they fall as follows.
+
+=========================  ====================================================
+ready                      where it comes from
+=========================  ====================================================
+descriptor request ready   gw_rdma, from a flop set by the AR handshake of the
+into gw_desc               line's last burst. The request is taken in the
+                           cycle after that handshake, so neither
+                           ``m_axi_arready`` nor the request's own range
+                           reaches gw_desc.
+descriptor beat ready      gw_desc. It moves gw_rdma's read pointer but not
+into gw_rdma               the read buffer's address or enable.
+message word ready into    gw_pad. It steps gw_rdma's realigner but not the
+gw_rdma                    read buffer's address or enable.
+``m_axi_arready``          The fabric. It stops at gw_rdma's AR register and
+                           the request flop above.
+``m_axi_awready``          The fabric. It stops at gw_wdma's AW register. The
+                           W and B queues take each burst from that register
+                           in the cycle after it loads, which is no later than
+                           its AW handshake, so the ready never reaches their
+                           write pins.
+=========================  ====================================================
+
+Three places have no buffer to take a ready from, and we read again instead
 of adding one.
 
 * In column-major layout a group leaves gw_tile straight from the tile
@@ -159,6 +182,14 @@ of adding one.
   has gone, and zeroes that line in the next cycle. A BabyBear or
   KoalaBear line takes two cycles and a Goldilocks line, two beats, takes
   three.
+* gw_rdma's read buffer has no output register, and its read data lasts
+  one cycle. Each reader reads its head beat again for as long as it needs
+  it. When the head is on the port and a handshake in this cycle would
+  finish it, the reader reads the beat behind it instead. If the head was
+  not taken after all, the port shows the wrong beat for a cycle and the
+  head is read again. For example, a descriptor beat that gw_desc holds
+  back shows every other cycle until it is taken, and the realigner reads
+  ahead only on the last lane of a beat.
 
 ``make ready-paths`` checks the rule on the elaborated design with Yosys. For
 every ready between units, and every ready port, it takes the

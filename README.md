@@ -258,16 +258,14 @@ None of the issues below loses or corrupts data or hangs the block.
   gw_decomp allows 28 in BabyBear. The core testbench's decomposer model is
   looser than that, so only the top-level latency and occupancy tests would
   see a regression there.
-- Ready paths between units (`make ready-paths`, outside CI). 9 of the 31
+- Ready paths between units (`make ready-paths`, outside CI). 5 of the 32
   readies and ready ports fail the rule that a ready crosses at most one
   unit boundary and reaches no macro pin. `row.ready` comes from gw_decomp's
-  own flops, but gw_round passes it on into gw_sched and to ten of its own
-  macros. `sched.ready`, `sched.chain_ready`, `blk.ready` and `msg.ready`
-  chain through gw_round, gw_sched, gw_pad and gw_rdma to gw_rdma's read
-  buffer, gw_sched's window and gw_desc. `desc_req.ready`,
-  `desc_data.ready` and `m_axi_arready` pass between gw_desc and gw_rdma in
-  both directions, and `desc_data.ready` reaches the read buffer.
-  `m_axi_awready` reaches gw_wdma's W and B queue macros.
+  own flops, but gw_round passes it on into gw_sched and its window macro.
+  `sched.ready` depends on gw_decomp's group index through gw_round and
+  reaches the same macro. `sched.chain_ready`, `blk.ready` and `msg.ready`
+  chain through gw_round, gw_sched and gw_pad into gw_rdma's realigner,
+  though no longer to its read buffer.
 - The table flush takes two cycles for a BabyBear or KoalaBear line and
   three for the two beats of a Goldilocks line, because it reads the line
   on offer again rather than hold it in a register. That adds about 100
@@ -275,8 +273,8 @@ None of the issues below loses or corrupts data or hangs the block.
 - Message read bursts are at most 7 beats (descriptor bursts 8), and a
   continuation's block read starts only once its chaining state has arrived.
   Over 128 blocks in row-major BabyBear, one-block continuation entries take
-  24.8 cycles each beyond their write beats, against 15.8 for one-block
-  messages, with W occupancy 99.65% against 99.91% for one message
+  25.3 cycles each beyond their write beats, against 16.8 for one-block
+  messages, with W occupancy 99.63% against 99.91% for one message
   (`make test`, `top_rate_read`).
 - Row-major trace commands cover one row each, so a 49-beat row mostly
   leaves as bursts of 16, 16, 16 and 1 beats, and a Goldilocks row as six
