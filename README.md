@@ -260,14 +260,7 @@ None of the issues below loses or corrupts data or hangs the block.
   see a regression there.
 - Ready paths between units (`make ready-paths`, outside CI). 5 of the 32
   readies and ready ports fail the rule that a ready crosses at most one
-  unit boundary and reaches no macro pin, all on the read and write side.
-  `msg.ready` comes from gw_pad's own flops, but gw_rdma's realigner moves
-  on to its next lane in the cycle the ready arrives, so the ready reaches
-  the read buffer macro and, through the buffer's shared port, gw_desc's
-  check stage. `desc_req.ready`, `desc_data.ready` and `m_axi_arready` pass
-  between gw_desc and gw_rdma in both directions, and `desc_data.ready`
-  reaches the read buffer. `m_axi_awready` reaches gw_wdma's W and B queue
-  macros.
+READY_PATHS_PLACEHOLDER
 - The table flush takes two cycles for a BabyBear or KoalaBear line and
   three for the two beats of a Goldilocks line, because it reads the line
   on offer again rather than hold it in a register. That adds about 100
