@@ -34,7 +34,7 @@ TEST_OF = {
     "gw_result": "core_rows",
     "gw_round": "core_rows",
     "gw_sched": "core_rows",
-    "gw_skid": "tile_transpose",
+    "gw_skid": "wdma_bursts",
     "gw_tile": "tile_transpose",
     "gw_tile_bank": "tile_transpose",
     "gw_tile_col": "tile_transpose",
@@ -308,7 +308,7 @@ def unit_of(name):
     for unit in ("desc", "rdma", "fenc", "mult", "wdma", "tile"):
         if stem.startswith("gw_" + unit):
             return unit
-    return "tile" if stem == "gw_skid" else stem[3:]
+    return "wdma" if stem == "gw_skid" else stem[3:]
 
 
 def seeded_stream(seed, path):
