@@ -618,12 +618,7 @@ void Host::verify(Expected& x, uint64_t cycle) {
     if (!image.empty()) fail("memory differs from the model", x.stimulus, "model image", image);
 
     const std::string digests = check_digests(b, h_.memory, &h_.memory);
-    if (!digests.empty()) {
-      const char* reference = b.config.hash == kHashKeccak256 ? "model Keccak-256"
-                              : b.config.hash == kHashSha3    ? "OpenSSL SHA3-256"
-                                                              : "OpenSSL SHA-256";
-      fail("digest differs from its reference", x.stimulus, reference, digests);
-    }
+    if (!digests.empty()) fail("digest differs from OpenSSL", x.stimulus, "OpenSSL SHA-256", digests);
   }
   std::printf("batch %zu ok: %s, %llu W beats, record at cycle %llu\n", checked, b.describe().c_str(),
               static_cast<unsigned long long>(x.beats), static_cast<unsigned long long>(cycle));
