@@ -90,6 +90,13 @@ set in_ports [sel w:m_axi_*ready w:s_axil_*ready %u i:* %i]
 set out_ports [sel w:m_axi_*ready w:s_axil_*ready %u o:* %i]
 set readies [lsort [concat $readies $in_ports $out_ports]]
 
+# gw_top has 32 readies between its units and at its ports. Fewer means the
+# names were not found, and the check would pass on nothing.
+if {[llength $readies] < 32} {
+  puts "ready paths: only [llength $readies] readies found, expected at least 32"
+  exit 1
+}
+
 proc touched {set} {
   global units
   set found {}

@@ -64,7 +64,7 @@ SymbiYosys, g++ and OpenSSL's headers (Debian package `libssl-dev`).
 `.ci/run` installs the Debian packages and runs the test command:
 
 ```
-make lint elab test coverage mutants formal
+make lint elab ready-paths test coverage mutants formal
 ```
 
 - `make lint` runs Verilator `-Wall` and slang on the shipped design and the
@@ -72,9 +72,10 @@ make lint elab test coverage mutants formal
 - `make elab` has Yosys read the whole design and fails on any latch,
   combinational loop, undriven or multiply driven net, and on any output of
   gw_top that is not driven straight from a flop or a constant.
-- `make ready-paths` has Yosys check that every ready between units passes
-  combinationally through at most one unit boundary and reaches no macro
-  pin. It stays outside CI while the paths listed under Known issues fail.
+- `make ready-paths` has Yosys check that every ready between units and
+  every ready port passes combinationally through at most one unit boundary
+  and reaches no macro pin. It fails on any ready that does, and when it
+  finds fewer readies than gw_top has.
 - `make test` runs the 117 unit and top-level tests, the top-level ones
   under the C++ Verilator harness (reference model, constraint checker,
   OpenSSL digests, AXI memory models with random delays and error
@@ -258,9 +259,6 @@ None of the issues below loses or corrupts data or hangs the block.
   gw_decomp allows 28 in BabyBear. The core testbench's decomposer model is
   looser than that, so only the top-level latency and occupancy tests would
   see a regression there.
-- Ready paths between units (`make ready-paths`, outside CI). 5 of the 32
-  readies and ready ports fail the rule that a ready crosses at most one
-READY_PATHS_PLACEHOLDER
 - The table flush takes two cycles for a BabyBear or KoalaBear line and
   three for the two beats of a Goldilocks line, because it reads the line
   on offer again rather than hold it in a register. That adds about 100
