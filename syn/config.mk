@@ -39,7 +39,30 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Floorplan by top. gw_top and gw_tile carry more macro edge than a square
+# core has, so their macros go in two abutted columns on the left and right
+# core edges with the pins facing in, and the die is sized to hold the
+# columns. Ports then stay off the left and right edges, which the columns
+# cover up to M4.
+ifeq ($(DESIGN_NAME),gw_top)
+export DIE_AREA  = 0 0 112 672
+export CORE_AREA = 2 2 110 670
+else ifeq ($(DESIGN_NAME),gw_tile)
+export DIE_AREA  = 0 0 84 368
+export CORE_AREA = 2 2 82 366
+else ifeq ($(DESIGN_NAME),gw_wdma)
+# 2,146 port bits at two tracks (96 nm) apart, with room to spare at the
+# corners, need about 260 um of die edge
+export DIE_AREA  = 0 0 90 90
+export CORE_AREA = 2 2 88 88
+else
 export CORE_UTILIZATION = 40
+endif
+ifneq ($(filter gw_top gw_tile,$(DESIGN_NAME)),)
+export MACRO_PLACEMENT_TCL = $(GW_ROOT)/syn/macro_place.tcl
+export PLACE_PINS_ARGS     = -exclude left:* -exclude right:*
+endif
+
 export PLACE_DENSITY    = 0.50
 # Hold is repaired to 20 ps above zero. The macros demand 50 ps of hold and
 # their clock pins see extra tree latency, and a repair that stops at zero
