@@ -17,8 +17,21 @@ set io_ref [get_pins -quiet {u_rdma.ar_pending*/CLK}]
 if {[llength $io_ref] == 1} {
   set io_clock [list -clock core_clock -reference_pin $io_ref]
 } elseif {[llength [get_cells -quiet {u_rdma.*}]] == 0} {
-  # A unit laid out as its own top has no u_rdma instance
-  set io_clock [list -clock core_clock]
+  # A unit laid out as its own top has no u_rdma instance. Its ports meet
+  # the flops of the units around it, which the tree brings to the same
+  # insertion delay as its own, so the delays count from the clock pin of
+  # its first flop by name. Counted from the clk port, every registered
+  # input would need the whole insertion delay of hold buffers.
+  set flop_clocks {}
+  foreach pin [get_pins -quiet -hierarchical */CLK] {
+    lappend flop_clocks [list [get_full_name $pin] $pin]
+  }
+  if {[llength $flop_clocks] > 0} {
+    set io_ref [lindex [lsort -dictionary -index 0 $flop_clocks] 0 1]
+    set io_clock [list -clock core_clock -reference_pin $io_ref]
+  } else {
+    set io_clock [list -clock core_clock]
+  }
 } else {
   error "constraint.sdc: no single AR valid flop in u_rdma for the port reference"
 }
