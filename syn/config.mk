@@ -40,13 +40,16 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan by top. gw_top and gw_tile carry more macro edge than a square
-# core has, so their macros go in two abutted columns on the left and right
-# core edges with the pins facing in, and the die is sized to hold the
-# columns. Ports then stay off the left and right edges, which the columns
-# cover up to M4.
+# core has, so their macros go in abutted columns on the left and right core
+# edges with the pins facing in, and the die is sized to hold the columns.
+# Ports then stay off the left and right edges, which the columns cover up
+# to M4. One column an edge made gw_top 670 um high, with 120 ps of clock
+# skew between the tile macros and gw_fenc, so gw_top takes two an edge.
 ifeq ($(DESIGN_NAME),gw_top)
-export DIE_AREA  = 0 0 112 672
-export CORE_AREA = 2 2 110 670
+export DIE_AREA  = 0 0 248 350
+export CORE_AREA = 2 2 246 348
+export GW_MACRO_COLUMNS = 2
+export GW_MACRO_CHANNEL = 20
 else ifeq ($(DESIGN_NAME),gw_tile)
 export DIE_AREA  = 0 0 84 368
 export CORE_AREA = 2 2 82 366
