@@ -96,18 +96,20 @@ Real rows, one beat a cycle.                               3,185          0
 Tail padding rows. In Montgomery form they cover the       882            0
 count encoding pass of about 830 cycles, which starts
 after the last real row's lookups.
-Result slot and table. The table follows the encoding      104            0
-pass or, in canonical form, the last lookup.
+Result slot and table. The table follows the encoding      104            about 100
+pass or, in canonical form, the last lookup. gw_mult
+reads each table line again until its beat is taken, so a
+line takes two cycles (three for a Goldilocks line).
 Last B, 64 cycles after the table's last AW.               0              64
 Completion record AW and W.                                1              about 5
-Total                                                      6,377          about 145
+Total                                                      6,377          about 245
 =========================================================  =============  ==============
 
 In column-major layout the tiles that hold only padding rows (rows 80 to 127,
 3 tiles, 2,352 beats) go first, one burst per column for every two tiles, so
 most of those bursts are four beats long. The five real tiles then drain at
 the two-beat burst ceiling of about 97%, which costs about 120 cycles, and the
-drain of the last tile covers the count encoding pass. We expect about 275
+drain of the last tile covers the count encoding pass. We expect about 375
 cycles over the write-beat count.
 
 Occupancy budget
@@ -163,9 +165,9 @@ one message                     W 99.91%, 781 cycles over the write beats, R    
                                 busy 0.06%.                                       ``top_rate_read``
 16-block continuations          W 99.90%, 120.1 cycles over the write beats per   ``top_rate_read``
                                 entry.
-one-block continuations         W 99.62%, 25.9 cycles per entry, R busy 0.19%.    ``top_rate_read``
+one-block continuations         W 99.63%, 25.3 cycles per entry, R busy 0.19%.    ``top_rate_read``
 one-block messages              W 99.85%, 17.8 cycles per entry, R busy 0.14%.    ``top_rate_read``
-bank 0 crowded                  W 97.69% against 99.29% for random content in     ``make test``,
+bank 0 crowded                  W 98.65% against 99.65% for random content in     ``make test``,
                                 the same form.                                    ``top_rate_skew``
 ==============================  ================================================  ======================
 
@@ -202,5 +204,5 @@ The occupancy targets assume random message bytes. Message content that sends
 every lookup of many consecutive groups to one counter bank fills that bank's
 queues, so gw_decomp stalls and the producer slows down. No count is ever
 lost or duplicated, only the rate drops. The worst content we have built
-from message bytes takes row-major W occupancy from 99.29% to 97.69% (see
+from message bytes takes row-major W occupancy from 99.65% to 98.65% (see
 Rates outside the targets).

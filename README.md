@@ -9,8 +9,11 @@ every lookup the rows make into an 824-entry multiplicity table, writes the
 table and each message's digest, and posts a completion record. A chip carries
 eight identical instances; the `INSTANCE_ID` parameter is the only difference.
 
-This is release 1.0 of the block, and `ID.VERSION` reads 0x10. The
-specification is in `doc/` (reStructuredText), starting at `doc/index.rst`.
+`ID.VERSION` reads 0x10, the value of release 1.0. Since that release the
+hash core keeps its state in flops, every output of gw_top is driven from a
+flop, and no ready passes combinationally through more than one unit
+boundary. The specification is in `doc/` (reStructuredText), starting at
+`doc/index.rst`.
 Software includes `sw/include/gw_regs.h`.
 
 ```
@@ -56,6 +59,9 @@ Software includes `sw/include/gw_regs.h`.
   batch runs.
 - Eight instances on one chip, told apart by `INSTANCE_ID` only. The
   top-level test runs two on one shared memory.
+- Every output of gw_top comes straight from a flop. A beat on the AR, AW
+  or W pins stays there unchanged until its handshake, batch stop included,
+  and W leaves through a two-entry buffer at one beat a cycle.
 
 ## Build and test
 
@@ -76,12 +82,12 @@ make lint elab ready-paths test coverage mutants formal
   every ready port passes combinationally through at most one unit boundary
   and reaches no macro pin. It fails on any ready that does, and when it
   finds fewer readies than gw_top has.
-- `make test` runs the 117 unit and top-level tests, the top-level ones
+- `make test` runs the 126 unit and top-level tests, the top-level ones
   under the C++ Verilator harness (reference model, constraint checker,
   OpenSSL digests, AXI memory models with random delays and error
   injection), and ends with the line `N passed, N failed`. Tests listed in
   `dv/known_failures.txt` still run and are reported on their own line. The
-  list is empty in this release.
+  list is empty.
 - `make coverage` rebuilds the top-level harness with line, branch and cover
   point coverage and fails below 90% or on a cover point never hit.
   Exclusions and their reasons are in `dv/coverage/exclusions.txt`.
@@ -131,15 +137,19 @@ Make variables select a part of a run:
 | `NUM_CORES` | 2 | cores given to the flow |
 | `GATE_ARGS` | a row-major BabyBear batch of two messages | harness arguments of the gate-level test |
 
-`make pnr` on gw_top lays out the netlist of `make synth`. It has not run to
-the end (see Known issues), and through placement it took about 16 minutes
-and 1.3 GB. The requirements allow layout unit by unit past 40,000 cells,
+`make pnr` on gw_top lays out the netlist of `make synth`. The macros stand
+in abutted columns along the left and right core edges, placed by
+`syn/macro_place.tcl`, which finds them by type rather than by instance name.
+gw_top has two columns on each edge in a 248 x 350 µm die, with a channel of
+standard-cell rows in front of each outer column. The whole instance has not
+been laid out to the end (see Known issues). The requirements allow layout unit by unit past 40,000 cells,
 and `PNR_TOPS=units` synthesizes and lays out each unit on its own from the
 same configuration and SDC. slang accepts a unit with interface ports as the
 top (`--allow-toplevel-iface-ports`) and gives it one port per interface
 member, named for example `cfg.start`. A unit taken as the top has no
-`u_rdma` instance, so the SDC counts its port delays from the `clk` port and
-budgets 30% of the period outside the unit on each of those ports.
+`u_rdma` instance, so the SDC counts its port delays from the clock pin of
+the unit's first flop by name and budgets 30% of the period outside the unit
+on each of those ports.
 
 The gate-level runs take the platform's cell models (`*RVT*.v` and `empty.v`
 in `platforms/asap7/verilog/stdcell`) and the macro models in `dv/macros`.
@@ -158,23 +168,25 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 |---|---|---|---|
 | latency, 55-byte message, 128-row batch, row-major BabyBear canonical | write beats + 300 = 6,677 cycles | 6,584 | `make test` (`top_latency`) |
 | the same, BabyBear Montgomery | 6,677 | 6,583 | `make test` (`top_latency_mont`) |
-| the same, KoalaBear Montgomery | 6,677 | 6,584 | `make test` (`top_latency_koalabear`) |
-| the same, column-major BabyBear | 6,677 | 6,662 | `make test` (`top_latency_col`) |
+| the same, KoalaBear canonical | 6,677 | 6,584 | `make test` (`top_latency_koalabear`) |
+| the same, column-major BabyBear | 6,677 | 6,663 | `make test` (`top_latency_col`) |
 | the same, Goldilocks | 13,052 | 12,955 | `make test` (`top_latency_goldilocks`) |
-| the same, column-major BabyBear Montgomery | 6,677 | 6,664 | `make test` (`top_latency_col_mont`) |
+| the same, column-major BabyBear Montgomery | 6,677 | 6,665 | `make test` (`top_latency_col_mont`) |
 | the same, column-major Goldilocks | 13,052 | 12,958 | `make test` (`top_latency_col_goldilocks`) |
 | W occupancy, 64 KiB message, row-major | at least 90% | 99.91% | `make test` (`top_occupancy_row`) |
 | W occupancy, 64 KiB message, column-major BabyBear | at least 80% | 96.96% | `make test` (`top_occupancy_col`) |
 | write bursts outstanding, row-major, B 100 to 120 cycles | 32 | 32, BabyBear and Goldilocks | `make test` (`top_write_outstanding`, `top_write_outstanding_goldilocks`) |
-| standard cells per instance, flat synthesis | under 50,000 | 47,937 | `make synth` |
+| standard cells per instance, flat synthesis | under 50,000 | 49,179 (6,434 flops) | `make synth` |
 | SRAM macros | at most 64 KiB | 43,560 bytes in 44 macros | `make synth` |
-| worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | +382.8 ps | `make sta` |
-| RTL line and branch coverage | at least 90% | 100.0% lines, 99.2% branches, 64 of 64 cover points | `make coverage` |
-| formal proofs | pass | 2 of 2, by k-induction (gw_mult all eight banks, gw_wdma) | `make formal` |
-| mutants killed | every one, at most two waived | 29 of 30 killed, 1 waived as equivalent (m09) | `make mutants` |
-| acceptance, 1 to 200 messages of 0 to 4 KiB | pass | 10 of 10 runs pass, 2,688 messages: seeds 1 to 4 canonical with continuations and in Montgomery form, seed 5 column-major, seed 6 Goldilocks. 3,524 s of run time in all, 1,213 s with three runs at a time | `make test-top_long` |
-| gate level | one batch passes, controls known after reset from X | pass: a row-major BabyBear batch of two messages on the flat netlist in Verilator (23,578 cycles), and 11 control outputs known for 200 cycles after reset from X in Icarus | `make gate` |
-| layout | every net routed, no DRC, no negative slack at WC and BC | missed: 9 of 11 units pass, each laid out as its own top (table below); gw_tile and gw_wdma and the whole instance do not complete (Known issues) | `make pnr`, `make pnr PNR_TOPS=<unit>` |
+| worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | +719.3 ps | `make sta` |
+| every output of gw_top driven from a flop | all | all, constant outputs aside | `make elab` |
+| readies within one unit boundary and off other units' macro pins | all | 32 of 32 | `make ready-paths` |
+| RTL line and branch coverage | at least 90% | COVERAGE_FIGURE | `make coverage` |
+| formal proofs | pass | FORMAL_FIGURE | `make formal` |
+| mutants killed | every one, at most two waived | MUTANTS_FIGURE | `make mutants` |
+| acceptance, 1 to 200 messages of 0 to 4 KiB | pass | not rerun since release 1.0, where 10 of 10 runs passed (2,688 messages) | `make test-top_long` |
+| gate level | one batch passes, controls known after reset from X | GATE_FIGURE | `make gate` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | missed: not run to the end on this design (Known issues) | `make pnr` |
 
 The latency tests use the fixed-latency memory model (64 cycles from AR to R
 and from AW to B, no stalls) and run the batch first after reset with the
@@ -189,24 +201,26 @@ the breakdown below. It is a guide only, and the same RTL moves by 100 to
 
 | unit | cells | flops | target |
 |---|---|---|---|
-| gw_regs | 2,122 | 407 | 2,000 |
-| gw_desc | 6,058 | 751 | 4,000 |
-| gw_rdma | 3,055 | 356 | 3,000 |
-| gw_pad | 852 | 159 | 1,300 |
-| gw_sched | 1,294 | 199 | 1,800 |
-| gw_round | 5,481 | 775 | 4,000 |
-| gw_result | 1,144 | 301 | - |
-| gw_decomp | 4,826 | 563 | 4,300 |
-| gw_mult | 8,304 | 887 | 8,500 |
-| gw_fenc | 8,461 | 514 | 9,900 |
-| gw_tile | 4,711 | 340 | 4,500 |
-| gw_wdma | 3,678 | 673 | 4,000 |
-| total | 49,988 | 5,925 | 47,300 |
+| gw_regs | 2,151 | 409 | 2,000 |
+| gw_desc | 5,505 | 657 | 4,000 |
+| gw_rdma | 2,936 | 358 | 3,000 |
+| gw_pad | 936 | 185 | 1,300 |
+| gw_sched | 1,307 | 202 | 1,800 |
+| gw_round | 5,443 | 776 | 4,000 |
+| gw_result | 1,119 | 301 | - |
+| gw_decomp | 4,764 | 563 | 4,300 |
+| gw_mult | 8,604 | 1,002 | 8,500 |
+| gw_fenc | 8,889 | 571 | 9,900 |
+| gw_tile | 5,548 | 493 | 4,500 |
+| gw_wdma | 5,694 | 940 | 4,000 |
+| total | 52,898 | 6,457 | 47,300 |
 
-Unit layouts on the final design, each unit as its own top from the same
-configuration and SDC (`make pnr PNR_TOPS=<unit>`). Slack is the worst at
-the corner, in ps. Every passing unit has every net routed and no router DRC
-violation.
+Unit layouts of the release 1.0 design, each unit as its own top from the
+same configuration and SDC (`make pnr PNR_TOPS=<unit>`), at a time when the
+SDC counted a unit's port delays from the `clk` port and the configuration
+had no macro placement script. They have not been run on this design. Slack
+is the worst at the corner, in ps. Every passing unit has every net routed
+and no router DRC violation.
 
 | unit | WC setup | WC hold | BC setup | BC hold | result |
 |---|---|---|---|---|---|
@@ -226,35 +240,32 @@ violation.
 
 None of the issues below loses or corrupts data or hangs the block.
 
-- Layout misses its target. The whole instance was laid out twice with
-  `make pnr` and neither run completed. In the first, the port delays
-  counted from the `clk` port. Once the clock tree was built (insertion
-  delay 331 to 746 ps), W data missed setup by up to 351 ps (108 ps after
-  repair) and the inputs into gw_rdma's read buffer macro missed hold by up
-  to 501 ps on 2,660 endpoints, and the run was stopped in hold repair. The
-  SDC has since counted port delays from gw_rdma's AR valid flop. Timed that
-  way on the same placement and clock tree, before repair, the worst port
-  slack is +205 ps setup at W data and +26 ps hold at the inputs, and the
-  worst internal hold slack is -132 ps at a gw_round register file, for
-  repair. The second run, with that SDC, stopped in detailed placement: 53
-  cells, 34 of them buffers at the pins of a gw_round register file, found
-  no legal site in the 4 µm channels between the macros along the core's
-  lower edge. Unit by unit, nine units pass (table above). gw_tile fails
-  after the clock tree: its hold repair inserts 935 buffers, and 5 of them,
-  at the pins of a macro in the two rows of its 32 tile macros along the core
-  edge, find no legal site within the placer's reach. A 3 µm macro blockage
-  halo gave the same 5, and a 5 µm macro halo left no room for the macros,
-  so the configuration keeps its 2 µm halo. gw_wdma on its own has 2,146
-  port bits and its die edge has room for 1,856 pins. The unit runs time
-  each port against the generic 30% and 5% budgets, not budgets derived
-  from gw_top, and do not time the wires between units. The thinnest setup
-  slack at WC is 18.2 ps in gw_desc and 86.5 ps in gw_mult.
-- Unit targets: the flat total is under the limit, but gw_desc stays at
-  about 6,100 cells against its guide of 4,000. gw_round and gw_result
-  together take about 6,600 against gw_round's guide of 4,000, because the
-  hash core state and the waiting digest are flops. gw_decomp is about 12%
-  over its guide, and gw_regs, gw_rdma and gw_tile are a few percent over
-  theirs (breakdown above).
+- Layout misses its target: the whole instance has not been laid out to
+  the end on this design. Two runs of release 1.0 stopped, the first in
+  hold repair with port delays counted from the `clk` port, the second in
+  detailed placement, where 53 cells found no legal site in 4 µm channels
+  between macros along the core's lower edge. The macros now stand in
+  abutted columns on the left and right core edges (`syn/macro_place.tcl`).
+  On the release 1.0 netlist, a run with one column per edge placed every
+  cell legally, including 1,608 hold buffers, and after global-route repair
+  missed setup at WC by 12.9 ps on a path from a tile macro's read data
+  through gw_tile's read multiplexer to gw_fenc's beat register, 120 ps of
+  it clock skew across the 672 µm tall die. It was stopped in detailed
+  route. The run with two columns per edge in a 248 x 350 µm die had no
+  setup or hold violation after the clock tree (+58.2 ps WC setup, 3,736
+  hold buffers, all placed). The design has since lost gw_round's ten
+  small macros and gained registered outputs, and no layout of it has been
+  run. Unit layouts of gw_tile and gw_wdma from the new configuration,
+  with gw_wdma's die sized for its 2,146 port bits, placed and passed the
+  clock tree on the release 1.0 design and were not run to the end.
+- Unit targets: the flat total is under the limit by 821 cells, but
+  several units are over their guides (breakdown above). gw_desc stays at
+  about 5,500 cells against 4,000. gw_round and gw_result together take
+  about 6,600 against gw_round's guide of 4,000, because the hash core state
+  and the waiting digest are flops. gw_wdma is about 5,700 against 4,000
+  with its registered W output and AW-side queue writes, gw_tile about
+  5,500 against 4,500 with the hold register that cuts the ready chain, and
+  gw_decomp, gw_mult and gw_regs are a few percent over theirs.
 - gw_round delivers the finalization record 17 cycles after round 63, where
   gw_decomp allows 28 in BabyBear. The core testbench's decomposer model is
   looser than that, so only the top-level latency and occupancy tests would
@@ -266,8 +277,8 @@ None of the issues below loses or corrupts data or hangs the block.
 - Message read bursts are at most 7 beats (descriptor bursts 8), and a
   continuation's block read starts only once its chaining state has arrived.
   Over 128 blocks in row-major BabyBear, one-block continuation entries take
-  25.9 cycles each beyond their write beats, against 17.8 for one-block
-  messages, with W occupancy 99.62% against 99.91% for one message
+  25.3 cycles each beyond their write beats, against 17.8 for one-block
+  messages, with W occupancy 99.63% against 99.91% for one message
   (`make test`, `top_rate_read`).
 - Row-major trace commands cover one row each, so a 49-beat row mostly
   leaves as bursts of 16, 16, 16 and 1 beats, and a Goldilocks row as six
@@ -281,7 +292,7 @@ None of the issues below loses or corrupts data or hangs the block.
 - Lookup content that sends many groups' lookups to one counter bank slows
   the row stream (gw_mult stalls gw_decomp), though no count is lost.
   Message bytes can steer only rows 0 to 16 of a block. The worst content
-  built so far gives 98.66% row-major W occupancy against 99.66% for random
+  built so far gives 98.65% row-major W occupancy against 99.65% for random
   content in the same form (`make test`, `top_rate_skew`). The occupancy
   targets assume random message bytes. The specification does not give the
   mapping of table entries to counter banks, which this test takes from the
