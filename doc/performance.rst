@@ -163,7 +163,7 @@ case                            measured                                        
                                 least 80%. The region alone 48.57%.
 one message                     W 99.91%, 781 cycles over the write beats, R      ``make test``,
                                 busy 0.06%.                                       ``top_rate_read``
-16-block continuations          W 99.90%, 120.1 cycles over the write beats per   ``top_rate_read``
+16-block continuations          W 99.90%, 119.4 cycles over the write beats per   ``top_rate_read``
                                 entry.
 one-block continuations         W 99.63%, 25.3 cycles per entry, R busy 0.19%.    ``top_rate_read``
 one-block messages              W 99.85%, 17.8 cycles per entry, R busy 0.14%.    ``top_rate_read``
