@@ -181,11 +181,11 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | +719.3 ps | `make sta` |
 | every output of gw_top driven from a flop | all | all, constant outputs aside | `make elab` |
 | readies within one unit boundary and off other units' macro pins | all | 32 of 32 | `make ready-paths` |
-| RTL line and branch coverage | at least 90% | COVERAGE_FIGURE | `make coverage` |
-| formal proofs | pass | FORMAL_FIGURE | `make formal` |
-| mutants killed | every one, at most two waived | MUTANTS_FIGURE | `make mutants` |
+| RTL line and branch coverage | at least 90% | 100.0% lines, 99.3% branches, 64 of 64 cover points | `make coverage` |
+| formal proofs | pass | 2 of 2, by k-induction (gw_mult all eight banks, gw_wdma) | `make formal` |
+| mutants killed | every one, at most two waived | 29 of 30 killed, 1 waived as equivalent (m09) | `make mutants` |
 | acceptance, 1 to 200 messages of 0 to 4 KiB | pass | not rerun since release 1.0, where 10 of 10 runs passed (2,688 messages) | `make test-top_long` |
-| gate level | one batch passes, controls known after reset from X | GATE_FIGURE | `make gate` |
+| gate level | one batch passes, controls known after reset from X | pass on the flat netlist of `make synth` (not a laid-out one): a row-major BabyBear batch of two messages in Verilator (23,584 cycles), and 11 control outputs known for 200 cycles after reset from X in Icarus | `make gate` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | missed: not run to the end on this design (Known issues) | `make pnr` |
 
 The latency tests use the fixed-latency memory model (64 cycles from AR to R
