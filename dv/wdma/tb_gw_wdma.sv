@@ -610,6 +610,23 @@ module tb_gw_wdma;
     next_free = addr_t'(48'h1234_5000_0000) + addr_t'(PageBytes * $urandom_range(16));
   endtask
 
+  // Source queues dropped at a reset or a batch stop. Batch stop spares the
+  // completion's commands, and the commands not yet offered stay unless asked.
+  task automatic drop_source_state(input bit keep_completion, input bit drop_todo);
+    for (int s = 0; s < Sources; s++) begin
+      beat_todo[s].delete();
+      release_at[s].delete();
+      release_beats[s].delete();
+      beats_released[s] = 0;
+      if (!keep_completion || s != SrcCpl) begin
+        command_open[s].delete();
+        if (drop_todo) begin
+          command_todo[s].delete();
+        end
+      end
+    end
+  endtask
+
   // Random commands from all four sources
   task automatic random_batch(input int unsigned trace_cmds, input int unsigned max_trace,
                               input string label);
@@ -653,14 +670,7 @@ module tb_gw_wdma;
     w_wait.delete();
     b_wait.delete();
     outstanding = 0;
-    for (int s = 0; s < Sources; s++) begin
-      command_todo[s].delete();
-      command_open[s].delete();
-      beat_todo[s].delete();
-      release_at[s].delete();
-      release_beats[s].delete();
-      beats_released[s] = 0;
-    end
+    drop_source_state(1'b0, 1'b1);
     wait_cycles(5);
     rst_n       = 1'b1;
     w_beats     = 0;
@@ -734,15 +744,7 @@ module tb_gw_wdma;
     // Sources empty themselves during stop
     data_percent = 0;
     wait_cycles(4);
-    for (int s = 0; s < Sources; s++) begin
-      beat_todo[s].delete();
-      release_at[s].delete();
-      release_beats[s].delete();
-      beats_released[s] = 0;
-      if (s != SrcCpl) begin
-        command_open[s].delete();
-      end
-    end
+    drop_source_state(1'b1, 1'b0);
 
     if (data_beats_after_stop > 2) begin
       $error("%0d beats with data sent after batch stop", data_beats_after_stop);
@@ -842,16 +844,7 @@ module tb_gw_wdma;
     // Sources empty themselves during stop, and the completion goes through
     data_percent = 0;
     wait_cycles(4);
-    for (int s = 0; s < Sources; s++) begin
-      beat_todo[s].delete();
-      release_at[s].delete();
-      release_beats[s].delete();
-      beats_released[s] = 0;
-      if (s != SrcCpl) begin
-        command_open[s].delete();
-        command_todo[s].delete();
-      end
-    end
+    drop_source_state(1'b1, 1'b1);
     data_percent = 100;
     cpl_index    = commands.size();
     add_command(SrcCpl, 1);
