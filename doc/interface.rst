@@ -16,6 +16,9 @@ name             type          range   use
 ``INSTANCE_ID``  int unsigned  0 to 7  Reported in ``ID[2:0]`` and in every
                                        completion record. Nothing else depends
                                        on it.
+``KECCAK``       bit           0 or 1  1 builds the Keccak-256 and SHA3-256
+                                       path. Default 0. It is the same in
+                                       every instance of a chip.
 ===============  ============  ======  =======================================
 
 Ports
@@ -228,7 +231,10 @@ bits     field        access  reset          meaning
 =======  ===========  ======  =============  ===========================
 31:16    MAGIC        RO      0x6757         fixed
 15:8     VERSION      RO      0x10           fixed
-7:3      reserved     RO      0
+7:5      reserved     RO      0
+4        KECCAK       RO      KECCAK         1 when the build has Keccak-256
+                                             and SHA3-256
+3        SHA256       RO      1              the build has SHA-256
 2:0      INSTANCE     RO      INSTANCE_ID    the instance's parameter
 =======  ===========  ======  =============  ===========================
 
@@ -427,7 +433,9 @@ w0    4        layout             0 row-major, 1 column-major
 w0    6:5      field              0 BabyBear, 1 KoalaBear, 2 Goldilocks,
                                   3 reserved
 w0    7        encoding           0 canonical, 1 Montgomery
-w0    15:8     reserved           0
+w0    9:8      hash               0 SHA-256, 1 Keccak-256, 2 SHA3-256,
+                                  3 reserved
+w0    15:10    reserved           0
 w0    31:16    count              descriptors from this batch-start up to and
                                   including its batch-end, 2 to 65,535 and at
                                   most the ring's size
@@ -465,8 +473,13 @@ w6    31:0     reserved    0
 w7    31:0     reserved    0
 ====  =======  ==========  ====================================================
 
-A message of length ``L`` is padded as SHA-256 pads it and makes
-``floor((L + 72) / 64)`` blocks. Its result slot receives the digest.
+In a SHA-256 batch a message of length ``L`` is padded as SHA-256 pads it
+and makes ``floor((L + 72) / 64)`` blocks. In a Keccak-256 or SHA3-256 batch
+it is padded as Trace layout (Keccak rows) gives and makes ``floor(L / 136) +
+1`` blocks. Its result slot receives the digest in its own hash's byte
+order: for SHA-256 ``H0`` first with each word big-endian, for Keccak-256
+and SHA3-256 the first 32 output bytes of FIPS 202 (lanes 0 to 3 of the
+state, each little-endian).
 
 Continuation
 ~~~~~~~~~~~~
@@ -491,7 +504,9 @@ A continuation hashes ``block count`` whole 64-byte blocks from the block
 address, unpadded, starting from the chaining state at its address. The
 chaining state is 32 bytes in SHA-256 output order (``H0`` first, each word
 big-endian), the same as a result slot. Its result slot receives the new
-chaining state, also unfinalized.
+chaining state, also unfinalized. Continuations exist only in SHA-256
+batches. In a Keccak-256 or SHA3-256 batch a continuation is malformed
+(reason 12), because the 200-byte Keccak state does not fit a result slot.
 
 Batch-end
 ~~~~~~~~~
@@ -564,18 +579,25 @@ reason  name                  the descriptor is malformed when
 9       column stride         In column-major layout, the stride is not a
                               multiple of 64 or is below ``height * cell bytes``
                               (4 for BabyBear and KoalaBear, 8 for Goldilocks).
+10      hash code             The batch-start's hash is 3.
+11      hash not built        The batch-start names Keccak-256 or SHA3-256 and
+                              the build has ``KECCAK`` 0.
+12      Keccak continuation   A continuation sits in a Keccak-256 or SHA3-256
+                              batch.
 ======  ====================  ===================================================
 
-The check pass also sums the rows. A message of length ``L`` makes
-``floor((L + 72) / 64)`` blocks, a continuation makes its block count, and
-every block makes 65 rows. When the running total first exceeds the height,
+The check pass also sums the rows. In a SHA-256 batch a message of length
+``L`` makes ``floor((L + 72) / 64)`` blocks, a continuation makes its block
+count, and every block makes 65 rows. In a Keccak-256 or SHA3-256 batch a
+message makes ``floor(L / 136) + 1`` blocks of 170 rows. When the running total first exceeds the height,
 the batch ends with status OVERFLOW, reported at that entry's offset. A
 malformed fault in the same descriptor wins over the overflow.
 
 A batch with no entries (count 2) is valid. It writes ``height`` padding rows
-and an all-zero multiplicity table and posts a completion. A batch fills its
+and an all-zero multiplicity table and posts a completion. A SHA-256 batch fills its
 height exactly only when the height is a multiple of 65 (so never a power of
-two), and heights below 65 hold only an empty batch.
+two), and heights below 65 hold only an empty batch. A Keccak batch fills it
+only at a multiple of 170, and heights below 170 hold only an empty batch.
 
 The check pass reads only descriptors the host has posted. When it needs a
 descriptor at or past ``DRING_TAIL``, it waits for the doorbell. An abort
@@ -617,7 +639,8 @@ w0    31:16    tag               batch tag, or 0 when the descriptor at the
                                  start index was not a readable batch-start
 w1    15:0     start index       ring index of the batch-start
 w1    31:16    reserved          0
-w2    22:0     real rows         ``65 * blocks`` for status OK, else 0
+w2    22:0     real rows         ``65 * blocks`` (SHA-256) or ``170 * blocks``
+                                 (Keccak-256, SHA3-256) for status OK, else 0
 w2    31:23    reserved          0
 w3    31:0     entries           ``count - 2`` when the descriptor at the start
                                  index was a readable batch-start with a count

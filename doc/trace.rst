@@ -319,3 +319,191 @@ Entry ``i`` of the multiplicity table is written at ``mult_base + i cb``, 824
 cells in all. Result slot ``m`` is the 32 bytes at ``result_base + 32 m``.
 Every byte of these regions is written exactly once per batch that completes
 without error, and no other byte is written.
+
+Keccak rows
+-----------
+
+A batch whose batch-start names Keccak-256 or SHA3-256 (see Interface,
+Batch-start) hashes with Keccak-f[1600] and fills its trace with Keccak rows
+instead. The row is the same 49 groups of 8 cells, so the memory image,
+the encodings, the padding rows and the multiplicity table work as for
+SHA-256, and the lookups use the XOR, AND-NOT and rotate-split tables of the
+same 824-entry space. Keccak rows make no AND or carry-range lookups.
+
+We follow FIPS 202 for the state and the step mappings. The state is 25
+lanes of 64 bits, lane ``(x, y)`` for ``x, y`` from 0 to 4 with lane index
+``i = x + 5 y``. Every lane is held as two 32-bit words, ``.lo`` (bits 31:0)
+and ``.hi`` (bits 63:32), and each word as a limb group exactly like a
+SHA-256 word. Limb ``j`` of a lane, for ``j`` from 0 to 15, is limb ``j`` of
+``.lo`` for ``j < 8`` and limb ``j - 8`` of ``.hi`` otherwise.
+
+Blocks and rows
+~~~~~~~~~~~~~~~
+
+The rate is 136 bytes. A message of ``L`` bytes is padded to
+``floor(L / 136) + 1`` blocks: after the message comes the domain byte
+(0x01 for Keccak-256, 0x06 for SHA3-256), then zeros, and bit 7 of the last
+byte of the last block is set. When ``L mod 136`` is 135 the domain byte is
+the last byte, which then reads 0x81 or 0x86. Message word ``M_i`` of a
+block, for lane ``i`` from 0 to 16, is bytes ``8 i`` to ``8 i + 7`` of the
+padded block read as a little-endian 64-bit number.
+
+Every block makes 170 rows: two absorb rows and seven rows for each of the
+24 rounds. Row ``j`` of a block (0 to 169) is absorb row ``j`` for ``j < 2``,
+and otherwise step ``u = (j - 2) mod 7`` of round ``t = (j - 2) / 7``.
+Blocks fill rows from row 0 with no gaps, as SHA-256 blocks do, so a batch
+has ``170 * blocks`` real rows.
+
+Every Keccak row has the same shape. Group 48 is the control group, groups
+6, 13, 20, 27, 34 and 41 are zero and make no lookups, and the other 42
+groups hold the row's operations in order: operation ``k`` of the row (0 to
+41) is group ``k + floor(k / 6)``. Absorb row ``j`` holds operations ``42 j``
+to ``42 j + 41`` of the absorb list, and step ``u`` of round ``t`` holds
+operations ``42 u`` to ``42 u + 41`` of round ``t``'s list. The lists below
+are exactly 84 and 294 operations long.
+
+Operations
+~~~~~~~~~~
+
+Each operation makes one limb group from one or two 32-bit operands ``P``
+and ``Q``. Lane ``j`` of the group, with operand limbs ``p_j`` and ``q_j``,
+holds:
+
+==============  ====================  =====================================
+operation       cell of lane ``j``    lookup of lane ``j``
+==============  ====================  =====================================
+LIMBS(Q)        ``q_j``               none
+XOR(P, Q)       ``p_j ^ q_j``         XOR ``(p_j, q_j)``
+ANDN(P, Q)      ``~p_j & q_j & 15``   AND-NOT ``(p_j, q_j)``
+SPLIT_LO(Q, s)  ``q_j mod 2^s``       rotate split ``(s, q_j)``
+SPLIT_HI(Q, s)  ``q_j >> s``          none
+==============  ====================  =====================================
+
+A SPLIT_HI group is paired with the SPLIT_LO group of the same operand and
+``s``, which is the pair the rotate-split lookup checks. Operands are the
+words that earlier operations of the same entry produced, named below, so
+every operand limb is a cell of the trace. The one exception is a rotated
+lane, which is not stored. Like the SHA-256 rotations it is formed from split
+cells: for a rotation of a lane to the left by ``r``, write
+``(64 - r) mod 64 = 4 q + s``. When ``s`` is 0, limb ``j`` of the rotated
+lane is limb ``(j + q) mod 16`` of the source. Otherwise, with the source's
+split cells ``lo`` and ``hi``, it is::
+
+  ROL(X, r)_j = hi_{(j+q) mod 16} + 2^(4-s) lo_{(j+q+1) mod 16}
+
+The round constant of round ``t`` is the one constant operand. Its limbs
+are not stored, and the checker takes them from ``round``.
+
+Absorb list
+~~~~~~~~~~~
+
+``S`` is the state the block starts from: zero in the first block of an
+entry, and otherwise the state after round 23 of the previous block. For
+each lane ``i`` from 0 to 24 in order, the list holds:
+
+* for ``i < 17``: LIMBS(M_i.lo), LIMBS(M_i.hi), XOR(S_i.lo, M_i.lo),
+  XOR(S_i.hi, M_i.hi);
+* for ``i >= 17``: LIMBS(S_i.lo), LIMBS(S_i.hi).
+
+That is 84 operations. The XOR groups of the rate lanes and the LIMBS groups
+of the capacity lanes are the state ``A`` that round 0 starts from.
+
+Round list
+~~~~~~~~~~
+
+Round ``t`` starts from state ``A``: the absorb groups above for ``t = 0``,
+and the output of round ``t - 1`` otherwise. Its list has five parts, in
+this order. Indices of ``x`` are taken mod 5, and every operation on a lane
+comes as a ``.lo`` operation followed by its ``.hi`` operation unless the
+list says otherwise.
+
+1. Theta parities, 40 operations. For ``x`` from 0 to 4 and ``k`` from 1 to
+   4: ``P[x][k] = XOR(P[x][k-1], A[x][k])``, with ``P[x][0] = A[x][0]``. The
+   column parity is ``C[x] = P[x][4]``.
+2. Theta D, 30 operations. For ``x`` from 0 to 4, with ``c = C[x+1]``:
+   SPLIT_LO(c.lo, 3), SPLIT_LO(c.hi, 3), SPLIT_HI(c.lo, 3), SPLIT_HI(c.hi, 3),
+   then ``D[x] = XOR(C[x-1], ROL(c, 1))``. The splits are those of a
+   rotation by 1, so ``s = 3`` and ``q = 15``.
+3. Theta XOR, 50 operations. For ``x`` from 0 to 4 and then ``y`` from 0 to
+   4: ``E[x][y] = XOR(A[x][y], D[x])``.
+4. Rho, pi and chi, 172 operations, one plane at a time. For the output
+   plane ``Y`` from 0 to 4, first the splits: for ``X`` from 0 to 4, take
+   the source lane ``(x, y) = (3 (Y - 3 X) mod 5, X)`` and its rotation
+   offset ``r[x][y]`` (FIPS 202, rho). When ``(64 - r) mod 4`` is not zero,
+   the plane gets SPLIT_LO(E[x][y].lo, s), SPLIT_LO(E[x][y].hi, s),
+   SPLIT_HI(E[x][y].lo, s) and SPLIT_HI(E[x][y].hi, s) with ``s = (64 - r)
+   mod 4``. Then ``B[X] = ROL(E[x][y], r)`` for the five ``X``, and for
+   ``X`` from 0 to 4 in order: ``T = ANDN(B[X+1], B[X+2])`` (lo, then hi) and
+   ``O[X][Y] = XOR(B[X], T)`` (lo, then hi).
+5. Iota, 2 operations: ``XOR(O[0][0], RC[t])``.
+
+The round's output is ``O[x][y]`` for every lane except ``(0, 0)``, which is
+the iota group. The splits per output plane are:
+
+======  =====================================  ==========
+plane   source lanes with a split (x, y, s)    operations
+======  =====================================  ==========
+0       (2, 2, 1), (3, 3, 3), (4, 4, 2)        32
+1       (0, 2, 1), (1, 3, 3), (2, 4, 3)        32
+2       (1, 0, 3), (2, 1, 2), (3, 2, 3),       36
+        (0, 4, 2)
+3       (4, 0, 1), (1, 2, 2), (2, 3, 1)        32
+4       (2, 0, 2), (3, 1, 1), (4, 2, 1),       40
+        (0, 3, 3), (1, 4, 2)
+======  =====================================  ==========
+
+Control group
+~~~~~~~~~~~~~
+
+=====  ========  ===========================================================
+lane   name      value
+=====  ========  ===========================================================
+0      real      1 on every real row
+1      row       ``j``, the row's index in its block, 0 to 169
+2      round     ``t`` in a round row, 0 in an absorb row
+3      absorb    1 in the two absorb rows
+4      first     1 in every row of the first block of an entry
+5      last      1 in every row of the last block of an entry
+6      step      ``u`` in a round row, ``j`` in an absorb row
+7      slot      the entry's result slot ``m``
+=====  ========  ===========================================================
+
+First, last and slot sit in the same lanes as in SHA-256 rows. A Keccak batch
+holds at most ``2^22 / 170`` blocks, so the slot fits a cell.
+
+Keccak constraints
+~~~~~~~~~~~~~~~~~~
+
+A Keccak trace is valid when every cell is below 2^16, every lookup is valid,
+and:
+
+1. Every zero group is zero, and every operation group holds the cells of its
+   operation over the operands the lists name. A SPLIT_HI lane and its
+   SPLIT_LO lane give back the source limb, ``q_j = lo + 2^s hi``.
+2. The control group has ``real`` 1, ``row`` rising by one from 0 in the
+   block's first row, ``absorb``, ``round`` and ``step`` as defined by
+   ``row``, and ``first``, ``last`` and ``slot`` the same in all 170 rows of a
+   block.
+3. In the first block of an entry, every ``S_i`` limb is zero. In a later
+   block, ``S`` is the output of round 23 of the previous block, which has
+   the same ``slot`` and ``last`` 0.
+4. Slots start at 0 and rise by one at every block with ``first`` 1. The
+   block before a ``first`` block, if any, has ``last`` 1, and so does the
+   last real block of the batch.
+5. ``M_i`` is not constrained against memory. The checker compares it with
+   the model.
+
+Result slot ``m`` holds lanes 0 to 3 of the output of round 23 of the last
+block whose ``slot`` is ``m``, as 32 bytes in memory order: lane 0 first,
+each lane little-endian (FIPS 202 output order). For the empty message the
+Keccak-256 slot starts ``c5 d2 46 01``.
+
+Keccak lookup counts
+~~~~~~~~~~~~~~~~~~~~
+
+An absorb pair makes 272 lookups (34 XOR groups) and a round 1,984 (248
+lookup groups: 40 parity, 10 D split, 10 D XOR, 50 theta XOR, 36 rho split,
+100 chi and 2 iota groups), so a block makes 47,888. No row makes more than
+42 lookup groups, so one entry takes at most 336 hits in a row, and a count
+over 2^22 rows stays below ``336 * 2^22 = 1,409,286,144``, under both 31-bit
+moduli.

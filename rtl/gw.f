@@ -8,6 +8,7 @@ rtl/if/gw_job_if.sv
 rtl/if/gw_blk_if.sv
 rtl/if/gw_sched_if.sv
 rtl/if/gw_row_if.sv
+rtl/if/gw_gop_if.sv
 rtl/if/gw_digest_if.sv
 rtl/if/gw_cell_if.sv
 rtl/if/gw_lkp_if.sv

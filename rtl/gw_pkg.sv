@@ -25,6 +25,15 @@ package gw_pkg;
     RespDecerr = 2'b11
   } axi_resp_e;
 
+  // Hashes a batch can name. A build has SHA-256, and Keccak-256 with
+  // SHA3-256 only when gw_top's KECCAK parameter is set.
+  typedef enum logic [1:0] {
+    HashSha256    = 2'd0,
+    HashKeccak256 = 2'd1,
+    HashSha3_256  = 2'd2,
+    HashReserved  = 2'd3
+  } hash_e;
+
   // Trace geometry
   localparam int unsigned CellW = 16;
   localparam int unsigned GroupCells = 8;
@@ -116,7 +125,8 @@ package gw_pkg;
     logic [8:0]  height_rsvd;
     logic [22:0] height;
     logic [15:0] count;
-    logic [7:0]  rsvd0;
+    logic [5:0]  rsvd0;
+    logic [1:0]  hash;
     logic        encoding;
     logic [1:0]  field;
     logic        layout;
@@ -189,7 +199,10 @@ package gw_pkg;
     MalCount       = 8'h06,
     MalFieldEnc    = 8'h07,
     MalChainRegion = 8'h08,
-    MalStride      = 8'h09
+    MalStride      = 8'h09,
+    MalHashCode    = 8'h0a,
+    MalHashBuild   = 8'h0b,
+    MalKecCont     = 8'h0c
   } malformed_e;
 
   // Completion record: 32 bytes, one beat
@@ -240,6 +253,10 @@ package gw_pkg;
 
   localparam logic [15:0] IdMagic = 16'h6757;
   localparam logic [7:0] IdVersion = 8'h10;
+
+  // ID bits that name the hashes of the build
+  localparam int unsigned IdHashSha256 = 3;
+  localparam int unsigned IdHashKeccak = 4;
 
   localparam int unsigned CtrlEnable = 0;
   localparam int unsigned CtrlAbort = 1;
@@ -353,6 +370,63 @@ package gw_pkg;
     32'h550c7dc3, 32'h243185be, 32'h12835b01, 32'hd807aa98,
     32'hab1c5ed5, 32'h923f82a4, 32'h59f111f1, 32'h3956c25b,
     32'he9b5dba5, 32'hb5c0fbcf, 32'h71374491, 32'h428a2f98
+  };
+
+  // Keccak-f[1600] rows. A block is two absorb rows and seven rows for each
+  // of the 24 rounds. Every row has 42 operation groups, zero groups at
+  // 6, 13, 20, 27, 34 and 41 and the control group at 48.
+  localparam int unsigned KecRateBytes = 136;
+  localparam int unsigned KecRateWords = 34;
+  localparam int unsigned KecRateLanes = 17;
+  localparam int unsigned KecLanes = 25;
+  localparam int unsigned KecRounds = 24;
+  localparam int unsigned KecAbsorbRows = 2;
+  localparam int unsigned KecRoundRows = 7;
+  localparam int unsigned KecBlockRows = KecAbsorbRows + KecRounds * KecRoundRows;
+  localparam int unsigned KecRowOps = 42;
+  localparam int unsigned KecAbsorbOps = KecAbsorbRows * KecRowOps;
+  localparam int unsigned KecRoundOps = KecRoundRows * KecRowOps;
+  localparam logic [7:0] KecDomainKeccak = 8'h01;
+  localparam logic [7:0] KecDomainSha3 = 8'h06;
+
+  // Group operations from gw_keccak to gw_decomp
+  typedef enum logic [2:0] {
+    GopZero    = 3'd0,
+    GopLimbs   = 3'd1,
+    GopXor     = 3'd2,
+    GopAndNot  = 3'd3,
+    GopSplitLo = 3'd4,
+    GopSplitHi = 3'd5,
+    GopControl = 3'd6
+  } gop_kind_e;
+
+  // Control lanes of a Keccak row
+  localparam int unsigned KecCtlReal = 0;
+  localparam int unsigned KecCtlRow = 1;
+  localparam int unsigned KecCtlRound = 2;
+  localparam int unsigned KecCtlAbsorb = 3;
+  localparam int unsigned KecCtlFirst = 4;
+  localparam int unsigned KecCtlLast = 5;
+  localparam int unsigned KecCtlStep = 6;
+  localparam int unsigned KecCtlSlot = 7;
+
+  typedef struct packed {
+    slot_t      slot;
+    logic [7:0] row;
+    logic [4:0] round;
+    logic [2:0] step;
+    logic       absorb;
+    logic       first;
+    logic       last;
+  } kec_ctl_t;
+
+  localparam logic [23:0][63:0] KecRc = {
+    64'h8000000080008008, 64'h0000000080000001, 64'h8000000000008080, 64'h8000000080008081,
+    64'h800000008000000a, 64'h000000000000800a, 64'h8000000000000080, 64'h8000000000008002,
+    64'h8000000000008003, 64'h8000000000008089, 64'h800000000000008b, 64'h000000008000808b,
+    64'h000000008000000a, 64'h0000000080008009, 64'h0000000000000088, 64'h000000000000008a,
+    64'h8000000000008009, 64'h8000000080008081, 64'h0000000080000001, 64'h000000000000808b,
+    64'h8000000080008000, 64'h800000000000808a, 64'h0000000000008082, 64'h0000000000000001
   };
 
 endpackage

@@ -7,6 +7,7 @@ interface gw_cfg_if;
   logic start;
   logic active;
   logic stop;
+  hash_e hash;
   layout_e layout;
   field_e field;
   encoding_e encoding;
@@ -17,8 +18,8 @@ interface gw_cfg_if;
   addr_t result_base;
   addr_t mult_base;
 
-  modport src(output start, active, stop, layout, field, encoding, height, real_rows,
+  modport src(output start, active, stop, hash, layout, field, encoding, height, real_rows,
               col_stride, trace_base, result_base, mult_base);
-  modport dst(input start, active, stop, layout, field, encoding, height, real_rows,
+  modport dst(input start, active, stop, hash, layout, field, encoding, height, real_rows,
               col_stride, trace_base, result_base, mult_base);
 endinterface
