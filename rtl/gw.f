@@ -10,6 +10,7 @@ rtl/if/gw_sched_if.sv
 rtl/if/gw_row_if.sv
 rtl/if/gw_gop_if.sv
 rtl/if/gw_digest_if.sv
+rtl/if/gw_kdigest_if.sv
 rtl/if/gw_cell_if.sv
 rtl/if/gw_lkp_if.sv
 rtl/if/gw_redc_if.sv
