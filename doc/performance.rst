@@ -127,6 +127,37 @@ cycles from AW to B, the channel can carry at most 64 beats in 66 cycles,
 about 97%. gw_tile fills one tile (16 rows of 49 cycles) while the other
 drains (784 beats), so the producer matches the writer.
 
+Keccak batches
+--------------
+
+A Keccak-256 or SHA3-256 block is 170 rows of the same 49 groups, so the
+writer sees the same stream as in a SHA-256 batch and gw_keccak must supply
+one group operation a cycle. The targets follow the SHA-256 ones and are
+measured on the build with ``KECCAK`` set, under the conditions above.
+
+=====================  ====================================================  ================================
+target                 requirement                                           measured by
+=====================  ====================================================  ================================
+row-major W occupancy  A 64 KiB Keccak-256 message (482 blocks, 81,940       ``make test``,
+                       rows, in a batch of that height), at least 90%.       ``top_kec_occupancy_row``
+column-major W         The same message in column-major BabyBear with        ``make test``,
+occupancy              16-row tiles, at least 80%.                           ``top_kec_occupancy_col``
+latency                A 55-byte Keccak-256 message in a 256-row batch,      ``make test``,
+                       doorbell to completion record at most the batch's     ``top_kec_latency`` and its
+                       write-beat count plus 300 cycles in row-major and     variants
+                       plus 600 in column-major.
+=====================  ====================================================  ================================
+
+The latency case has 170 real rows and 86 padding rows. In BabyBear and
+KoalaBear the batch writes 256 x 49 = 12,544 trace beats, 103 table beats,
+one result and one completion, 12,649 in all, so the bounds are 12,949 in
+row-major and 13,249 in column-major. In Goldilocks the total is 25,296 and
+the bounds are 25,596 and 25,896. Column-major gets the looser bound because
+the block's 11 real tiles drain at the two-beat burst ceiling of about 97%,
+about 270 cycles more than the 5 real tiles of a SHA-256 block. In Montgomery
+form the count encoding pass hides behind the 18 tail padding rows, as in a
+SHA-256 batch.
+
 Rates outside the targets
 -------------------------
 
