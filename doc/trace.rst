@@ -1,10 +1,13 @@
 Trace layout
 ============
 
-A batch's trace is a table of ``height`` rows by 392 columns. Every block of
-64 message bytes fills 65 consecutive rows: 64 round rows and one finalization
-row. Blocks fill the table from row 0 with no gaps, in descriptor order, and
-the rows from ``65 * blocks`` up to ``height - 1`` are padding rows. This page
+A batch's trace is a table of ``height`` rows by 392 columns. In a SHA-256
+batch every block of 64 message bytes fills 65 consecutive rows: 64 round rows
+and one finalization row. Blocks fill the table from row 0 with no gaps, in
+descriptor order, and the rows from ``65 * blocks`` up to ``height - 1`` are
+padding rows. A Keccak-256 or SHA3-256 batch fills 170 rows per block instead
+(see Keccak rows), and everything else on this page applies to it unless that
+section says otherwise. This page
 fixes every column, every constraint a valid trace satisfies and every lookup
 a row makes. It is written so that a reference model and a constraint checker
 can be built from it alone.
@@ -482,8 +485,8 @@ and:
    SPLIT_LO lane give back the source limb, ``q_j = lo + 2^s hi``.
 2. The control group has ``real`` 1, ``row`` rising by one from 0 in the
    block's first row, ``absorb``, ``round`` and ``step`` as defined by
-   ``row``, and ``first``, ``last`` and ``slot`` the same in all 170 rows of a
-   block.
+   ``row``, ``first`` and ``last`` 0 or 1, and ``first``, ``last`` and
+   ``slot`` the same in all 170 rows of a block.
 3. In the first block of an entry, every ``S_i`` limb is zero. In a later
    block, ``S`` is the output of round 23 of the previous block, which has
    the same ``slot`` and ``last`` 0.
