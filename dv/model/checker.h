@@ -5,6 +5,7 @@
 #include <string>
 #include <vector>
 
+#include "keccak.h"
 #include "memory.h"
 #include "trace.h"
 
@@ -12,12 +13,15 @@ namespace gw {
 
 struct CheckInput {
   const Memory* memory = nullptr;
+  int hash = kHashSha256;  // the batch-start's hash picks the row kind
   TraceGeometry geometry;
   uint64_t result_base = 0;
   uint64_t mult_base = 0;
   // Values the trace leaves free: W[t] for t < 16 and the chaining state of a
   // continuation's first block. Compared when given.
   const std::vector<Block>* model_blocks = nullptr;
+  // The message lanes of every Keccak block, compared when given
+  const std::vector<KecBlock>* model_keccak_blocks = nullptr;
 };
 
 struct CheckReport {
@@ -32,6 +36,7 @@ struct CheckReport {
   uint64_t entries = 0;
   Counts recount{};
   std::vector<State> results;
+  std::vector<std::array<uint8_t, 32>> keccak_results;
 
   std::string message() const;
 };

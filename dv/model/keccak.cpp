@@ -265,8 +265,7 @@ void keccak_block_ops(const KecBlock& block, std::vector<GroupOp>* ops) {
   KecState a = absorb_ops(block, list);
   for (int t = 0; t < kKecRounds; t++) round_ops(t, a, list);
 
-  // Rows of 42 operations with zero groups after every sixth and the
-  // control group last
+  // Rows of operation, zero and control groups
   ops->clear();
   ops->reserve(kKecBlockRows * kGroups);
   for (int j = 0; j < kKecBlockRows; j++) {

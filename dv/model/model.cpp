@@ -9,6 +9,7 @@ namespace gw {
 namespace {
 
 const char* kFieldNames[] = {"BabyBear", "KoalaBear", "Goldilocks", "reserved"};
+const char* kHashNames[] = {"SHA-256", "Keccak-256", "SHA3-256", "reserved"};
 
 uint32_t bits(uint32_t word, int hi, int lo) {
   return (word >> lo) & static_cast<uint32_t>((uint64_t{1} << (hi - lo + 1)) - 1);
@@ -24,7 +25,7 @@ std::string hex(uint64_t v) {
 
 // Faults of a batch-start's own fields, wherever it sits in the ring
 uint8_t start_field_reason(const std::array<uint32_t, 8>& w) {
-  if (bits(w[0], 15, 8) || bits(w[1], 31, 23)) return kMalReserved;
+  if (bits(w[0], 15, 10) || bits(w[1], 31, 23)) return kMalReserved;
   if ((w[4] & 63) || (w[5] & 31) || (w[6] & 31)) return kMalAlign;
   const uint32_t height = bits(w[1], 22, 0);
   if (height < kMinHeight || height > kMaxHeight) return kMalHeight;
@@ -39,6 +40,22 @@ bool end_reserved(const std::array<uint32_t, 8>& w) {
 }
 
 }  // namespace
+
+std::array<uint8_t, 32> Batch::result_bytes(size_t m) const {
+  return config.keccak() ? keccak_results[m] : state_bytes(results[m]);
+}
+
+CheckInput check_input(const Batch& batch, const Memory& memory) {
+  CheckInput in;
+  in.memory = &memory;
+  in.hash = batch.config.hash;
+  in.geometry = batch.config.geometry();
+  in.result_base = batch.config.result_base;
+  in.mult_base = batch.config.mult_base;
+  in.model_blocks = &batch.blocks;
+  in.model_keccak_blocks = &batch.keccak_blocks;
+  return in;
+}
 
 std::array<uint8_t, 32> state_bytes(const State& s) {
   std::array<uint8_t, 32> out;
@@ -90,7 +107,8 @@ std::string Batch::describe() const {
     os << " offset " << offset << " error address " << hex(error_addr) << " resp " << int{resp} << " record entries "
        << record_entries;
   }
-  os << ", " << entries.size() << " entries, " << blocks.size() << " blocks, height " << config.height << ", "
+  os << ", " << kHashNames[config.hash & 3] << ", " << entries.size() << " entries, " << block_count()
+     << " blocks, height " << config.height << ", "
      << (config.layout == kRowMajor ? "row-major" : "column-major") << " " << kFieldNames[config.field & 3]
      << (config.montgomery ? " Montgomery" : " canonical");
   return os.str();
@@ -138,6 +156,7 @@ bool Model::check_start(const std::array<uint32_t, 8>& w, const Rings& rings, Ba
   c.layout = bits(w[0], 4, 4);
   c.field = bits(w[0], 6, 5);
   c.montgomery = bits(w[0], 7, 7);
+  c.hash = bits(w[0], 9, 8);
   c.count = bits(w[0], 31, 16);
   c.height = bits(w[1], 22, 0);
   c.stride = w[2];
@@ -158,6 +177,10 @@ bool Model::check_start(const std::array<uint32_t, 8>& w, const Rings& rings, Ba
     } else if (c.layout == kColMajor &&
                (c.stride % 64 != 0 || uint64_t{c.stride} < uint64_t{c.height} * cell_bytes(c.field))) {
       reason = kMalStride;
+    } else if (c.hash == 3) {
+      reason = kMalHashCode;
+    } else if (c.keccak() && !keccak_build) {
+      reason = kMalHashBuild;
     }
   }
   if (reason) {
@@ -182,7 +205,7 @@ uint8_t Model::check_entry(const std::array<uint32_t, 8>& w, const Batch& batch,
     if (bits(w[0], 31, 4) || w[1] || bits(w[3], 31, 1) || bits(w[5], 31, 16) || w[6] || w[7]) return kMalReserved;
     entry->length = uint64_t{w[2]} | uint64_t{w[3] & 1} << 32;
     if (entry->length > (uint64_t{1} << 32)) return kMalLength;
-    entry->blocks = (entry->length + 72) / 64;
+    entry->blocks = batch.config.keccak() ? entry->length / kKecRateBytes + 1 : (entry->length + 72) / 64;
     return 0;
   }
   if (bits(w[0], 31, 4) || w[1] || w[3] || bits(w[5], 31, 16) || bits(w[7], 31, 16)) return kMalReserved;
@@ -192,6 +215,7 @@ uint8_t Model::check_entry(const std::array<uint32_t, 8>& w, const Batch& batch,
   if (entry->blocks == 0 || entry->blocks > (1u << 26)) return kMalLength;
   const uint64_t result_end = batch.config.result_base + 32ull * (batch.config.count - 2);
   if (entry->chain_addr >= batch.config.result_base && entry->chain_addr < result_end) return kMalChainRegion;
+  if (batch.config.keccak()) return kMalKeccakCont;
   return 0;
 }
 
@@ -236,7 +260,11 @@ void Model::run(const Rings& rings, Batch* batch) {
       }
     }
   }
-  load_blocks(batch);
+  if (batch->config.keccak()) {
+    load_keccak_blocks(batch);
+  } else {
+    load_blocks(batch);
+  }
 }
 
 void Model::load_blocks(Batch* batch) {
@@ -278,6 +306,34 @@ void Model::load_blocks(Batch* batch) {
       batch->blocks.push_back(block);
     }
     batch->results.push_back(h);
+  }
+}
+
+// Keccak batches hold message entries only, since the check pass rejects a
+// continuation
+void Model::load_keccak_blocks(Batch* batch) {
+  std::vector<Row> scratch(kKecBlockRows);
+  batch->counts.fill(0);
+  for (size_t m = 0; m < batch->entries.size(); m++) {
+    Entry& e = batch->entries[m];
+    e.first_block = batch->keccak_blocks.size();
+    std::vector<uint8_t> data(e.length);
+    memory_.read(e.addr, data.data(), e.length);
+    const auto padded = keccak_pad(data.data(), e.length, batch->config.hash);
+    KecState state{};
+    for (size_t k = 0; k < padded.size(); k++) {
+      KecBlock block;
+      block.s_in = state;
+      block.m = padded[k];
+      block.first = k == 0;
+      block.last = k + 1 == padded.size();
+      block.slot = static_cast<uint16_t>(m);
+      state = keccak_block_rows(block, scratch.data(), &batch->counts);
+      batch->keccak_blocks.push_back(block);
+    }
+    std::array<uint8_t, 32> digest;
+    for (int i = 0; i < 32; i++) digest[i] = static_cast<uint8_t>(state[i / 8] >> (8 * (i % 8)));
+    batch->keccak_results.push_back(digest);
   }
 }
 
@@ -324,6 +380,8 @@ void Model::finish(Rings& rings, Batch* batch, const Injection& injection) {
   if (!ok) {
     batch->blocks.clear();
     batch->results.clear();
+    batch->keccak_blocks.clear();
+    batch->keccak_results.clear();
     batch->counts.fill(0);
   }
 
@@ -422,7 +480,7 @@ bool Model::next(Rings& rings, Batch* batch, const Injection& injection) {
       break;
     }
     // The pass stops at the entry that takes the rows over the height
-    if (blocks * kBlockRows > batch->config.height) {
+    if (blocks * batch->config.block_rows() > batch->config.height) {
       batch->status = kStatusOverflow;
       batch->offset = static_cast<uint16_t>(k);
       batch->error_addr = rings.desc_addr(index);
@@ -475,11 +533,16 @@ void for_each_write(const Batch& batch,
     block_rows(block, rows.data(), nullptr);
     for (int k = 0; k < kBlockRows; k++) emit_row(r++, rows[k]);
   }
+  if (!batch.keccak_blocks.empty()) rows.resize(kKecBlockRows);
+  for (const KecBlock& block : batch.keccak_blocks) {
+    keccak_block_rows(block, rows.data(), nullptr);
+    for (int k = 0; k < kKecBlockRows; k++) emit_row(r++, rows[k]);
+  }
   Row zero{};
   for (; r < config.height; r++) emit_row(r, zero);
 
-  for (size_t m = 0; m < batch.results.size(); m++) {
-    const auto digest = state_bytes(batch.results[m]);
+  for (size_t m = 0; m < batch.result_count(); m++) {
+    const auto digest = batch.result_bytes(m);
     sink(Region::kResult, config.result_base + 32 * m, digest.data(), 32);
   }
 
@@ -531,9 +594,13 @@ std::string compare_image(const Batch& batch, const Memory& memory) {
          << hex(cell_addr) << ": expected " << hex(expected) << " seen " << hex(got);
     } else if (kind == Region::kResult) {
       const uint64_t slot = (at - batch.config.result_base) / 32;
-      os << "result slot " << slot << " at " << hex(addr) << ": expected " << hex_state(batch.results[slot])
-         << " seen ";
+      os << "result slot " << slot << " at " << hex(addr) << ": expected ";
       char buf[4];
+      for (uint8_t b : batch.result_bytes(slot)) {
+        std::snprintf(buf, sizeof buf, "%02x", b);
+        os << buf;
+      }
+      os << " seen ";
       for (int b = 0; b < 32; b++) {
         std::snprintf(buf, sizeof buf, "%02x", seen[b]);
         os << buf;

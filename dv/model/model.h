@@ -7,6 +7,8 @@
 #include <string>
 #include <vector>
 
+#include "checker.h"
+#include "keccak.h"
 #include "memory.h"
 #include "trace.h"
 
@@ -33,7 +35,10 @@ enum Malformed {
   kMalCount = 6,
   kMalFieldEncoding = 7,
   kMalChainRegion = 8,
-  kMalStride = 9
+  kMalStride = 9,
+  kMalHashCode = 10,
+  kMalHashBuild = 11,
+  kMalKeccakCont = 12
 };
 
 // Ring registers as the host programs them. Ring pointers carry the wrap bit
@@ -61,6 +66,7 @@ struct BatchConfig {
   int layout = kRowMajor;
   int field = kBabyBear;
   bool montgomery = false;
+  int hash = kHashSha256;
   uint32_t count = 0;
   uint32_t height = 0;
   uint32_t stride = 0;
@@ -69,6 +75,9 @@ struct BatchConfig {
   uint64_t mult_base = 0;
   uint16_t tag = 0;
   bool irq = false;
+
+  bool keccak() const { return hash == kHashKeccak256 || hash == kHashSha3_256; }
+  uint32_t block_rows() const { return keccak() ? kKecBlockRows : kBlockRows; }
 
   TraceGeometry geometry() const {
     TraceGeometry g;
@@ -117,6 +126,8 @@ struct Batch {
   std::vector<Entry> entries;
   std::vector<Block> blocks;
   std::vector<State> results;
+  std::vector<KecBlock> keccak_blocks;
+  std::vector<std::array<uint8_t, 32>> keccak_results;
   Counts counts{};
 
   uint8_t status = kStatusOk;
@@ -136,7 +147,10 @@ struct Batch {
   bool halts = false;
   uint32_t irq_bits = 0;
 
-  uint64_t real_rows() const { return kBlockRows * blocks.size(); }
+  uint64_t block_count() const { return config.keccak() ? keccak_blocks.size() : blocks.size(); }
+  uint64_t real_rows() const { return uint64_t{config.block_rows()} * block_count(); }
+  size_t result_count() const { return config.keccak() ? keccak_results.size() : results.size(); }
+  std::array<uint8_t, 32> result_bytes(size_t m) const;
   std::vector<Region> regions() const;
   std::string describe() const;
   std::string stimulus() const;
@@ -155,6 +169,7 @@ class Model {
   bool next(Rings& rings, Batch* batch, const Injection& injection = {});
 
   uint8_t instance_id = 0;
+  bool keccak_build = false;  // the build has KECCAK 1
 
  private:
   bool read_desc(const Rings& rings, uint32_t index, std::array<uint32_t, 8>* words, uint8_t* resp);
@@ -164,6 +179,7 @@ class Model {
   uint8_t check_last(const std::array<uint32_t, 8>& w, const Batch& batch);
   void run(const Rings& rings, Batch* batch);
   void load_blocks(Batch* batch);
+  void load_keccak_blocks(Batch* batch);
   void resume(Rings& rings, Batch* batch, uint32_t s, uint32_t n, bool end_read);
   void finish(Rings& rings, Batch* batch, const Injection& injection);
 
@@ -180,6 +196,9 @@ void write_image(const Batch& batch, Memory& memory);
 // Compares memory with the batch's expected image. Returns an empty string
 // when they agree, else the first difference.
 std::string compare_image(const Batch& batch, const Memory& memory);
+
+// Checker input for a batch the model ran, with its free values
+CheckInput check_input(const Batch& batch, const Memory& memory);
 
 // Encodes a row for the batch layout
 void encode_row(const BatchConfig& config, const Row& row, uint8_t* out);

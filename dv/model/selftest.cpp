@@ -38,16 +38,6 @@ struct Bench {
   }
 };
 
-CheckInput check_input(const Batch& batch, const Memory& memory) {
-  CheckInput in;
-  in.memory = &memory;
-  in.geometry = batch.config.geometry();
-  in.result_base = batch.config.result_base;
-  in.mult_base = batch.config.mult_base;
-  in.model_blocks = &batch.blocks;
-  return in;
-}
-
 // Model, image, checker, recount and OpenSSL on one good batch
 std::string run_good(uint64_t seed, const BatchSpec& spec) {
   Bench bench(seed);
@@ -310,7 +300,7 @@ void ring_cases() {
       {"ring_inner_start_reserved",
        with_desc(1, [](Desc& w) {
          w = Desc{};
-         w[0] = kDescStart | 1u << 9 | 3u << 16;
+         w[0] = kDescStart | 1u << 10 | 3u << 16;
          w[1] = 128;
        }),
        kStatusMalformed, kMalReserved, 1, 2, false},

@@ -1,6 +1,7 @@
 #define OPENSSL_SUPPRESS_DEPRECATED
 #include "stimulus.h"
 
+#include <openssl/evp.h>
 #include <openssl/sha.h>
 
 #include <cstdio>
@@ -12,7 +13,8 @@ namespace gw {
 
 Desc desc_start(const BatchConfig& c) {
   Desc w{};
-  w[0] = kDescStart | c.layout << 4 | c.field << 5 | uint32_t{c.montgomery} << 7 | c.count << 16;
+  w[0] = kDescStart | c.layout << 4 | c.field << 5 | uint32_t{c.montgomery} << 7 | (c.hash & 3) << 8 |
+         c.count << 16;
   w[1] = c.height;
   w[2] = c.stride;
   w[3] = static_cast<uint32_t>(c.trace_base >> 32 & 0xffff) | static_cast<uint32_t>(c.result_base >> 32 & 0xffff) << 16;
@@ -65,11 +67,13 @@ void Stimulus::fill(uint64_t addr, uint64_t n) {
 }
 
 BatchSpec Stimulus::random_spec(int min_messages, int max_messages, uint64_t max_length, int layout, int field,
-                                bool montgomery, double cont_share) {
+                                bool montgomery, double cont_share, int hash) {
   BatchSpec spec;
   spec.layout = layout;
   spec.field = field;
   spec.montgomery = montgomery;
+  spec.hash = hash;
+  const uint64_t block_bytes = hash == kHashSha256 ? 64 : kKecRateBytes;
   spec.tag = static_cast<uint16_t>(rng_());
   spec.irq = rng_() & 1;
   spec.high_addresses = rng_() & 1;
@@ -83,7 +87,7 @@ BatchSpec Stimulus::random_spec(int min_messages, int max_messages, uint64_t max
     } else {
       // Favour the lengths around block boundaries
       switch (rng_() % 4) {
-        case 0: e.length = random(0, 3) * 64 + random(52, 64); break;
+        case 0: e.length = random(0, 3) * block_bytes + random(block_bytes - 12, block_bytes); break;
         default: e.length = random(0, max_length); break;
       }
       e.length = std::min(e.length, max_length);
@@ -98,6 +102,7 @@ std::vector<Desc> Stimulus::build(const BatchSpec& spec, BatchConfig* config_out
   c.layout = spec.layout;
   c.field = spec.field;
   c.montgomery = spec.montgomery;
+  c.hash = spec.hash;
   c.tag = spec.tag;
   c.irq = spec.irq;
   c.count = static_cast<uint32_t>(spec.entries.size() + 2);
@@ -122,11 +127,11 @@ std::vector<Desc> Stimulus::build(const BatchSpec& spec, BatchConfig* config_out
       blocks += e.blocks;
     } else {
       entry_descs.push_back(desc_message(addr, e.length));
-      blocks += (e.length + 72) / 64;
+      blocks += c.keccak() ? e.length / kKecRateBytes + 1 : (e.length + 72) / 64;
     }
   }
 
-  const uint64_t real_rows = blocks * kBlockRows;
+  const uint64_t real_rows = blocks * c.block_rows();
   if (spec.height >= 0) {
     c.height = static_cast<uint32_t>(spec.height);
   } else {
@@ -171,6 +176,21 @@ std::string hex_bytes(const uint8_t* b, int n) {
   return out;
 }
 
+// SHA3-256 or Keccak-256 of a message by OpenSSL
+std::string openssl_keccak(int hash, const std::vector<uint8_t>& data, uint8_t* digest) {
+  EVP_MD* fetched = nullptr;
+  const EVP_MD* md = EVP_sha3_256();
+  if (hash == kHashKeccak256) {
+    fetched = EVP_MD_fetch(nullptr, "KECCAK-256", nullptr);
+    if (!fetched) return "OpenSSL has no KECCAK-256 digest";
+    md = fetched;
+  }
+  unsigned size = 0;
+  const int ok = EVP_Digest(data.data(), data.size(), digest, &size, md, nullptr);
+  EVP_MD_free(fetched);
+  return ok && size == 32 ? "" : "OpenSSL digest failed";
+}
+
 }  // namespace
 
 std::string check_digests(const Batch& batch, const Memory& sources, const Memory* written) {
@@ -179,7 +199,10 @@ std::string check_digests(const Batch& batch, const Memory& sources, const Memor
     uint8_t digest[32];
     std::vector<uint8_t> data(e.cont ? 64 * e.blocks : e.length);
     sources.read(e.addr, data.data(), data.size());
-    if (e.cont) {
+    if (batch.config.keccak()) {
+      const std::string error = openssl_keccak(batch.config.hash, data, digest);
+      if (!error.empty()) return error;
+    } else if (e.cont) {
       uint8_t chain[32];
       sources.read(e.chain_addr, chain, 32);
       SHA256_CTX ctx;
@@ -196,8 +219,8 @@ std::string check_digests(const Batch& batch, const Memory& sources, const Memor
       SHA256(data.data(), data.size(), digest);
     }
     std::ostringstream os;
-    if (m < batch.results.size()) {
-      const auto model = state_bytes(batch.results[m]);
+    if (m < batch.result_count()) {
+      const auto model = batch.result_bytes(m);
       if (std::memcmp(model.data(), digest, 32) != 0) {
         os << "entry " << m << ": model " << hex_bytes(model.data(), 32) << " OpenSSL " << hex_bytes(digest, 32);
         return os.str();

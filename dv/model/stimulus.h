@@ -41,6 +41,7 @@ struct BatchSpec {
   int layout = kRowMajor;
   int field = kBabyBear;
   bool montgomery = false;
+  int hash = kHashSha256;
   std::vector<EntrySpec> entries;
   int64_t height = -1;        // -1: real rows plus a random padding
   int64_t extra_rows = -1;    // padding rows when height is -1, -1 for random
@@ -58,7 +59,7 @@ class Stimulus {
 
   std::vector<Desc> build(const BatchSpec& spec, BatchConfig* config = nullptr);
   BatchSpec random_spec(int min_messages, int max_messages, uint64_t max_length, int layout, int field,
-                        bool montgomery, double cont_share = 0.0);
+                        bool montgomery, double cont_share = 0.0, int hash = kHashSha256);
   uint64_t random(uint64_t lo, uint64_t hi) { return std::uniform_int_distribution<uint64_t>(lo, hi)(rng_); }
   std::mt19937_64& rng() { return rng_; }
   Allocator& alloc() { return alloc_; }
@@ -74,7 +75,8 @@ class Stimulus {
 void post(Memory& memory, Rings& rings, const std::vector<Desc>& descs);
 
 // OpenSSL digests of every entry of a batch against the written result slots
-// and the model. Returns an empty string when all agree.
+// and the model. Returns an empty string when all agree. Keccak-256 comes from
+// OpenSSL's KECCAK-256 digest, and its absence is a failure.
 std::string check_digests(const Batch& batch, const Memory& sources, const Memory* written);
 
 }  // namespace gw
