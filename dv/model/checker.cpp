@@ -68,12 +68,11 @@ constexpr Bitwise kBitwise[] = {
 // Groups a finalization row may use
 bool final_group(int g) { return g == 0 || g == 4 || g == 12 || g == 20 || g == 25 || g == 27 || g == kCtlGroup; }
 
-class Checker {
- public:
-  explicit Checker(const CheckInput& input) : in_(input), cb_(input.geometry.cb()) {}
-  CheckReport run();
+// Row loading, padding rows and the table, common to both row kinds
+class TraceChecker {
+ protected:
+  explicit TraceChecker(const CheckInput& input) : in_(input), cb_(input.geometry.cb()) {}
 
- private:
   bool fail(int64_t row, int group, int lane, const std::string& rule, const std::string& detail) {
     report_.ok = false;
     report_.row = row;
@@ -85,35 +84,19 @@ class Checker {
   }
 
   static uint32_t cell(const Row& row, int group, int lane) { return row[group * kLanes + lane]; }
-  static uint32_t cell(const Row& row, Pair p, int k = 0) { return cell(row, p.group, p.lane + k); }
-  static uint64_t value(const Row& row, Pair p) { return cell(row, p) | uint64_t{cell(row, p, 1)} << 16; }
 
   bool load_row(uint64_t r, Row* row);
-  bool check_control(const Row& row, uint64_t r, int round, const Row& first);
-  bool check_round(const Row* rows, int t, uint64_t r0);
-  bool check_final(const Row* rows, uint64_t r0);
-  bool check_lookups(const Row& row, uint64_t r);
-  bool check_sum(const Row& row, uint64_t r, const std::vector<Pair>& terms, Pair result, Pair carries,
-                 const std::string& rule);
-  bool check_halves_limbs(const Row& row, uint64_t r, Pair half, int limb_group, const std::string& rule,
-                          int second_group = -1);
-  bool check_block(const Row* rows, uint64_t r0);
-  uint32_t rotated_limb(const Row& row, int source, int r, bool shift, int j) const;
+  bool check_padding(uint64_t first_row);
+  bool check_table();
   void count(int index) { report_.recount[index]++; }
 
   const CheckInput& in_;
   const unsigned cb_;
   CheckReport report_;
   std::vector<uint8_t> bytes_;
-
-  // Between blocks
-  bool have_previous_ = false;
-  Row previous_final_{};
-  int64_t slot_ = -1;
-  uint64_t block_index_ = 0;
 };
 
-bool Checker::load_row(uint64_t r, Row* row) {
+bool TraceChecker::load_row(uint64_t r, Row* row) {
   const TraceGeometry& g = in_.geometry;
   bytes_.resize(kCells * cb_);
   if (g.layout == kRowMajor) {
@@ -134,8 +117,68 @@ bool Checker::load_row(uint64_t r, Row* row) {
   return true;
 }
 
+bool TraceChecker::check_padding(uint64_t first_row) {
+  Row row;
+  for (uint64_t r = first_row; r < in_.geometry.height; r++) {
+    if (!load_row(r, &row)) return false;
+    for (int c = 0; c < kCells; c++) {
+      if (row[c]) {
+        return fail(static_cast<int64_t>(r), c / kLanes, c % kLanes, "padding row zero",
+                    "value " + std::to_string(row[c]));
+      }
+    }
+  }
+  return true;
+}
+
+// Multiplicity table against the recount
+bool TraceChecker::check_table() {
+  const TraceGeometry& g = in_.geometry;
+  for (int i = 0; i < kTableEntries; i++) {
+    uint64_t encoded = 0, written = 0;
+    for (unsigned k = 0; k < cb_; k++) encoded |= uint64_t{in_.memory->byte(in_.mult_base + i * cb_ + k)} << (8 * k);
+    if (!decode_cell(g.field, g.montgomery, encoded, &written)) {
+      return fail(-1, -1, -1, "table entry encoding", "entry " + std::to_string(i) + " not canonical");
+    }
+    if (written != report_.recount[i]) {
+      return fail(-1, -1, -1, "table entry against recount",
+                  "entry " + std::to_string(i) + " written " + std::to_string(written) + ", recounted " +
+                      std::to_string(report_.recount[i]));
+    }
+  }
+  return true;
+}
+
+class Sha256Checker : public TraceChecker {
+ public:
+  explicit Sha256Checker(const CheckInput& input) : TraceChecker(input) {}
+  CheckReport run();
+
+ private:
+  using TraceChecker::cell;
+  static uint32_t cell(const Row& row, Pair p, int k = 0) { return cell(row, p.group, p.lane + k); }
+  static uint64_t value(const Row& row, Pair p) { return cell(row, p) | uint64_t{cell(row, p, 1)} << 16; }
+
+  bool check_control(const Row& row, uint64_t r, int round, const Row& first);
+  bool check_round(const Row* rows, int t, uint64_t r0);
+  bool check_final(const Row* rows, uint64_t r0);
+  bool check_lookups(const Row& row, uint64_t r);
+  bool check_sum(const Row& row, uint64_t r, const std::vector<Pair>& terms, Pair result, Pair carries,
+                 const std::string& rule);
+  bool check_halves_limbs(const Row& row, uint64_t r, Pair half, int limb_group, const std::string& rule,
+                          int second_group = -1);
+  bool check_block(const Row* rows, uint64_t r0);
+  uint32_t rotated_limb(const Row& row, int source, int r, bool shift, int j) const;
+
+  // Between blocks
+  bool have_previous_ = false;
+  Row previous_final_{};
+  int64_t slot_ = -1;
+  uint64_t block_index_ = 0;
+};
+
 // Lane j of ROTR or SHR of a source word, read through the source's split
-uint32_t Checker::rotated_limb(const Row& row, int source, int r, bool shift, int j) const {
+uint32_t Sha256Checker::rotated_limb(const Row& row, int source, int r, bool shift, int j) const {
   const int q = r / 4, s = r % 4;
   int lo_group = -1, hi_group = -1;
   for (const Split& split : kSplits) {
@@ -151,7 +194,7 @@ uint32_t Checker::rotated_limb(const Row& row, int source, int r, bool shift, in
   return hi + (lo << (4 - s));
 }
 
-bool Checker::check_lookups(const Row& row, uint64_t r) {
+bool Sha256Checker::check_lookups(const Row& row, uint64_t r) {
   const int64_t rr = static_cast<int64_t>(r);
   for (const Split& split : kSplits) {
     for (int j = 0; j < kLanes; j++) {
@@ -198,7 +241,7 @@ bool Checker::check_lookups(const Row& row, uint64_t r) {
 
 // lo and hi halves against the limb sums of one group, or the sums of the
 // limbs of two groups when second_group is given
-bool Checker::check_halves_limbs(const Row& row, uint64_t r, Pair half, int limb_group, const std::string& rule,
+bool Sha256Checker::check_halves_limbs(const Row& row, uint64_t r, Pair half, int limb_group, const std::string& rule,
                                  int second_group) {
   for (int k = 0; k < 2; k++) {
     uint64_t sum = 0;
@@ -215,7 +258,7 @@ bool Checker::check_halves_limbs(const Row& row, uint64_t r, Pair half, int limb
   return true;
 }
 
-bool Checker::check_sum(const Row& row, uint64_t r, const std::vector<Pair>& terms, Pair result, Pair carries,
+bool Sha256Checker::check_sum(const Row& row, uint64_t r, const std::vector<Pair>& terms, Pair result, Pair carries,
                         const std::string& rule) {
   uint64_t lo = 0, hi = 0;
   for (Pair t : terms) {
@@ -238,7 +281,7 @@ bool Checker::check_sum(const Row& row, uint64_t r, const std::vector<Pair>& ter
 
 // Control lanes of a real row. first, last, cont and slot must match the
 // block's first row.
-bool Checker::check_control(const Row& row, uint64_t r, int round, const Row& first) {
+bool Sha256Checker::check_control(const Row& row, uint64_t r, int round, const Row& first) {
   const int64_t rr = static_cast<int64_t>(r);
   const bool final_row = round == kRoundRows;
   auto expect = [&](int lane, uint32_t want, const char* rule) {
@@ -259,7 +302,7 @@ bool Checker::check_control(const Row& row, uint64_t r, int round, const Row& fi
   return true;
 }
 
-bool Checker::check_round(const Row* rows, int t, uint64_t r0) {
+bool Sha256Checker::check_round(const Row* rows, int t, uint64_t r0) {
   const Row& row = rows[t];
   const uint64_t r = r0 + t;
   const int64_t rr = static_cast<int64_t>(r);
@@ -346,7 +389,7 @@ bool Checker::check_round(const Row* rows, int t, uint64_t r0) {
   return true;
 }
 
-bool Checker::check_final(const Row* rows, uint64_t r0) {
+bool Sha256Checker::check_final(const Row* rows, uint64_t r0) {
   const Row& row = rows[kRoundRows];
   const uint64_t r = r0 + kRoundRows;
   const int64_t rr = static_cast<int64_t>(r);
@@ -386,7 +429,7 @@ bool Checker::check_final(const Row* rows, uint64_t r0) {
   return true;
 }
 
-bool Checker::check_block(const Row* rows, uint64_t r0) {
+bool Sha256Checker::check_block(const Row* rows, uint64_t r0) {
   const int64_t rr = static_cast<int64_t>(r0);
   const Row& first_row = rows[0];
   const bool first = cell(first_row, kCtlGroup, kCtlFirst) == 1;
@@ -466,11 +509,10 @@ bool Checker::check_block(const Row* rows, uint64_t r0) {
   return true;
 }
 
-CheckReport Checker::run() {
+CheckReport Sha256Checker::run() {
   const uint64_t height = in_.geometry.height;
   std::vector<Row> rows(kBlockRows);
   uint64_t r = 0;
-  Row row;
   while (r < height) {
     if (!load_row(r, &rows[0])) return report_;
     if (cell(rows[0], kCtlGroup, kCtlReal) == 0) break;
@@ -491,17 +533,7 @@ CheckReport Checker::run() {
   report_.blocks = r / kBlockRows;
   report_.entries = report_.results.size();
 
-  // Padding rows
-  for (; r < height; r++) {
-    if (!load_row(r, &row)) return report_;
-    for (int c = 0; c < kCells; c++) {
-      if (row[c]) {
-        fail(static_cast<int64_t>(r), c / kLanes, c % kLanes, "padding row zero",
-             "value " + std::to_string(row[c]));
-        return report_;
-      }
-    }
-  }
+  if (!check_padding(r)) return report_;
 
   if (in_.model_blocks && report_.blocks != in_.model_blocks->size()) {
     fail(-1, -1, -1, "block count against model",
@@ -525,22 +557,405 @@ CheckReport Checker::run() {
     }
   }
 
-  // Multiplicity table against the recount
-  const TraceGeometry& g = in_.geometry;
-  for (int i = 0; i < kTableEntries; i++) {
-    uint64_t encoded = 0, written = 0;
-    for (unsigned k = 0; k < cb_; k++) encoded |= uint64_t{in_.memory->byte(in_.mult_base + i * cb_ + k)} << (8 * k);
-    if (!decode_cell(g.field, g.montgomery, encoded, &written)) {
-      fail(-1, -1, -1, "table entry encoding", "entry " + std::to_string(i) + " not canonical");
-      return report_;
+  check_table();
+  return report_;
+}
+
+// Keccak rows
+
+// Rotation offsets r[x][y] and round constants as FIPS 202 lists them, the
+// offsets by lane x + 5 y
+constexpr int kRho[25] = {0,  1,  62, 28, 27, 36, 44, 6,  55, 20, 3,  10, 43,
+                          25, 39, 41, 45, 15, 21, 8,  18, 2,  61, 56, 14};
+constexpr uint64_t kRoundConstants[kKecRounds] = {
+    0x0000000000000001, 0x0000000000008082, 0x800000000000808a, 0x8000000080008000, 0x000000000000808b,
+    0x0000000080000001, 0x8000000080008081, 0x8000000000008009, 0x000000000000008a, 0x0000000000000088,
+    0x0000000080008009, 0x000000008000000a, 0x000000008000808b, 0x800000000000008b, 0x8000000000008089,
+    0x8000000000008003, 0x8000000000008002, 0x8000000000000080, 0x000000000000800a, 0x800000008000000a,
+    0x8000000080008081, 0x8000000000008080, 0x0000000080000001, 0x8000000080008008};
+
+constexpr int kKecBlockOps = kKecBlockRows * kKecRowOps;
+constexpr int kKecZeroGroups[] = {6, 13, 20, 27, 34, 41};
+
+// A 64-bit operand of a lane operation. Its .lo and .hi words are the two
+// groups of an earlier operation, a lane of the block's starting state S, a
+// round constant, message bytes from memory, or a rotated lane read through
+// its source's split groups.
+struct KecLane {
+  enum From { kNone, kGroups, kState, kConstant, kMemory, kRotated } from = kNone;
+  std::array<int, 2> ops{};  // the lane's groups, or the rotated source's
+  std::array<int, 2> split_lo{};
+  std::array<int, 2> split_hi{};
+  int rotate = 0;
+  int index = 0;  // state or message lane, or round
+};
+
+struct KecOperation {
+  int kind = kGopZero;
+  int shift = 0;
+  KecLane p, q;
+  int half = 0;
+};
+
+// Operand references of every operation of a block, from the absorb and round
+// lists. It is built from the lists alone and shares nothing with the model.
+class KecLayout {
+ public:
+  KecLayout();
+
+  std::array<KecOperation, kKecBlockOps> ops;
+  std::array<KecLane, 25> output;   // round 23's output lanes
+  std::array<KecLane, 17> message;  // the LIMBS(M_i) groups
+
+ private:
+  static KecLane groups(int lo) {
+    KecLane lane;
+    lane.from = KecLane::kGroups;
+    lane.ops = {lo, lo + 1};
+    return lane;
+  }
+  static KecLane source(KecLane::From from, int index) {
+    KecLane lane;
+    lane.from = from;
+    lane.index = index;
+    return lane;
+  }
+
+  // One operation on both halves, .lo first, returning the result lane
+  KecLane both(int kind, const KecLane& p, const KecLane& q, int shift = 0) {
+    const int lo = next_;
+    for (int half = 0; half < 2; half++) {
+      KecOperation& op = ops[next_++];
+      op.kind = kind;
+      op.shift = shift;
+      op.p = p;
+      op.q = q;
+      op.half = half;
     }
-    if (written != report_.recount[i]) {
-      fail(-1, -1, -1, "table entry against recount",
-           "entry " + std::to_string(i) + " written " + std::to_string(written) + ", recounted " +
-               std::to_string(report_.recount[i]));
-      return report_;
+    return groups(lo);
+  }
+
+  // SPLIT_LO of both halves, then SPLIT_HI, and the rotated lane they give
+  KecLane rotation(const KecLane& lane, int rotate) {
+    KecLane out;
+    out.from = KecLane::kRotated;
+    out.ops = lane.ops;
+    out.rotate = rotate;
+    const int s = (64 - rotate) % 4;
+    if (s != 0) {
+      out.split_lo = both(kGopSplitLo, KecLane{}, lane, s).ops;
+      out.split_hi = both(kGopSplitHi, KecLane{}, lane, s).ops;
+    }
+    return out;
+  }
+
+  void round(int t, std::array<KecLane, 25>& a);
+
+  int next_ = 0;
+};
+
+KecLayout::KecLayout() {
+  // Absorb list
+  std::array<KecLane, 25> a;
+  for (int i = 0; i < 25; i++) {
+    const KecLane s = source(KecLane::kState, i);
+    if (i < kKecRateLanes) {
+      message[i] = both(kGopLimbs, KecLane{}, source(KecLane::kMemory, i));
+      a[i] = both(kGopXor, s, message[i]);
+    } else {
+      a[i] = both(kGopLimbs, KecLane{}, s);
     }
   }
+
+  for (int t = 0; t < kKecRounds; t++) round(t, a);
+  output = a;
+}
+
+void KecLayout::round(int t, std::array<KecLane, 25>& a) {
+  auto at = [&](int x, int y) -> KecLane& { return a[(x + 5) % 5 + 5 * ((y + 5) % 5)]; };
+
+  // Theta parities
+  KecLane c[5];
+  for (int x = 0; x < 5; x++) {
+    c[x] = at(x, 0);
+    for (int k = 1; k < 5; k++) c[x] = both(kGopXor, c[x], at(x, k));
+  }
+
+  // Theta D
+  KecLane d[5];
+  for (int x = 0; x < 5; x++) {
+    const KecLane rotated = rotation(c[(x + 1) % 5], 1);
+    d[x] = both(kGopXor, c[(x + 4) % 5], rotated);
+  }
+
+  // Theta XOR
+  KecLane e[5][5];
+  for (int x = 0; x < 5; x++) {
+    for (int y = 0; y < 5; y++) e[x][y] = both(kGopXor, at(x, y), d[x]);
+  }
+
+  // Rho, pi and chi by output plane
+  std::array<KecLane, 25> out;
+  for (int plane = 0; plane < 5; plane++) {
+    KecLane b[5];
+    for (int column = 0; column < 5; column++) {
+      const int x = ((3 * (plane - 3 * column)) % 5 + 5) % 5, y = column;
+      b[column] = rotation(e[x][y], kRho[x + 5 * y]);
+    }
+    for (int column = 0; column < 5; column++) {
+      const KecLane t_lane = both(kGopAndNot, b[(column + 1) % 5], b[(column + 2) % 5]);
+      out[column + 5 * plane] = both(kGopXor, b[column], t_lane);
+    }
+  }
+
+  // Iota
+  out[0] = both(kGopXor, out[0], source(KecLane::kConstant, t));
+  a = out;
+}
+
+const KecLayout& kec_layout() {
+  static const KecLayout layout;
+  return layout;
+}
+
+class KeccakChecker : public TraceChecker {
+ public:
+  explicit KeccakChecker(const CheckInput& input) : TraceChecker(input), layout_(kec_layout()) {}
+  CheckReport run();
+
+ private:
+  using Limbs = std::array<uint8_t, 16>;
+
+  // Row and group of an operation of the block
+  static int op_row(int op) { return op / kKecRowOps; }
+  static int op_group(int op) { return op % kKecRowOps + op % kKecRowOps / 6; }
+  uint32_t group_cell(const Row* rows, int op, int lane) const { return cell(rows[op_row(op)], op_group(op), lane); }
+
+  uint32_t operand_limb(const Row* rows, const KecLane& lane, int half, int j) const;
+  Limbs lane_limbs(const Row* rows, const KecLane& lane) const;
+  bool check_control(const Row* rows, uint64_t r0);
+  bool check_operation(const Row* rows, uint64_t r0, int op);
+  bool check_block(const Row* rows, uint64_t r0);
+
+  const KecLayout& layout_;
+
+  // The state the current block starts from, as limbs
+  std::array<Limbs, 25> state_in_{};
+
+  // Between blocks
+  bool have_previous_ = false;
+  bool previous_last_ = false;
+  uint32_t previous_slot_ = 0;
+  std::array<Limbs, 25> previous_output_{};
+  int64_t slot_ = -1;
+  uint64_t block_index_ = 0;
+};
+
+// Limb j of the .lo (half 0) or .hi (half 1) word of an operand
+uint32_t KeccakChecker::operand_limb(const Row* rows, const KecLane& lane, int half, int j) const {
+  const int limb = 8 * half + j;
+  switch (lane.from) {
+    case KecLane::kGroups: return group_cell(rows, lane.ops[half], j);
+    case KecLane::kState: return state_in_[lane.index][limb];
+    case KecLane::kConstant: return static_cast<uint32_t>(kRoundConstants[lane.index] >> (4 * limb)) & 15;
+    case KecLane::kRotated: {
+      const int n = (64 - lane.rotate) % 64, q = n / 4, s = n % 4;
+      const int hi_limb = (limb + q) % 16, lo_limb = (limb + q + 1) % 16;
+      if (s == 0) return group_cell(rows, lane.ops[hi_limb / 8], hi_limb % 8);
+      const uint32_t hi = group_cell(rows, lane.split_hi[hi_limb / 8], hi_limb % 8);
+      const uint32_t lo = group_cell(rows, lane.split_lo[lo_limb / 8], lo_limb % 8);
+      return hi + (lo << (4 - s));
+    }
+    default: return 0;
+  }
+}
+
+KeccakChecker::Limbs KeccakChecker::lane_limbs(const Row* rows, const KecLane& lane) const {
+  Limbs out;
+  for (int limb = 0; limb < 16; limb++) out[limb] = static_cast<uint8_t>(operand_limb(rows, lane, limb / 8, limb % 8));
+  return out;
+}
+
+bool KeccakChecker::check_control(const Row* rows, uint64_t r0) {
+  for (int j = 0; j < kKecBlockRows; j++) {
+    const Row& row = rows[j];
+    const int64_t rr = static_cast<int64_t>(r0 + j);
+    const bool absorb = j < 2;
+    const uint32_t want[] = {1,
+                             static_cast<uint32_t>(j),
+                             static_cast<uint32_t>(absorb ? 0 : (j - 2) / 7),
+                             absorb,
+                             cell(rows[0], kCtlGroup, kKecFirst),
+                             cell(rows[0], kCtlGroup, kKecLast),
+                             static_cast<uint32_t>(absorb ? j : (j - 2) % 7),
+                             cell(rows[0], kCtlGroup, kKecSlot)};
+    static const char* names[] = {"real", "row", "round", "absorb", "first", "last", "step", "slot"};
+    for (int lane = 0; lane < kLanes; lane++) {
+      const uint32_t value = cell(row, kCtlGroup, lane);
+      if ((lane == kKecFirst || lane == kKecLast) && value > 1) {
+        return fail(rr, kCtlGroup, lane, "Keccak control flag range", "value " + std::to_string(value));
+      }
+      if (value != want[lane]) {
+        return fail(rr, kCtlGroup, lane, std::string("Keccak control ") + names[lane],
+                    "value " + std::to_string(value) + ", expected " + std::to_string(want[lane]));
+      }
+    }
+    for (int g : kKecZeroGroups) {
+      for (int lane = 0; lane < kLanes; lane++) {
+        const uint32_t value = cell(row, g, lane);
+        if (value) return fail(rr, g, lane, "Keccak zero group", "value " + std::to_string(value));
+      }
+    }
+  }
+  return true;
+}
+
+bool KeccakChecker::check_operation(const Row* rows, uint64_t r0, int index) {
+  static const char* names[] = {"zero", "LIMBS", "XOR", "ANDN", "SPLIT_LO", "SPLIT_HI", "control"};
+  const KecOperation& op = layout_.ops[index];
+  const int64_t rr = static_cast<int64_t>(r0) + op_row(index);
+  for (int j = 0; j < kLanes; j++) {
+    const uint32_t z = group_cell(rows, index, j);
+    const uint32_t p = op.p.from == KecLane::kNone ? 0 : operand_limb(rows, op.p, op.half, j);
+    uint32_t q = op.q.from == KecLane::kMemory ? z : operand_limb(rows, op.q, op.half, j);
+    uint32_t want = 0;
+    int lookup = -1;
+    switch (op.kind) {
+      case kGopLimbs: want = q; break;
+      case kGopXor:
+        want = p ^ q;
+        lookup = kXorBase + static_cast<int>(16 * p + q);
+        break;
+      case kGopAndNot:
+        want = ~p & q & 15;
+        lookup = kAndNotBase + static_cast<int>(16 * p + q);
+        break;
+      case kGopSplitLo:
+        want = q & ((1u << op.shift) - 1);
+        lookup = kSplitBase + 16 * (op.shift - 1) + static_cast<int>(q);
+        break;
+      case kGopSplitHi: want = q >> op.shift; break;
+      default: break;
+    }
+    if (p >= 16 || q >= 16 || z != want) {
+      return fail(rr, op_group(index), j, std::string("Keccak ") + names[op.kind] + " group",
+                  "operation " + std::to_string(index) + " p=" + std::to_string(p) + " q=" + std::to_string(q) +
+                      " cell=" + std::to_string(z) + ", expected " + std::to_string(want));
+    }
+    if (lookup >= 0) count(lookup);
+  }
+  return true;
+}
+
+bool KeccakChecker::check_block(const Row* rows, uint64_t r0) {
+  const int64_t rr = static_cast<int64_t>(r0);
+  const bool first = cell(rows[0], kCtlGroup, kKecFirst) == 1;
+  const uint32_t slot = cell(rows[0], kCtlGroup, kKecSlot);
+  if (!check_control(rows, r0)) return false;
+
+  // Between blocks
+  if (first) {
+    if (slot != static_cast<uint32_t>(slot_ + 1)) {
+      return fail(rr, kCtlGroup, kKecSlot, "slot sequence",
+                  "slot " + std::to_string(slot) + ", expected " + std::to_string(slot_ + 1));
+    }
+    if (have_previous_ && !previous_last_) {
+      return fail(rr - 1, kCtlGroup, kKecLast, "last flag before a first block", "");
+    }
+    slot_ = slot;
+    for (Limbs& lane : state_in_) lane.fill(0);
+  } else {
+    if (!have_previous_) return fail(rr, kCtlGroup, kKecFirst, "first flag of the batch's first block", "");
+    if (previous_last_) return fail(rr, kCtlGroup, kKecFirst, "block after a last block has first 0", "");
+    if (previous_slot_ != slot) return fail(rr, kCtlGroup, kKecSlot, "slot continues from previous block", "");
+    state_in_ = previous_output_;
+  }
+
+  for (int op = 0; op < kKecBlockOps; op++) {
+    if (!check_operation(rows, r0, op)) return false;
+  }
+
+  // Message lanes, which the trace leaves free, against the model
+  if (in_.model_keccak_blocks) {
+    if (block_index_ >= in_.model_keccak_blocks->size()) {
+      return fail(rr, kCtlGroup, kKecReal, "block count against model", "more blocks than the model");
+    }
+    const KecBlock& model = (*in_.model_keccak_blocks)[block_index_];
+    for (int i = 0; i < kKecRateLanes; i++) {
+      const Limbs limbs = lane_limbs(rows, layout_.message[i]);
+      uint64_t lane = 0;
+      for (int limb = 15; limb >= 0; limb--) lane = lane << 4 | limbs[limb];
+      if (lane != model.m[i]) {
+        const int op = layout_.message[i].ops[0];
+        return fail(rr + op_row(op), op_group(op), -1, "message lane against model", "M_" + std::to_string(i));
+      }
+    }
+  }
+
+  // Output state and the slot's result so far
+  for (int i = 0; i < 25; i++) previous_output_[i] = lane_limbs(rows, layout_.output[i]);
+  std::array<uint8_t, 32> digest;
+  for (int k = 0; k < 32; k++) {
+    const Limbs& lane = previous_output_[k / 8];
+    digest[k] = static_cast<uint8_t>(lane[2 * (k % 8)] | lane[2 * (k % 8) + 1] << 4);
+  }
+  if (first) report_.keccak_results.push_back(digest);
+  report_.keccak_results.back() = digest;
+
+  have_previous_ = true;
+  previous_last_ = cell(rows[0], kCtlGroup, kKecLast) == 1;
+  previous_slot_ = slot;
+  block_index_++;
+  return true;
+}
+
+CheckReport KeccakChecker::run() {
+  const uint64_t height = in_.geometry.height;
+  std::vector<Row> rows(kKecBlockRows);
+  uint64_t r = 0;
+  while (r < height) {
+    if (!load_row(r, &rows[0])) return report_;
+    if (cell(rows[0], kCtlGroup, kKecReal) == 0) break;
+    if (r + kKecBlockRows > height) {
+      fail(static_cast<int64_t>(r), kCtlGroup, kKecReal, "block within height", "block runs past the last row");
+      return report_;
+    }
+    for (int k = 1; k < kKecBlockRows; k++) {
+      if (!load_row(r + k, &rows[k])) return report_;
+    }
+    if (!check_block(rows.data(), r)) return report_;
+    r += kKecBlockRows;
+  }
+  if (have_previous_ && !previous_last_) {
+    fail(static_cast<int64_t>(r) - 1, kCtlGroup, kKecLast, "last flag of the batch's last block", "");
+    return report_;
+  }
+  report_.blocks = r / kKecBlockRows;
+  report_.entries = report_.keccak_results.size();
+
+  if (!check_padding(r)) return report_;
+
+  if (in_.model_keccak_blocks && report_.blocks != in_.model_keccak_blocks->size()) {
+    fail(-1, -1, -1, "block count against model",
+         std::to_string(report_.blocks) + " blocks, model " + std::to_string(in_.model_keccak_blocks->size()));
+    return report_;
+  }
+
+  // Result slots in FIPS 202 byte order
+  for (size_t m = 0; m < report_.keccak_results.size(); m++) {
+    uint8_t bytes[32];
+    in_.memory->read(in_.result_base + 32 * m, bytes, 32);
+    for (int k = 0; k < 32; k++) {
+      if (bytes[k] != report_.keccak_results[m][k]) {
+        fail(-1, -1, -1, "result slot " + std::to_string(m),
+             "byte " + std::to_string(k) + " written " + std::to_string(bytes[k]) + ", trace state " +
+                 std::to_string(report_.keccak_results[m][k]));
+        return report_;
+      }
+    }
+  }
+
+  check_table();
   return report_;
 }
 
@@ -557,6 +972,14 @@ std::string CheckReport::message() const {
   return os.str();
 }
 
-CheckReport check_trace(const CheckInput& input) { return Checker(input).run(); }
+CheckReport check_trace(const CheckInput& input) {
+  if (input.hash == kHashSha256) return Sha256Checker(input).run();
+  if (input.hash == kHashKeccak256 || input.hash == kHashSha3_256) return KeccakChecker(input).run();
+  CheckReport report;
+  report.ok = false;
+  report.rule = "hash of the batch";
+  report.detail = "code " + std::to_string(input.hash);
+  return report;
+}
 
 }  // namespace gw
