@@ -1,7 +1,10 @@
 // Self-test of the reference model and the constraint checker
+#include <openssl/evp.h>
+
 #include <cstdio>
 #include <cstring>
 #include <functional>
+#include <random>
 #include <string>
 
 #include "checker.h"
@@ -41,16 +44,19 @@ struct Bench {
 // Model, image, checker, recount and OpenSSL on one good batch
 std::string run_good(uint64_t seed, const BatchSpec& spec) {
   Bench bench(seed);
+  bench.model.keccak_build = spec.hash != kHashSha256;
   post(bench.memory, bench.rings, bench.stimulus.build(spec));
   Batch batch;
   if (!bench.model.next(bench.rings, &batch)) return "model ran no batch";
   if (batch.status != kStatusOk) return batch.describe();
   uint64_t blocks = 0;
   for (const Entry& e : batch.entries) blocks += e.blocks;
-  if (blocks != batch.blocks.size()) return "block count";
+  if (blocks != batch.block_count()) return "block count";
+  if (batch.record[2] != batch.config.block_rows() * blocks) return "real rows in the record";
   uint64_t lookups = 0;
   for (uint64_t c : batch.counts) lookups += c;
-  if (lookups != 12176 * blocks) return "lookup total " + std::to_string(lookups);
+  const uint64_t per_block = batch.config.keccak() ? 47888 : 12176;
+  if (lookups != per_block * blocks) return "lookup total " + std::to_string(lookups);
 
   const std::string digests = check_digests(batch, bench.memory, nullptr);
   if (!digests.empty()) return "OpenSSL: " + digests;
@@ -63,7 +69,7 @@ std::string run_good(uint64_t seed, const BatchSpec& spec) {
   const CheckReport check = check_trace(check_input(batch, bench.memory));
   if (!check.ok) return "checker: " + check.message();
   if (check.recount != batch.counts) return "recount differs from the model table";
-  if (check.blocks != batch.blocks.size() || check.entries != batch.entries.size()) return "checker block count";
+  if (check.blocks != batch.block_count() || check.entries != batch.entries.size()) return "checker block count";
   return "";
 }
 
@@ -159,6 +165,7 @@ struct RingCase {
   uint16_t offset;
   uint32_t entries;  // record word 3
   bool next_good = true;
+  bool keccak_build = false;
 };
 
 std::vector<Desc> good_descs(Stimulus& s, uint16_t tag) {
@@ -170,6 +177,7 @@ std::vector<Desc> good_descs(Stimulus& s, uint16_t tag) {
 
 std::string run_ring_case(const RingCase& c) {
   Bench bench(77);
+  bench.model.keccak_build = c.keccak_build;
   const std::vector<Desc> bad = c.build(bench.stimulus, bench);
   const uint32_t bad_start = bench.rings.dring_tail;
   post(bench.memory, bench.rings, bad);
@@ -328,6 +336,72 @@ void ring_cases() {
   };
   for (const RingCase& c : cases) report(c.name, run_ring_case(c));
 
+  // Hash field, the build and Keccak continuations
+  auto keccak_batch = [](std::vector<EntrySpec> entries, std::function<void(BatchConfig&, std::vector<Desc>&)> edit) {
+    return [entries, edit](Stimulus& s, Bench&) {
+      BatchSpec spec;
+      spec.hash = kHashKeccak256;
+      spec.entries = entries;
+      BatchConfig c;
+      std::vector<Desc> d = s.build(spec, &c);
+      edit(c, d);
+      d[0] = desc_start(c);
+      return d;
+    };
+  };
+  auto none = [](BatchConfig&, std::vector<Desc>&) {};
+  const std::vector<RingCase> hash_cases = {
+      {"ring_hash_reserved", with_start([](BatchConfig& c) { c.hash = 3; }), kStatusMalformed, kMalHashCode, 0, 1},
+      {"ring_hash_reserved_keccak_build", with_start([](BatchConfig& c) { c.hash = 3; }), kStatusMalformed,
+       kMalHashCode, 0, 1, true, true},
+      {"ring_keccak_not_built", keccak_batch({message(5)}, none), kStatusMalformed, kMalHashBuild, 0, 1},
+      {"ring_sha3_not_built", keccak_batch({message(5)}, [](BatchConfig& c, std::vector<Desc>&) { c.hash = 2; }),
+       kStatusMalformed, kMalHashBuild, 0, 1},
+      {"ring_keccak_built", keccak_batch({message(5), message(136)}, none), kStatusOk, 0, 0, 2, true, true},
+      {"ring_sha256_keccak_build", with_start([](BatchConfig&) {}), kStatusOk, 0, 0, 1, true, true},
+      {"ring_hash_rank_below_stride",
+       with_start([](BatchConfig& c) {
+         c.hash = 3;
+         c.layout = kColMajor;
+         c.stride = 64;
+       }),
+       kStatusMalformed, kMalStride, 0, 1},
+      {"ring_hash_rank_below_field",
+       keccak_batch({message(5)}, [](BatchConfig& c, std::vector<Desc>&) { c.field = 3; }), kStatusMalformed,
+       kMalFieldEncoding, 0, 1},
+      {"ring_hash_rank_below_count",
+       keccak_batch({message(5)}, [](BatchConfig& c, std::vector<Desc>&) { c.count = 1; }), kStatusMalformed,
+       kMalCount, 0, 0},
+      {"ring_keccak_continuation", keccak_batch({message(5), continuation(1), message(7)}, none), kStatusMalformed,
+       kMalKeccakCont, 2, 3, true, true},
+      {"ring_keccak_continuation_align",
+       keccak_batch({message(5), continuation(1)}, [](BatchConfig&, std::vector<Desc>& d) { d[2][6] += 4; }),
+       kStatusMalformed, kMalAlign, 2, 2, true, true},
+      {"ring_keccak_continuation_chain_region",
+       keccak_batch({message(5), continuation(1)},
+                    [](BatchConfig& c, std::vector<Desc>& d) {
+                      d[2][6] = static_cast<uint32_t>(c.result_base);
+                      d[2][7] = static_cast<uint32_t>(c.result_base >> 32);
+                    }),
+       kStatusMalformed, kMalChainRegion, 2, 2, true, true},
+      {"ring_keccak_continuation_before_overflow",
+       keccak_batch({message(5), continuation(1000)}, [](BatchConfig& c, std::vector<Desc>&) { c.height = 170; }),
+       kStatusMalformed, kMalKeccakCont, 2, 2, true, true},
+      {"ring_keccak_continuation_last", keccak_batch({message(5), continuation(1)},
+                                                     [](BatchConfig& c, std::vector<Desc>&) { c.count -= 1; }),
+       kStatusMalformed, kMalCount, 2, 1, true, true},
+      {"ring_keccak_exact_height",
+       keccak_batch({message(135), message(0)}, [](BatchConfig& c, std::vector<Desc>&) { c.height = 340; }),
+       kStatusOk, 0, 0, 2, true, true},
+      {"ring_keccak_overflow",
+       keccak_batch({message(135), message(136)}, [](BatchConfig& c, std::vector<Desc>&) { c.height = 509; }),
+       kStatusOverflow, 0, 2, 2, true, true},
+      {"ring_keccak_overflow_below_170",
+       keccak_batch({message(0)}, [](BatchConfig& c, std::vector<Desc>&) { c.height = 169; }), kStatusOverflow, 0,
+       1, 1, true, true},
+  };
+  for (const RingCase& c : hash_cases) report(c.name, run_ring_case(c));
+
   // A batch-start that fails twice halts the ring
   {
     Bench bench(78);
@@ -393,9 +467,19 @@ struct Corruptible {
     spec.montgomery = mont;
     spec.entries = {message(70), continuation(1), message(10)};
     spec.extra_rows = 3;
+    load(spec);
+  }
+  explicit Corruptible(const BatchSpec& spec) {
+    bench.model.keccak_build = true;
+    load(spec);
+  }
+  void load(const BatchSpec& spec) {
     post(bench.memory, bench.rings, bench.stimulus.build(spec));
     bench.model.next(bench.rings, &batch);
     write_image(batch, bench.memory);
+  }
+  void write_row(uint64_t r, const Row& row) {
+    for (int c = 0; c < kCells; c++) set_cell(r, c, row[c]);
   }
   uint64_t addr(uint64_t r, int c) const { return batch.config.geometry().cell_addr(r, c); }
   unsigned cb() const { return cell_bytes(batch.config.field); }
@@ -548,12 +632,414 @@ void corruptions() {
   }
 }
 
+// Keccak-256 and SHA3-256
+
+std::string hex_bytes(const uint8_t* bytes, size_t n) {
+  std::string out;
+  char buf[4];
+  for (size_t i = 0; i < n; i++) {
+    std::snprintf(buf, sizeof buf, "%02x", bytes[i]);
+    out += buf;
+  }
+  return out;
+}
+
+// SHA3-256 through EVP_sha3_256 and Keccak-256 through OpenSSL's KECCAK-256
+std::string openssl_digest(int hash, const std::vector<uint8_t>& data, uint8_t* digest) {
+  EVP_MD* fetched = hash == kHashKeccak256 ? EVP_MD_fetch(nullptr, "KECCAK-256", nullptr) : nullptr;
+  const EVP_MD* md = hash == kHashKeccak256 ? fetched : EVP_sha3_256();
+  if (!md) return "OpenSSL has no KECCAK-256 digest";
+  unsigned size = 0;
+  const int ok = EVP_Digest(data.data(), data.size(), digest, &size, md, nullptr);
+  EVP_MD_free(fetched);
+  return ok && size == 32 ? "" : "OpenSSL digest failed";
+}
+
+void keccak_digests() {
+  struct Known {
+    const char* name;
+    const char* text;
+    const char* digest;
+  };
+  const Known known[] = {
+      {"keccak256_known_empty", "", "c5d2460186f7233c927e7db2dcc703c0e500b653ca82273b7bfad8045d85a470"},
+      {"keccak256_known_abc", "abc", "4e03657aea45a94fc7d47ba826c8d667c0d1e6e33a64a036ec44f58fa12d6c45"},
+  };
+  for (const Known& k : known) {
+    const auto digest = keccak_digest(reinterpret_cast<const uint8_t*>(k.text), std::strlen(k.text), kHashKeccak256);
+    const std::string seen = hex_bytes(digest.data(), 32);
+    report(k.name, seen == k.digest ? "" : "digest " + seen);
+  }
+
+  std::mt19937_64 rng(136);
+  std::vector<uint64_t> lengths = {0, 1, 55, 135, 136, 137, 271, 272, 4096};
+  for (int i = 0; i < 16; i++) lengths.push_back(rng() % 5000);
+  for (int hash : {kHashSha3_256, kHashKeccak256}) {
+    std::string error;
+    for (uint64_t length : lengths) {
+      std::vector<uint8_t> data(length);
+      for (auto& b : data) b = static_cast<uint8_t>(rng());
+      uint8_t want[32];
+      error = openssl_digest(hash, data, want);
+      if (!error.empty()) break;
+      const auto digest = keccak_digest(data.data(), length, hash);
+      if (std::memcmp(digest.data(), want, 32) != 0) {
+        error = std::to_string(length) + " bytes: model " + hex_bytes(digest.data(), 32) + " OpenSSL " +
+                hex_bytes(want, 32);
+        break;
+      }
+    }
+    report(hash == kHashSha3_256 ? "sha3_256_openssl" : "keccak256_openssl", error);
+  }
+
+  // Padding at the edges of the rate: the domain byte, and bit 7 of the
+  // block's last byte, which share a byte when 135 bytes are left
+  std::string error;
+  const std::vector<uint8_t> data(300, 0);
+  const struct {
+    uint64_t length;
+    size_t blocks;
+    uint8_t first, last;
+  } pads[] = {{0, 1, 0x06, 0x80}, {134, 1, 0x06, 0x80}, {135, 1, 0x86, 0x86}, {136, 2, 0x06, 0x80},
+              {137, 2, 0x06, 0x80}, {271, 2, 0x86, 0x86}, {272, 3, 0x06, 0x80}};
+  for (const auto& pad : pads) {
+    const auto blocks = keccak_pad(data.data(), pad.length, kHashSha3_256);
+    const uint64_t at = pad.length % kKecRateBytes;
+    const auto& tail = blocks.back();
+    const uint8_t domain = static_cast<uint8_t>(tail[at / 8] >> (8 * (at % 8)));
+    const uint8_t last = static_cast<uint8_t>(tail[kKecRateLanes - 1] >> 56);
+    if (blocks.size() != pad.blocks || domain != pad.first || last != pad.last) {
+      error = std::to_string(pad.length) + " bytes: " + std::to_string(blocks.size()) + " blocks, domain byte " +
+              std::to_string(domain) + ", last byte " + std::to_string(last);
+      break;
+    }
+  }
+  const auto keccak = keccak_pad(data.data(), 135, kHashKeccak256);
+  if (error.empty() && keccak.back()[kKecRateLanes - 1] >> 56 != 0x81) error = "Keccak-256 at 135 bytes";
+  report("keccak_padding", error);
+}
+
+// Structure of the operations of one block, and rows built from them by the
+// Operations table
+std::string keccak_block_consistency(const KecBlock& block) {
+  std::vector<GroupOp> ops;
+  keccak_block_ops(block, &ops);
+  if (ops.size() != size_t{kKecBlockRows} * kGroups) return "operation count " + std::to_string(ops.size());
+  std::vector<Row> rows(kKecBlockRows);
+  Counts counts{};
+  const KecState state = keccak_block_rows(block, rows.data(), &counts);
+
+  // State after the block
+  KecState want = block.s_in;
+  for (int i = 0; i < kKecRateLanes; i++) want[i] ^= block.m[i];
+  keccak_f1600(want);
+  if (state != want) return "state after the block differs from Keccak-f[1600]";
+
+  uint64_t total = 0;
+  for (uint64_t c : counts) total += c;
+  if (total != 47888) return "lookups per block " + std::to_string(total);
+
+  for (int j = 0; j < kKecBlockRows; j++) {
+    const std::string at = "row " + std::to_string(j);
+    int kinds[7] = {};
+    Counts row_hits{};
+    int lookup_groups = 0;
+    for (int g = 0; g < kGroups; g++) {
+      const GroupOp& op = ops[j * kGroups + g];
+      kinds[op.kind]++;
+      const bool zero = g % 7 == 6 && g < 42;
+      if (zero != (op.kind == kGopZero)) return at + " group " + std::to_string(g) + " kind " + std::to_string(op.kind);
+      if ((g == kCtlGroup) != (op.kind == kGopControl)) return at + " control group";
+      if ((op.kind == kGopSplitLo || op.kind == kGopSplitHi) && (op.shift < 1 || op.shift > 3)) return at + " shift";
+      if (op.kind == kGopXor || op.kind == kGopAndNot || op.kind == kGopSplitLo) lookup_groups++;
+
+      // Cells by the Operations table
+      for (int lane = 0; lane < kLanes; lane++) {
+        const uint32_t p = (op.p >> (4 * lane)) & 15, q = (op.q >> (4 * lane)) & 15;
+        uint32_t cell = 0;
+        switch (op.kind) {
+          case kGopLimbs: cell = q; break;
+          case kGopXor:
+            cell = p ^ q;
+            row_hits[kXorBase + 16 * p + q]++;
+            break;
+          case kGopAndNot:
+            cell = ~p & q & 15;
+            row_hits[kAndNotBase + 16 * p + q]++;
+            break;
+          case kGopSplitLo:
+            cell = q % (1u << op.shift);
+            row_hits[kSplitBase + 16 * (op.shift - 1) + q]++;
+            break;
+          case kGopSplitHi: cell = q >> op.shift; break;
+          case kGopControl: cell = op.control[lane]; break;
+          default: break;
+        }
+        if (rows[j][g * kLanes + lane] != cell) return at + " group " + std::to_string(g) + " cell";
+      }
+    }
+    if (lookup_groups > 42) return at + " has " + std::to_string(lookup_groups) + " lookup groups";
+    for (uint64_t hits : row_hits) {
+      if (hits > 336) return at + " takes " + std::to_string(hits) + " hits on one entry";
+    }
+
+    // Control cells
+    const bool absorb = j < 2;
+    const GroupOp& control = ops[j * kGroups + kCtlGroup];
+    const uint16_t want_control[8] = {1,
+                                      static_cast<uint16_t>(j),
+                                      static_cast<uint16_t>(absorb ? 0 : (j - 2) / 7),
+                                      absorb,
+                                      block.first,
+                                      block.last,
+                                      static_cast<uint16_t>(absorb ? j : (j - 2) % 7),
+                                      block.slot};
+    for (int lane = 0; lane < kLanes; lane++) {
+      if (control.control[lane] != want_control[lane]) return at + " control lane " + std::to_string(lane);
+    }
+    if (kinds[kGopZero] != 6 || kinds[kGopControl] != 1) return at + " zero or control group count";
+  }
+
+  // Kinds per list: the absorb list, then each round of 152 XOR, 50 AND-NOT
+  // and 46 splits of each half
+  auto tally = [&](int first_row, int n, int kind) {
+    int total_kind = 0;
+    for (int j = first_row; j < first_row + n; j++) {
+      for (int g = 0; g < kGroups; g++) total_kind += ops[j * kGroups + g].kind == kind;
+    }
+    return total_kind;
+  };
+  if (tally(0, 2, kGopLimbs) != 50 || tally(0, 2, kGopXor) != 34) return "absorb list kinds";
+  for (int t = 0; t < kKecRounds; t++) {
+    const int r = 2 + 7 * t;
+    if (tally(r, 7, kGopXor) != 152 || tally(r, 7, kGopAndNot) != 50 || tally(r, 7, kGopSplitLo) != 46 ||
+        tally(r, 7, kGopSplitHi) != 46) {
+      return "round " + std::to_string(t) + " kinds";
+    }
+  }
+  return "";
+}
+
+void keccak_blocks() {
+  std::mt19937_64 rng(170);
+  std::string error;
+  for (int k = 0; k < 6 && error.empty(); k++) {
+    KecBlock block;
+    for (auto& lane : block.m) lane = rng();
+    if (k % 2) {
+      for (auto& lane : block.s_in) lane = rng();
+    }
+    block.first = k % 2 == 0;
+    block.last = k % 3 == 0;
+    block.slot = static_cast<uint16_t>(k * 1000);
+    error = keccak_block_consistency(block);
+  }
+  report("keccak_block_ops_and_rows", error);
+
+  // All-zero inputs give the most hits on one entry
+  report("keccak_block_zero", keccak_block_consistency(KecBlock{}));
+}
+
+BatchSpec keccak_spec(int hash, std::initializer_list<uint64_t> lengths, int layout, int field, bool montgomery) {
+  BatchSpec spec = lengths_spec(lengths, layout, field, montgomery);
+  spec.hash = hash;
+  return spec;
+}
+
+void keccak_batches() {
+  const std::initializer_list<uint64_t> edges = {0, 1, 55, 135, 136, 137, 271, 272, 1000};
+  report("keccak_lengths_row_babybear", run_good(201, keccak_spec(kHashKeccak256, edges, kRowMajor, kBabyBear, false)));
+  report("sha3_lengths_row_babybear_mont", run_good(202, keccak_spec(kHashSha3_256, edges, kRowMajor, kBabyBear, true)));
+  report("keccak_lengths_col_koalabear_mont",
+         run_good(203, keccak_spec(kHashKeccak256, edges, kColMajor, kKoalaBear, true)));
+  report("sha3_lengths_col_goldilocks", run_good(204, keccak_spec(kHashSha3_256, edges, kColMajor, kGoldilocks, false)));
+  report("keccak_lengths_row_goldilocks", run_good(205, keccak_spec(kHashKeccak256, edges, kRowMajor, kGoldilocks, false)));
+
+  BatchSpec empty;
+  empty.hash = kHashKeccak256;
+  empty.height = 64;
+  report("keccak_empty_batch", run_good(206, empty));
+
+  BatchSpec exact = keccak_spec(kHashSha3_256, {0, 136, 300}, kRowMajor, kBabyBear, false);
+  exact.extra_rows = 0;
+  report("keccak_exact_fill", run_good(207, exact));
+  exact.layout = kColMajor;
+  exact.extra_rows = 1;
+  report("keccak_one_padding_row_col", run_good(208, exact));
+
+  BatchSpec crossing;
+  crossing.hash = kHashKeccak256;
+  crossing.entries = {message(300, 4096 - 3), message(4096, 4096 - 33), message(135, 4096 - 1)};
+  report("keccak_page_crossing_odd", run_good(209, crossing));
+
+  for (uint64_t seed = 1101; seed <= 1106; seed++) {
+    Memory scratch;
+    Stimulus s(scratch, seed);
+    const int field = seed % 3, layout = (seed / 3) % 2;
+    const bool mont = field != kGoldilocks && seed % 2;
+    const int hash = seed % 2 ? kHashKeccak256 : kHashSha3_256;
+    report("keccak_random_" + std::to_string(seed),
+           run_good(seed, s.random_spec(1, 12, 700, layout, field, mont, 0.0, hash)));
+  }
+}
+
+void keccak_corruptions() {
+  BatchSpec spec;
+  spec.hash = kHashKeccak256;
+  spec.entries = {message(300), message(10), message(136)};
+  spec.extra_rows = 3;
+  Corruptible t(spec);
+  {
+    const CheckReport r = t.check();
+    report("keccak_corrupt_baseline", r.ok && t.batch.keccak_blocks.size() == 6 ? "" : r.message());
+    if (!r.ok) return;
+  }
+  const uint64_t block_rows = kKecBlockRows;
+
+  // One cell of every group of absorb rows and of each step of a round, in
+  // a first and a later block
+  {
+    std::vector<uint64_t> rows = {0, 1, block_rows, block_rows + 1, 2 * block_rows + 169};
+    for (uint64_t u = 0; u < 7; u++) rows.push_back(block_rows + 2 + 7 * 11 + u);
+    int rejected = 0, tried = 0;
+    std::string error;
+    for (uint64_t r : rows) {
+      for (int g = 0; g < kGroups; g++) {
+        const int c = g * kLanes + (g + static_cast<int>(r)) % kLanes;
+        const uint64_t old = t.cell(r, c);
+        const std::string e = expect_reject(t, "row " + std::to_string(r) + " group " + std::to_string(g),
+                                            [&] { t.set_cell(r, c, old ^ 1); });
+        t.set_cell(r, c, old);
+        tried++;
+        if (e.empty()) {
+          rejected++;
+        } else if (error.empty()) {
+          error = e;
+        }
+      }
+    }
+    report("keccak_corrupt_every_group (" + std::to_string(rejected) + " of " + std::to_string(tried) + ")", error);
+  }
+
+  // One flipped cell in a group of each operation kind of the second block
+  {
+    std::vector<GroupOp> ops;
+    keccak_block_ops(t.batch.keccak_blocks[1], &ops);
+    const char* names[] = {"", "limbs", "xor", "and_not", "split_lo", "split_hi"};
+    for (int kind = kGopLimbs; kind <= kGopSplitHi; kind++) {
+      // The first group of that kind in round 7, or in the absorb rows for LIMBS
+      const int start = kind == kGopLimbs ? 0 : (2 + 7 * 7) * kGroups;
+      int found = -1;
+      for (int i = start; i < static_cast<int>(ops.size()) && found < 0; i++) {
+        if (ops[i].kind == kind) found = i;
+      }
+      const std::string name = std::string("keccak_corrupt_") + names[kind];
+      if (found < 0) {
+        report(name, "no group of that kind");
+        continue;
+      }
+      const uint64_t r = block_rows + found / kGroups;
+      const int c = found % kGroups * kLanes + 3;
+      const uint64_t old = t.cell(r, c);
+      report(name, expect_reject(t, name, [&] { t.set_cell(r, c, old ^ 2); }));
+      t.set_cell(r, c, old);
+    }
+  }
+
+  // Every control lane and a zero group
+  for (int lane = 0; lane < kLanes; lane++) {
+    const uint64_t r = block_rows + 40;
+    const int c = kCtlGroup * kLanes + lane;
+    const uint64_t old = t.cell(r, c);
+    const std::string name = "keccak_corrupt_control_lane_" + std::to_string(lane);
+    report(name, expect_reject(t, name, [&] { t.set_cell(r, c, old ^ 1); }));
+    t.set_cell(r, c, old);
+  }
+  {
+    const uint64_t r = 3 * block_rows + 100;
+    const int c = 27 * kLanes + 5;
+    report("keccak_corrupt_zero_group", expect_reject(t, "zero group", [&] { t.set_cell(r, c, 1); }));
+    t.set_cell(r, c, 0);
+  }
+  {
+    const uint64_t r = t.batch.config.height - 2;
+    report("keccak_corrupt_padding_cell", expect_reject(t, "padding", [&] { t.set_cell(r, 77, 1); }));
+    t.set_cell(r, 77, 0);
+  }
+
+  // Whole blocks rebuilt from a wrong S or wrong control cells: every row is
+  // consistent in itself, so only the rules between blocks can reject them
+  auto rebuild = [&](const std::string& name, size_t index, std::function<void(KecBlock&)> edit,
+                     int64_t want_row = -1) {
+    KecBlock block = t.batch.keccak_blocks[index];
+    edit(block);
+    std::vector<Row> rows(kKecBlockRows), good(kKecBlockRows);
+    keccak_block_rows(block, rows.data(), nullptr);
+    keccak_block_rows(t.batch.keccak_blocks[index], good.data(), nullptr);
+    const uint64_t r0 = block_rows * index;
+    std::string error = expect_reject(t, name, [&] {
+      for (int j = 0; j < kKecBlockRows; j++) t.write_row(r0 + j, rows[j]);
+    });
+    const CheckReport r = t.check();
+    if (error.empty() && want_row >= 0 && (r.row < static_cast<int64_t>(r0) || r.row > static_cast<int64_t>(r0) + want_row)) {
+      error = "rejected at " + r.message();
+    }
+    for (int j = 0; j < kKecBlockRows; j++) t.write_row(r0 + j, good[j]);
+    report(name, error);
+  };
+  rebuild("keccak_corrupt_s_zero_in_later_block", 1, [](KecBlock& b) { b.s_in = KecState{}; }, 1);
+  rebuild("keccak_corrupt_s_rate_lane_in_later_block", 2, [](KecBlock& b) { b.s_in[3] ^= uint64_t{1} << 40; }, 1);
+  rebuild("keccak_corrupt_s_capacity_lane_in_later_block", 5, [](KecBlock& b) { b.s_in[20] ^= 1; }, 1);
+  rebuild("keccak_corrupt_s_in_first_block", 3, [](KecBlock& b) { b.s_in[24] = 1; }, 1);
+  rebuild("keccak_corrupt_first_in_later_block", 1, [](KecBlock& b) { b.first = true; });
+  rebuild("keccak_corrupt_last_in_earlier_block", 0, [](KecBlock& b) { b.last = true; });
+  rebuild("keccak_corrupt_last_missing", 5, [](KecBlock& b) { b.last = false; });
+  rebuild("keccak_corrupt_slot_of_entry", 3, [](KecBlock& b) { b.slot = 2; });
+  rebuild("keccak_corrupt_slot_in_later_block", 2, [](KecBlock& b) { b.slot = 1; });
+
+  // Table entry, result slot and message lanes against the model
+  {
+    const uint64_t addr = t.batch.config.mult_base + 4 * 520;
+    const uint32_t old = t.bench.memory.word(addr);
+    t.bench.memory.set_word(addr, old + 1);
+    const CheckReport rep = t.check();
+    report("keccak_corrupt_table_entry",
+           rep.ok ? "checker accepted it" : (rep.rule.find("table") == 0 ? "" : rep.message()));
+    t.bench.memory.set_word(addr, old);
+  }
+  {
+    const uint64_t addr = t.batch.config.result_base + 32 * 2 + 31;
+    const uint8_t old = t.bench.memory.byte(addr);
+    const uint8_t flipped = old ^ 0x10;
+    t.bench.memory.write(addr, &flipped, 1);
+    const CheckReport rep = t.check();
+    report("keccak_corrupt_result_slot",
+           rep.ok ? "checker accepted it" : (rep.rule.find("result slot") == 0 ? "" : rep.message()));
+    t.bench.memory.write(addr, &old, 1);
+  }
+  {
+    std::vector<KecBlock> wrong = t.batch.keccak_blocks;
+    wrong[4].m[16] ^= uint64_t{1} << 63;
+    CheckInput in = check_input(t.batch, t.bench.memory);
+    in.model_keccak_blocks = &wrong;
+    report("keccak_corrupt_message_lane_vs_model", check_trace(in).ok ? "checker accepted it" : "");
+    in.hash = kHashSha256;
+    report("keccak_trace_checked_as_sha256", check_trace(in).ok ? "checker accepted it" : "");
+  }
+  const CheckReport after = t.check();
+  report("keccak_corrupt_restored", after.ok ? "" : after.message());
+}
+
 }  // namespace
 
 int main() {
   good_batches();
   ring_cases();
   corruptions();
+  keccak_digests();
+  keccak_blocks();
+  keccak_batches();
+  keccak_corruptions();
   std::printf("%s model_selftest (%d failures)\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
 }
