@@ -1,6 +1,4 @@
 // Self-test of the reference model and the constraint checker
-#include <openssl/evp.h>
-
 #include <cstdio>
 #include <cstring>
 #include <functional>
@@ -184,7 +182,7 @@ std::string run_ring_case(const RingCase& c) {
   post(bench.memory, bench.rings, good_descs(bench.stimulus, 0x600d));
   Batch batch;
   if (!bench.model.next(bench.rings, &batch)) return "no batch";
-  char buf[160];
+  char buf[320];
   if (batch.status != c.status || batch.reason != c.reason || batch.offset != c.offset ||
       batch.record[3] != c.entries || (batch.record[4] & 0xffff) != c.offset) {
     std::snprintf(buf, sizeof buf, "expected status %d reason %d offset %d entries %u, model gives %s (record %08x %08x)",
@@ -644,17 +642,6 @@ std::string hex_bytes(const uint8_t* bytes, size_t n) {
   return out;
 }
 
-// SHA3-256 through EVP_sha3_256 and Keccak-256 through OpenSSL's KECCAK-256
-std::string openssl_digest(int hash, const std::vector<uint8_t>& data, uint8_t* digest) {
-  EVP_MD* fetched = hash == kHashKeccak256 ? EVP_MD_fetch(nullptr, "KECCAK-256", nullptr) : nullptr;
-  const EVP_MD* md = hash == kHashKeccak256 ? fetched : EVP_sha3_256();
-  if (!md) return "OpenSSL has no KECCAK-256 digest";
-  unsigned size = 0;
-  const int ok = EVP_Digest(data.data(), data.size(), digest, &size, md, nullptr);
-  EVP_MD_free(fetched);
-  return ok && size == 32 ? "" : "OpenSSL digest failed";
-}
-
 void keccak_digests() {
   struct Known {
     const char* name;
@@ -680,7 +667,7 @@ void keccak_digests() {
       std::vector<uint8_t> data(length);
       for (auto& b : data) b = static_cast<uint8_t>(rng());
       uint8_t want[32];
-      error = openssl_digest(hash, data, want);
+      error = openssl_keccak(hash, data.data(), length, want);
       if (!error.empty()) break;
       const auto digest = keccak_digest(data.data(), length, hash);
       if (std::memcmp(digest.data(), want, 32) != 0) {
@@ -699,7 +686,7 @@ void keccak_digests() {
   const struct {
     uint64_t length;
     size_t blocks;
-    uint8_t first, last;
+    uint8_t domain_byte, last_byte;
   } pads[] = {{0, 1, 0x06, 0x80}, {134, 1, 0x06, 0x80}, {135, 1, 0x86, 0x86}, {136, 2, 0x06, 0x80},
               {137, 2, 0x06, 0x80}, {271, 2, 0x86, 0x86}, {272, 3, 0x06, 0x80}};
   for (const auto& pad : pads) {
@@ -708,7 +695,7 @@ void keccak_digests() {
     const auto& tail = blocks.back();
     const uint8_t domain = static_cast<uint8_t>(tail[at / 8] >> (8 * (at % 8)));
     const uint8_t last = static_cast<uint8_t>(tail[kKecRateLanes - 1] >> 56);
-    if (blocks.size() != pad.blocks || domain != pad.first || last != pad.last) {
+    if (blocks.size() != pad.blocks || domain != pad.domain_byte || last != pad.last_byte) {
       error = std::to_string(pad.length) + " bytes: " + std::to_string(blocks.size()) + " blocks, domain byte " +
               std::to_string(domain) + ", last byte " + std::to_string(last);
       break;
@@ -848,12 +835,19 @@ BatchSpec keccak_spec(int hash, std::initializer_list<uint64_t> lengths, int lay
 
 void keccak_batches() {
   const std::initializer_list<uint64_t> edges = {0, 1, 55, 135, 136, 137, 271, 272, 1000};
-  report("keccak_lengths_row_babybear", run_good(201, keccak_spec(kHashKeccak256, edges, kRowMajor, kBabyBear, false)));
-  report("sha3_lengths_row_babybear_mont", run_good(202, keccak_spec(kHashSha3_256, edges, kRowMajor, kBabyBear, true)));
-  report("keccak_lengths_col_koalabear_mont",
-         run_good(203, keccak_spec(kHashKeccak256, edges, kColMajor, kKoalaBear, true)));
-  report("sha3_lengths_col_goldilocks", run_good(204, keccak_spec(kHashSha3_256, edges, kColMajor, kGoldilocks, false)));
-  report("keccak_lengths_row_goldilocks", run_good(205, keccak_spec(kHashKeccak256, edges, kRowMajor, kGoldilocks, false)));
+  const struct {
+    const char* name;
+    int hash, layout, field;
+    bool montgomery;
+  } shapes[] = {{"keccak_lengths_row_babybear", kHashKeccak256, kRowMajor, kBabyBear, false},
+                {"sha3_lengths_row_babybear_mont", kHashSha3_256, kRowMajor, kBabyBear, true},
+                {"keccak_lengths_col_koalabear_mont", kHashKeccak256, kColMajor, kKoalaBear, true},
+                {"sha3_lengths_col_goldilocks", kHashSha3_256, kColMajor, kGoldilocks, false},
+                {"keccak_lengths_row_goldilocks", kHashKeccak256, kRowMajor, kGoldilocks, false}};
+  uint64_t seed = 201;
+  for (const auto& shape : shapes) {
+    report(shape.name, run_good(seed++, keccak_spec(shape.hash, edges, shape.layout, shape.field, shape.montgomery)));
+  }
 
   BatchSpec empty;
   empty.hash = kHashKeccak256;
@@ -967,10 +961,11 @@ void keccak_corruptions() {
     t.set_cell(r, 77, 0);
   }
 
-  // Whole blocks rebuilt from a wrong S or wrong control cells: every row is
-  // consistent in itself, so only the rules between blocks can reject them
+  // Whole blocks rebuilt from a wrong S or wrong control cells. Every row is
+  // consistent in itself, so only the rules between blocks can reject them,
+  // and a wrong S must be caught in the block's absorb rows.
   auto rebuild = [&](const std::string& name, size_t index, std::function<void(KecBlock&)> edit,
-                     int64_t want_row = -1) {
+                     int64_t last_row = -1) {
     KecBlock block = t.batch.keccak_blocks[index];
     edit(block);
     std::vector<Row> rows(kKecBlockRows), good(kKecBlockRows);
@@ -981,7 +976,8 @@ void keccak_corruptions() {
       for (int j = 0; j < kKecBlockRows; j++) t.write_row(r0 + j, rows[j]);
     });
     const CheckReport r = t.check();
-    if (error.empty() && want_row >= 0 && (r.row < static_cast<int64_t>(r0) || r.row > static_cast<int64_t>(r0) + want_row)) {
+    const int64_t first = static_cast<int64_t>(r0);
+    if (error.empty() && last_row >= 0 && (r.row < first || r.row > first + last_row)) {
       error = "rejected at " + r.message();
     }
     for (int j = 0; j < kKecBlockRows; j++) t.write_row(r0 + j, good[j]);

@@ -176,8 +176,9 @@ std::string hex_bytes(const uint8_t* b, int n) {
   return out;
 }
 
-// SHA3-256 or Keccak-256 of a message by OpenSSL
-std::string openssl_keccak(int hash, const std::vector<uint8_t>& data, uint8_t* digest) {
+}  // namespace
+
+std::string openssl_keccak(int hash, const uint8_t* data, uint64_t n, uint8_t* digest) {
   EVP_MD* fetched = nullptr;
   const EVP_MD* md = EVP_sha3_256();
   if (hash == kHashKeccak256) {
@@ -186,12 +187,10 @@ std::string openssl_keccak(int hash, const std::vector<uint8_t>& data, uint8_t* 
     md = fetched;
   }
   unsigned size = 0;
-  const int ok = EVP_Digest(data.data(), data.size(), digest, &size, md, nullptr);
+  const int ok = EVP_Digest(data, n, digest, &size, md, nullptr);
   EVP_MD_free(fetched);
   return ok && size == 32 ? "" : "OpenSSL digest failed";
 }
-
-}  // namespace
 
 std::string check_digests(const Batch& batch, const Memory& sources, const Memory* written) {
   for (size_t m = 0; m < batch.entries.size(); m++) {
@@ -200,7 +199,7 @@ std::string check_digests(const Batch& batch, const Memory& sources, const Memor
     std::vector<uint8_t> data(e.cont ? 64 * e.blocks : e.length);
     sources.read(e.addr, data.data(), data.size());
     if (batch.config.keccak()) {
-      const std::string error = openssl_keccak(batch.config.hash, data, digest);
+      const std::string error = openssl_keccak(batch.config.hash, data.data(), data.size(), digest);
       if (!error.empty()) return error;
     } else if (e.cont) {
       uint8_t chain[32];

@@ -74,9 +74,12 @@ class Stimulus {
 // Places descriptors at the ring tail and advances it
 void post(Memory& memory, Rings& rings, const std::vector<Desc>& descs);
 
+// SHA3-256 from EVP_sha3_256, or Keccak-256 from OpenSSL's KECCAK-256 digest.
+// Returns an empty string, or why OpenSSL gave no digest.
+std::string openssl_keccak(int hash, const uint8_t* data, uint64_t n, uint8_t* digest);
+
 // OpenSSL digests of every entry of a batch against the written result slots
-// and the model. Returns an empty string when all agree. Keccak-256 comes from
-// OpenSSL's KECCAK-256 digest, and its absence is a failure.
+// and the model. Returns an empty string when all agree.
 std::string check_digests(const Batch& batch, const Memory& sources, const Memory* written);
 
 }  // namespace gw
