@@ -598,7 +598,7 @@ struct KecOperation {
 };
 
 // Operand references of every operation of a block, from the absorb and round
-// lists. It is built from the lists alone and shares nothing with the model.
+// lists. It is built from the lists alone and shares no code with the model.
 class KecLayout {
  public:
   KecLayout();
