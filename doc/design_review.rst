@@ -5,8 +5,8 @@ The architecture plan was reviewed before design work by working concrete
 cases through it, recomputing its budgets, and keeping only faults that could
 be shown with a failing case. Each fault below changed the plan, and no
 requirement was eased. DR-12 to DR-15 came from later cases, and DR-16 and
-DR-17 from the rework of the units for area, and DR-18 and DR-21 from the
-review of the port rules that came with the Keccak-256 and SHA3-256 path.
+DR-17 from the rework of the units for area, and DR-18 to DR-22 from the
+review of the port rules and of the Keccak-256 and SHA3-256 path.
 They were reviewed the same way.
 The last column names the tests of ``make test`` and the make targets that
 cover each fault. Where a run does not exist yet, the entry says so.
@@ -214,6 +214,27 @@ cover each fault. Where a run does not exist yet, the entry says so.
        a second unit boundary, with credits from buffers that exist before
        any added register. gw_desc pays for the flops.
      - ``make synth`` (flat total of the default build under 50,000)
+   * - DR-19
+     - missed target
+     - A 55-byte message in a 128-row batch, BabyBear Montgomery. With every
+       padding row written first, gw_mult's count encoding pass of about 830
+       cycles would run with the W channel idle, about write beats + 975.
+     - Up to 18 padding rows are held back behind the last real row so the
+       pass hides behind them, in SHA-256 and Keccak batches alike.
+     - ``top_latency_mont``, ``top_latency_col_mont``,
+       ``top_kec_latency_mont``, ``top_kec_latency_col_mont``
+   * - DR-20
+     - missed target
+     - A 55-byte Keccak-256 message in a 256-row batch, column-major BabyBear.
+       A round is 294 group operations, exactly six rows with no room for a
+       control group, so a round takes seven rows and a block 170. Its 11
+       real tiles drain at the two-beat burst ceiling of about 97%, about 270
+       cycles more than a SHA-256 block, so write beats + 300 cannot hold.
+     - A round is seven rows of 42 operations, a zero group every seventh
+       group and a control group. The Keccak latency bound is write beats +
+       300 in row-major and + 600 in column-major.
+     - ``top_kec_latency``, ``top_kec_latency_col``,
+       ``top_kec_latency_goldilocks``, ``top_kec_latency_col_goldilocks``
    * - DR-21
      - protocol violation, hang
      - An abort with 32 bursts outstanding while WVALID is high and WREADY
@@ -229,7 +250,20 @@ cover each fault. Where a run does not exist yet, the entry says so.
        ``_berror``, ``_sweep`` and ``_sweep_col`` (abort with 32 bursts
        outstanding and WREADY held low, next batch in another field checked
        byte for byte), ``top_reset_pins``, ``wdma_stop_error``, ``make elab``
-       (every output driven by a flop)
+       (every output driven by a flop), ``top_kec_dr21_abort_wready`` and
+       ``top_kec_dr21_abort_wready_col`` (the same in Keccak-256 and SHA3-256
+       batches)
+   * - DR-22
+     - data corruption
+     - Keccak-256 of the empty message written through the SHA-256 result
+       path. Its per-word byte swap gives ``0146d2c5 3c23f786 ...`` instead
+       of ``c5d24601 86f7233c ...``.
+     - A result slot holds the digest in its own hash's byte order. gw_keccak
+       hands its four lanes to gw_result's buffer in memory byte order, and
+       gw_wdma writes the buffer as it stands.
+     - ``top_kec_known_answers`` (Keccak-256 of the empty message and of
+       "abc" against typed-in digests), every Keccak top-level test (SHA3-256
+       slots against OpenSSL), ``model_selftest``
 
 Two notes from the review are not faults. Heights below 65 hold only an
 empty batch, and the column-major write ceiling with two-beat bursts is about
