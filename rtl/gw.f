@@ -30,6 +30,9 @@ rtl/gw_pad.sv
 rtl/gw_sched.sv
 rtl/gw_round.sv
 rtl/gw_result.sv
+rtl/gw_keccak_seq.sv
+rtl/gw_keccak_path.sv
+rtl/gw_keccak.sv
 rtl/gw_decomp.sv
 rtl/gw_mult_bank.sv
 rtl/gw_mult.sv

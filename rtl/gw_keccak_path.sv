@@ -1,0 +1,126 @@
+// Lane slots and operand path of the Keccak core. A lane read from the
+// register file lands, rotated, in one of five 64-bit slots in the cycle
+// after its read. Each operation picks its two 32-bit operands from the slot
+// halves, the result of the operation two before it, or the round constant,
+// and the result pair of a lane goes back to the register file.
+module gw_keccak_path
+  import gw_pkg::*;
+(
+  input  logic        clk,
+  input  logic        rst_n,
+  input  logic        stop,
+
+  input  logic        load_en,
+  input  logic [2:0]  load_slot,
+  input  logic [5:0]  load_rot,
+  input  logic        load_zero,
+  input  logic [63:0] read_data,
+
+  input  logic        op_go,
+  input  logic        hi,
+  input  gop_kind_e   kind,
+  input  logic [2:0]  p_source,
+  input  logic [2:0]  q_source,
+  input  logic [4:0]  round,
+  output logic [31:0] p,
+  output logic [31:0] q,
+  output logic [63:0] result
+);
+
+  localparam int unsigned Slots = 5;
+  localparam int unsigned RotateStages = 6;
+
+  logic [63:0] slot_q[Slots];
+  logic load_q;
+  logic [2:0] load_slot_q;
+  logic [5:0] load_rot_q;
+  logic load_zero_q;
+  logic [31:0] previous_q;
+  logic [31:0] before_previous_q;
+
+  logic [RotateStages:0][63:0] rotate;
+  logic [31:0] slot_half[Slots];
+  logic [31:0] constant;
+  logic [31:0] value;
+
+  // Read landing
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop) begin
+      load_q <= 1'b0;
+    end else begin
+      load_q <= load_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    load_slot_q <= load_slot;
+    load_rot_q <= load_rot;
+    load_zero_q <= load_zero;
+  end
+
+  // Rho rotator, left by load_rot
+  assign rotate[0] = read_data;
+  for (genvar i = 0; i < RotateStages; i++) begin : g_rotate
+    localparam int unsigned Step = 1 << i;
+    assign rotate[i+1] = load_rot_q[i] ? {rotate[i][63-Step:0], rotate[i][63:64-Step]} :
+        rotate[i];
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < Slots; i++) begin
+      if (load_q && load_slot_q == 3'(i)) begin
+        slot_q[i] <= load_zero_q ? '0 : rotate[RotateStages];
+      end
+    end
+  end
+
+  // Operands
+  always_comb begin
+    for (int i = 0; i < Slots; i++) begin
+      slot_half[i] = hi ? slot_q[i][63:32] : slot_q[i][31:0];
+    end
+  end
+
+  assign constant = hi ? KecRc[round][63:32] : KecRc[round][31:0];
+
+  always_comb begin
+    p = slot_half[0];
+    q = slot_half[0];
+    case (p_source)
+      3'd1: p = slot_half[1];
+      3'd2: p = slot_half[2];
+      3'd3: p = slot_half[3];
+      3'd4: p = slot_half[4];
+      3'd5: p = before_previous_q;
+      default: ;
+    endcase
+    case (q_source)
+      3'd1: q = slot_half[1];
+      3'd2: q = slot_half[2];
+      3'd3: q = slot_half[3];
+      3'd4: q = slot_half[4];
+      3'd5: q = before_previous_q;
+      3'd6: q = constant;
+      default: ;
+    endcase
+  end
+
+  // Result and history
+  always_comb begin
+    case (kind)
+      GopXor: value = p ^ q;
+      GopAndNot: value = ~p & q;
+      default: value = q;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (op_go) begin
+      previous_q <= value;
+      before_previous_q <= previous_q;
+    end
+  end
+
+  assign result = {value, previous_q};
+
+endmodule
