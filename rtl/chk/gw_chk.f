@@ -11,4 +11,5 @@ rtl/chk/gw_result_chk.sv
 rtl/chk/gw_sched_chk.sv
 rtl/chk/gw_tile_chk.sv
 rtl/chk/gw_wdma_chk.sv
+rtl/chk/gw_keccak_chk.sv
 rtl/chk/gw_cover.sv
