@@ -1,8 +1,9 @@
 // Keccak-f[1600] witness core. The state lives in a 128 x 64 register file,
 // a lane an entry, with two banks that swap every round, spare entries for
 // theta's C and D lanes, the next block's message lanes as gw_pad delivers
-// them, and the last digest. The sequencer emits one trace group a cycle
-// through a two-entry skid, so gop.ready stops at the skid's flops.
+// them, and the last digest. The sequencer emits one trace group a cycle into
+// an output register, and the register file's ports depend on the sequencer
+// state only, so gop.ready reaches flops and never the macro.
 module gw_keccak
   import gw_pkg::*;
 (
@@ -78,6 +79,7 @@ module gw_keccak
   kec_ctl_t ctl;
   logic step_last;
   logic read_en;
+  logic load_en;
   logic [RamAddrW-1:0] read_addr;
   logic [2:0] read_slot;
   logic [5:0] read_rot;
@@ -97,10 +99,10 @@ module gw_keccak
   logic [RamAddrW-1:0] ram_raddr;
   logic [63:0] ram_rdata;
 
-  // Output buffer
+  // Output register
   gop_word_t out_next;
-  gop_word_t out_head;
-  logic out_valid;
+  gop_word_t out_q;
+  logic out_valid_q;
 
   always_ff @(posedge clk) begin
     live_q <= rst_n;
@@ -174,6 +176,7 @@ module gw_keccak
     .ctl             (ctl),
     .last            (step_last),
     .read_en         (read_en),
+    .load_en         (load_en),
     .read_addr       (read_addr),
     .read_slot       (read_slot),
     .read_rot        (read_rot),
@@ -189,7 +192,7 @@ module gw_keccak
     .clk      (clk),
     .rst_n    (rst_n),
     .stop     (cfg.stop),
-    .load_en  (read_en),
+    .load_en  (load_en),
     .load_slot(read_slot),
     .load_rot (read_rot),
     .load_zero(read_zero),
@@ -277,29 +280,33 @@ module gw_keccak
     end
   end
 
-  gw_skid #(
-    .Width($bits(gop_word_t))
-  ) u_out (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .flush    (cfg.stop),
-    .in_valid (step_go),
-    .in_ready (room),
-    .in_data  (out_next),
-    .out_valid(out_valid),
-    .out_ready(gop.ready),
-    .out_data (out_head)
-  );
+  assign room = !out_valid_q || gop.ready;
 
-  assign gop.valid = out_valid && !cfg.stop;
-  assign gop.kind = out_head.kind;
-  assign gop.shift = out_head.shift;
-  assign gop.p = out_head.p;
-  assign gop.q = out_head.q;
-  assign gop.ctl = kec_ctl_t'(CtlW'({out_head.p, out_head.q}));
-  assign gop.last = out_head.last;
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg.stop) begin
+      out_valid_q <= 1'b0;
+    end else if (step_go) begin
+      out_valid_q <= 1'b1;
+    end else if (gop.ready) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step_go) begin
+      out_q <= out_next;
+    end
+  end
+
+  assign gop.valid = out_valid_q && !cfg.stop;
+  assign gop.kind = out_q.kind;
+  assign gop.shift = out_q.shift;
+  assign gop.p = out_q.p;
+  assign gop.q = out_q.q;
+  assign gop.ctl = kec_ctl_t'(CtlW'({out_q.p, out_q.q}));
+  assign gop.last = out_q.last;
 
   assign empty = idle && (msg_q == MsgFill) && (msg_lane_q == '0) && !msg_hi_q &&
-      !digest_busy_q && !digest_load_q && !digest_valid_q && !out_valid && room;
+      !digest_busy_q && !digest_load_q && !digest_valid_q && !out_valid_q;
 
 endmodule

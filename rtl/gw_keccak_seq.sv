@@ -34,6 +34,7 @@ module gw_keccak_seq
   output logic            last,
 
   output logic            read_en,
+  output logic            load_en,
   output logic [6:0]      read_addr,
   output logic [2:0]      read_slot,
   output logic [5:0]      read_rot,
@@ -187,6 +188,8 @@ module gw_keccak_seq
   logic row_end;
   logic block_end;
   logic prefetch;
+  logic op_step;
+  logic digest_hold;
   logic go;
   logic op_go;
 
@@ -593,11 +596,14 @@ module gw_keccak_seq
     endcase
   end
 
-  // Step control
+  // Step control. The register-file ports follow the current step alone and
+  // repeat while it waits, so the output ready never reaches them. A repeated
+  // write stores the same result, and a read lands only after its step goes.
   assign prefetch = (run_q == RunPrefetch);
-  assign go = (run_q == RunBlock) && room &&
-      !(wr && wr_addr[6:5] == MapDigest && digest_busy && !zero_group && !control_group);
-  assign op_go = go && !zero_group && !control_group;
+  assign op_step = (run_q == RunBlock) && !zero_group && !control_group;
+  assign digest_hold = op_step && wr && (wr_addr[6:5] == MapDigest) && digest_busy;
+  assign go = (run_q == RunBlock) && room && !digest_hold;
+  assign op_go = go && op_step;
 
   always_ff @(posedge clk) begin
     if (!rst_n || stop) begin
@@ -698,12 +704,13 @@ module gw_keccak_seq
   assign ctl.last = last_q;
   assign last = control_group && (row_q == LastRow) && batch_last_q;
 
-  assign read_en = (op_go && rd) || prefetch;
+  assign read_en = (op_step && rd) || prefetch;
+  assign load_en = (op_go && rd) || prefetch;
   assign read_addr = prefetch ? {MapMessage, 5'd0} : rd_addr;
   assign read_slot = prefetch ? 3'd1 : rd_slot;
   assign read_rot = prefetch ? 6'd0 : rd_rot;
   assign read_zero = !prefetch && rd_zero;
-  assign write_en = op_go && wr;
+  assign write_en = op_step && wr && !digest_hold;
   assign write_addr = wr_addr;
 
   assign block_take = prefetch || (op_go && take_next);

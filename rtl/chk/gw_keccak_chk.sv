@@ -52,7 +52,9 @@ module gw_keccak_chk
   logic [7:0] row_q;
   logic [4:0] round_q;
   logic [2:0] step_q;
-  kec_ctl_t block_ctl_q;
+  logic block_first_q;
+  logic block_last_q;
+  slot_t block_slot_q;
   logic [3:0] lanes_q;
   logic [1:0] owed_q;
   logic [5:0] words_q;
@@ -87,7 +89,9 @@ module gw_keccak_chk
 
   always_ff @(posedge clk) begin
     if (gop_fire && gop_kind == GopControl && row_q == '0) begin
-      block_ctl_q <= gop_ctl;
+      block_first_q <= gop_ctl.first;
+      block_last_q <= gop_ctl.last;
+      block_slot_q <= gop_ctl.slot;
     end
   end
 
@@ -185,8 +189,8 @@ module gw_keccak_chk
 
   a_block_flags :
   assert property (gop_valid && gop_kind == GopControl && row_q != '0 |->
-      gop_ctl.first == block_ctl_q.first && gop_ctl.last == block_ctl_q.last &&
-      gop_ctl.slot == block_ctl_q.slot)
+      gop_ctl.first == block_first_q && gop_ctl.last == block_last_q &&
+      gop_ctl.slot == block_slot_q)
   else $error("block flags changed inside a block");
 
   a_last_group :
