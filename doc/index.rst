@@ -340,6 +340,115 @@ A later Keccak-256 core fills the same buffer in its own byte order through
 a second digest port, picked by the batch's hash, since one batch runs one
 hash.
 
+Keccak core
+-----------
+
+gw_keccak absorbs each 136-byte block from gw_pad, runs the 24 rounds of
+Keccak-f[1600] and hands gw_decomp the block's trace groups in order, one a
+cycle, as Trace layout (Keccak rows) lists them. A block is 170 rows of 49
+groups, so it takes 8,330 cycles while gw_decomp keeps taking. The state
+sits in a 128 x 64 register file (``fakeregfile_128x64``), one lane an entry,
+and the core reads and writes it a whole lane at a time. A lane that is read
+lands in one of five 64-bit lane slots in the cycle after the read, through
+a rotator that applies the rho offset on the way. Every operation takes its
+two 32-bit operands from slot halves, from the result of the operation two
+before it, or from the round constant. The two results of a lane go back to
+the register file as one entry when the high half is formed.
+
+=============  ==============================================================
+entries        contents
+=============  ==============================================================
+0 to 24        state bank 0, lane ``i`` at entry ``i``
+25 to 29       theta's column parities ``C[0]`` to ``C[4]``
+32 to 56       state bank 1, lane ``i`` at entry ``32 + i``
+57 to 61       theta's lanes ``D[0]`` to ``D[4]``
+64 to 80       message lanes ``M_0`` to ``M_16`` of the block to come
+96 to 99       lanes 0 to 3 of the entry's final state, for its digest
+=============  ==============================================================
+
+Round ``t`` reads its state from bank ``t mod 2``, writes theta's ``E`` over
+it in place and writes chi's output to the other bank, so round 23 leaves
+the state in bank 0, where the next block's absorb works in place. An
+entry's first block loads its ``S`` operands as zeros instead of reading
+them. In the last round of an entry's last block, chi writes lanes 0 to 3
+to the digest entries instead of bank 0, and iota works there too, so the
+next entry can start at once.
+
+Schedule
+~~~~~~~~
+
+A round reads 113 lanes and writes 61 in its 343 cycles, so the one read
+port is never the limit. What limits the order is the slots. A read
+issued with operation ``k`` reloads its slot in the cycle after ``k`` goes,
+whether or not the output then waits, so the slot's old value may be used up
+to ``k`` and the new one from ``k + 2``. Zero and control groups only add
+distance. Each part of the round list keeps its operands as follows.
+
+==================  ========================================================
+part                slots
+==================  ========================================================
+absorb              The ``M`` lane (or ``S`` for a capacity lane) in slot 1
+                    or 2 by lane parity, the ``S`` lane of a rate lane in
+                    slot 4.
+theta parities      ``A[x][0]`` in slot 0, the lanes ``A[x][k]`` in slots 3
+                    and 4 by turns. The running parity is the result two
+                    operations back.
+theta D             ``C[x+1]`` in slot 1 for its splits, ``C[x-1]`` in slot
+                    2 and ``C[x+1]`` rotated by one in slot 0.
+theta XOR           The ``A`` lanes in slots 4 and 2 by turns, ``D[x]`` in
+                    slot 3 or 1 by the parity of ``x``.
+rho, pi and chi     Slot ``X`` holds output lane ``X`` of the plane: first
+                    the unrotated source lane while its splits go out, then
+                    ``B[X]``. The chi XOR takes ``T`` from the result two
+                    operations back.
+iota                ``O[0][0]`` in slot 2.
+==================  ========================================================
+
+For example, in the parity of column ``x`` the lane ``A[x][2]`` is read with
+the first operation of the column into slot 4, and used by the third and
+fourth. A plane reads its lanes without splits with its first two operations,
+the next split lane two operations before its splits, and ``B[X]`` of a split
+lane with that lane's last split. The next plane's first split lane is read
+with the second-last chi operation of the plane before.
+
+The one value needed sooner than the register file can return it is
+``A[0][0]`` at the start of a round, which iota writes in the round's last
+operation and the first parity pair uses two operations later. We take it
+from the result history, the same path that carries the running parity.
+Otherwise the schedule never reads an entry in the cycle it is written, so
+there is no read bypass, and the checker asserts that the case never occurs.
+
+Stalls
+~~~~~~
+
+A group goes into a one-entry output register when the register is empty or
+gw_decomp takes its content in that cycle. The register file's address,
+enable and data follow the current step alone. While a step waits it repeats
+its read and rewrites the same result, and the read is loaded into its slot
+only after the step goes. ``gop.ready`` therefore reaches our flops and no
+macro pin.
+
+Message words are taken one a cycle. The low word of a lane waits in a
+register, and the high word is taken only in a cycle whose step writes
+nothing, so the lane goes straight into the register file. The next block's
+words are taken as soon as the current block's absorb has read ``M_16`` in
+its second row, and when that block is complete by the last iota operation
+its ``M_0`` is read there and its rows follow with no gap. A block that
+completes later costs two idle cycles to read ``M_0`` before its row 0.
+
+After an entry's last block the four digest lanes are read one at a time, in
+cycles whose step reads nothing, into a 64-bit register that offers them to
+gw_result in lane order. Before the first digest write of the next last
+block, the core waits until every lane of the previous digest has left the
+digest entries. Digests are at least 170 rows apart and gw_result frees its
+buffer within a few rows, so this wait does not happen in practice. It never
+needs a row that the core is holding back, because the digest that gw_result
+still holds waits only on rows written long before.
+
+Batch stop clears the control state, takes and drops every word offered and
+withholds ``gop.valid`` and ``digest.valid``. ``empty`` is high when no block
+runs, no message word is held and no digest lane or group is waiting.
+
 Memories
 --------
 
