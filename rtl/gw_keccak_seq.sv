@@ -352,7 +352,7 @@ module gw_keccak_seq
           wr_addr = {MapThetaD, ParityBase + 5'(outer)};
         end
 
-        // C[outer-1], C[outer+1] rotated by one, then C[outer+2] for the next column
+        // C[x-1], C[x+1] rotated by one, then C[x+2] for the next column
         case (sub_q)
           3'd0: begin
             rd = 1'b1;
@@ -416,31 +416,31 @@ module gw_keccak_seq
       // Plane Y in outer, output lane X in inner
       PhSplit: begin
         kind = sub_q[1] ? GopSplitHi : GopSplitLo;
-        shift = 2'd0 - PlaneRho[outer_q][inner][1:0];
+        shift = 2'd0 - PlaneRho[outer][inner][1:0];
         q_src = inner;
         case (sub_q)
           3'd0: begin
             rd = plain0.found && (inner == split_first);
-            rd_addr = state_addr(bank, PlaneLane[outer_q][plain0.pos]);
+            rd_addr = state_addr(bank, PlaneLane[outer][plain0.pos]);
             rd_slot = plain0.pos;
-            rd_rot = PlaneRho[outer_q][plain0.pos];
+            rd_rot = PlaneRho[outer][plain0.pos];
           end
           3'd1: begin
             rd = plain1.found && (inner == split_first);
-            rd_addr = state_addr(bank, PlaneLane[outer_q][plain1.pos]);
+            rd_addr = state_addr(bank, PlaneLane[outer][plain1.pos]);
             rd_slot = plain1.pos;
-            rd_rot = PlaneRho[outer_q][plain1.pos];
+            rd_rot = PlaneRho[outer][plain1.pos];
           end
           3'd2: begin
             rd = split_next.found;
-            rd_addr = state_addr(bank, PlaneLane[outer_q][split_next.pos]);
+            rd_addr = state_addr(bank, PlaneLane[outer][split_next.pos]);
             rd_slot = split_next.pos;
           end
           default: begin
             rd = 1'b1;
-            rd_addr = state_addr(bank, PlaneLane[outer_q][inner]);
+            rd_addr = state_addr(bank, PlaneLane[outer][inner]);
             rd_slot = inner;
-            rd_rot = PlaneRho[outer_q][inner];
+            rd_rot = PlaneRho[outer][inner];
           end
         endcase
       end
@@ -457,14 +457,14 @@ module gw_keccak_seq
         end
         if (sub_q == 3'd3) begin
           wr = 1'b1;
-          wr_addr = (final_round && outer_q == 3'd0 && inner != 3'd4) ? {MapDigest, 5'(inner)} :
-              state_addr(!bank, lane_of(inner, outer_q));
+          wr_addr = (final_round && outer == 3'd0 && inner != 3'd4) ? {MapDigest, 5'(inner)} :
+              state_addr(!bank, lane_of(inner, outer));
         end
 
         // The next plane's first split lane, or O[0][0] for iota
         if (inner == 3'd4 && sub_q == 3'd2) begin
           rd = 1'b1;
-          if (outer_q == 3'd4) begin
+          if (outer == 3'd4) begin
             rd_addr = iota_addr;
             rd_slot = 3'd2;
           end else begin
