@@ -81,7 +81,16 @@ module gw_keccak_path
     end
   end
 
-  assign constant = hi ? KecRc[round][63:32] : KecRc[round][31:0];
+  // Round constant, read against constant indices so that no round number
+  // selects an undefined entry
+  always_comb begin
+    constant = '0;
+    for (int i = 0; i < KecRounds; i++) begin
+      if (round == 5'(i)) begin
+        constant = hi ? KecRc[i][63:32] : KecRc[i][31:0];
+      end
+    end
+  end
 
   always_comb begin
     p = slot_half[0];

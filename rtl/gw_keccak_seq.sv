@@ -118,8 +118,36 @@ module gw_keccak_seq
     return 5'(x) + {y, 2'b00} + 5'(y);
   endfunction
 
+  // Table reads compare against constant indices, so a position above 4 reads
+  // zero instead of an undefined entry.
+  function automatic logic [4:0] plane_lane(input logic [2:0] plane, input logic [2:0] pos);
+    logic [4:0] found;
+    found = '0;
+    for (int y = 0; y < 5; y++) begin
+      for (int x = 0; x < 5; x++) begin
+        if (plane == 3'(y) && pos == 3'(x)) begin
+          found = PlaneLane[y][x];
+        end
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic logic [5:0] plane_rho(input logic [2:0] plane, input logic [2:0] pos);
+    logic [5:0] rho;
+    rho = '0;
+    for (int y = 0; y < 5; y++) begin
+      for (int x = 0; x < 5; x++) begin
+        if (plane == 3'(y) && pos == 3'(x)) begin
+          rho = PlaneRho[y][x];
+        end
+      end
+    end
+    return rho;
+  endfunction
+
   function automatic logic has_split(input logic [2:0] plane, input logic [2:0] pos);
-    return PlaneRho[plane][pos][1:0] != 2'd0;
+    return (plane_rho(plane, pos) & 6'd3) != 6'd0;
   endfunction
 
   // First split lane of a plane above pos, or from 0 when start is set
@@ -220,6 +248,8 @@ module gw_keccak_seq
   pick_t plain0;
   pick_t plain1;
   logic [6:0] iota_addr;
+  logic [5:0] rho_here;
+  logic [2:0] plane_next_first;
 
   assign bank = round_q[0];
   assign final_round = last_q && (round_q == LastRound);
@@ -234,6 +264,8 @@ module gw_keccak_seq
   assign split_first = next_split(outer_q, 3'd0, 1'b1).pos;
   assign plain0 = plain_lane(outer_q, 1'b0);
   assign plain1 = plain_lane(outer_q, 1'b1);
+  assign rho_here = plane_rho(outer_q, inner_q[2:0]);
+  assign plane_next_first = next_split(outer_next, 3'd0, 1'b1).pos;
   assign iota_addr = final_round ? {MapDigest, 5'd0} : state_addr(!bank, 5'd0);
 
   // Group position in the row
@@ -400,7 +432,7 @@ module gw_keccak_seq
         end else if (outer == 3'd4 && inner == 3'd4) begin
           // Plane 0 opens with its first split lane
           rd = 1'b1;
-          rd_addr = state_addr(bank, PlaneLane[0][next_split(3'd0, 3'd0, 1'b1).pos]);
+          rd_addr = state_addr(bank, plane_lane(3'd0, next_split(3'd0, 3'd0, 1'b1).pos));
           rd_slot = next_split(3'd0, 3'd0, 1'b1).pos;
         end else if (inner == 3'd4) begin
           rd = 1'b1;
@@ -416,31 +448,31 @@ module gw_keccak_seq
       // Plane Y in outer, output lane X in inner
       PhSplit: begin
         kind = sub_q[1] ? GopSplitHi : GopSplitLo;
-        shift = 2'd0 - PlaneRho[outer][inner][1:0];
+        shift = 2'd0 - rho_here[1:0];
         q_src = inner;
         case (sub_q)
           3'd0: begin
             rd = plain0.found && (inner == split_first);
-            rd_addr = state_addr(bank, PlaneLane[outer][plain0.pos]);
+            rd_addr = state_addr(bank, plane_lane(outer, plain0.pos));
             rd_slot = plain0.pos;
-            rd_rot = PlaneRho[outer][plain0.pos];
+            rd_rot = plane_rho(outer, plain0.pos);
           end
           3'd1: begin
             rd = plain1.found && (inner == split_first);
-            rd_addr = state_addr(bank, PlaneLane[outer][plain1.pos]);
+            rd_addr = state_addr(bank, plane_lane(outer, plain1.pos));
             rd_slot = plain1.pos;
-            rd_rot = PlaneRho[outer][plain1.pos];
+            rd_rot = plane_rho(outer, plain1.pos);
           end
           3'd2: begin
             rd = split_next.found;
-            rd_addr = state_addr(bank, PlaneLane[outer][split_next.pos]);
+            rd_addr = state_addr(bank, plane_lane(outer, split_next.pos));
             rd_slot = split_next.pos;
           end
           default: begin
             rd = 1'b1;
-            rd_addr = state_addr(bank, PlaneLane[outer][inner]);
+            rd_addr = state_addr(bank, plane_lane(outer, inner));
             rd_slot = inner;
-            rd_rot = PlaneRho[outer][inner];
+            rd_rot = rho_here;
           end
         endcase
       end
@@ -468,8 +500,8 @@ module gw_keccak_seq
             rd_addr = iota_addr;
             rd_slot = 3'd2;
           end else begin
-            rd_addr = state_addr(bank, PlaneLane[outer_next][next_split(outer_next, 3'd0, 1'b1).pos]);
-            rd_slot = next_split(outer_next, 3'd0, 1'b1).pos;
+            rd_addr = state_addr(bank, plane_lane(outer_next, plane_next_first));
+            rd_slot = plane_next_first;
           end
         end
       end
@@ -577,7 +609,7 @@ module gw_keccak_seq
             end else begin
               phase_d = PhSplit;
               outer_d = outer_next;
-              inner_d = 5'(next_split(outer_next, 3'd0, 1'b1).pos);
+              inner_d = 5'(plane_next_first);
             end
           end
         end
