@@ -13,7 +13,8 @@ module gw_desc
   import gw_pkg::*;
 #(
     parameter int unsigned INSTANCE_ID = 0,
-    parameter int unsigned NumUnits = 9
+    parameter bit          KECCAK      = 1'b0,
+    parameter int unsigned NumUnits    = 9
 ) (
     input logic clk,
     input logic rst_n,
@@ -139,6 +140,7 @@ module gw_desc
   logic              header_ok;
   logic              body_done;
   logic              check_idle;
+  logic              check_stall;
   logic              check_fault;
   logic              check_fault_set;
   status_e           check_status;
@@ -181,7 +183,9 @@ module gw_desc
       .starved   (fetch_starved)
   );
 
-  gw_desc_check u_check (
+  gw_desc_check #(
+      .KECCAK(KECCAK)
+  ) u_check (
       .clk         (clk),
       .rst_n       (rst_n),
       .clear       (check_clear),
@@ -195,6 +199,7 @@ module gw_desc
       .header_ok   (header_ok),
       .body_done   (body_done),
       .idle        (check_idle),
+      .stall       (check_stall),
       .fault       (check_fault),
       .fault_set   (check_fault_set),
       .fault_status(check_status),
@@ -208,6 +213,7 @@ module gw_desc
       .entries     (entries),
       .real_rows   (real_rows),
       .last_offset (last_offset),
+      .hash        (cfg.hash),
       .layout      (cfg.layout),
       .field       (cfg.field),
       .encoding    (cfg.encoding),
@@ -294,6 +300,7 @@ module gw_desc
   always_comb begin
     case (state)
       StSetup: beat_ready = 1'b0;
+      StBody:  beat_ready = !check_stall;
       StRun:   beat_ready = run_ready;
       default: beat_ready = 1'b1;
     endcase

@@ -6,10 +6,14 @@
 // there. The batch-start also loads the batch configuration, and its limits
 // that need that configuration (stride) are checked on the way into stage 2.
 // The first fault in descriptor order goes to gw_desc's error record. Within
-// one descriptor the lowest reason number wins, and overflow comes last.
+// one descriptor the lowest reason number wins, and overflow comes last. A
+// Keccak message passes the row adder twice, so the intake pauses for one
+// cycle behind it.
 module gw_desc_check
   import gw_pkg::*;
-(
+#(
+    parameter bit KECCAK = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -26,6 +30,7 @@ module gw_desc_check
     output logic header_ok,
     output logic body_done,
     output logic idle,
+    output logic stall,
 
     output logic              fault,
     output logic              fault_set,
@@ -41,6 +46,7 @@ module gw_desc_check
     output rows_t             real_rows,
 
     output logic      [15:0] last_offset,
+    output hash_e            hash,
     output layout_e          layout,
     output field_e           field,
     output encoding_e        encoding,
@@ -53,12 +59,14 @@ module gw_desc_check
 );
 
   localparam int unsigned BlockW = 17;
+  localparam int unsigned UnitW = 19;
   localparam int unsigned AccW = 24;
   localparam int unsigned StrideW = HeightW + 3;
   localparam int unsigned TraceAlignW = 6;
   localparam int unsigned SlotAlignW = 5;
 
   typedef logic [BlockW-1:0] blocks_t;
+  typedef logic [UnitW-1:0] units_t;
 
   function automatic logic start_misaligned(input desc_start_t d);
     return d.trace_base_lo[5:0] != '0 || d.result_base_lo[4:0] != '0 || d.mult_base_lo[4:0] != '0;
@@ -159,6 +167,24 @@ module gw_desc_check
 
   assign count_ok = !beat_err && beat_type == DescBatchStart && beat_start.count[15:1] != '0;
 
+  // The hash steers other units while they are idle, so unlike the other
+  // fields it is reset. A build without the Keccak path only runs SHA-256.
+  logic keccak_batch;
+
+  if (KECCAK) begin : g_hash
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        hash <= HashSha256;
+      end else if (header_beat) begin
+        hash <= hash_e'(beat_start.hash);
+      end
+    end
+  end else begin : g_sha256_only
+    assign hash = HashSha256;
+  end
+
+  assign keccak_batch = hash == HashKeccak256 || hash == HashSha3_256;
+
   always_ff @(posedge clk) begin
     if (header_beat) begin
       layout <= layout_e'(beat_start.layout);
@@ -256,7 +282,11 @@ module gw_desc_check
   logic           s1_chain_near;
   logic    [15:0] s1_chain_slot;
   logic           s1_entry;
-  blocks_t        s1_blocks;
+  logic           s1_hash_code;
+  logic           s1_hash_build;
+  logic           s1_kec_cont;
+  logic           s1_kec_msg;
+  units_t         s1_units;
   logic           s1_huge;
 
   always_ff @(posedge clk) begin
@@ -277,6 +307,11 @@ module gw_desc_check
     s1_field <= beat_start.field == FieldReserved
                 || (beat_start.field == FieldGoldilocks && beat_start.encoding == EncMontgomery);
     s1_entry <= !header_beat && (beat_type == DescMessage || beat_type == DescContinue);
+    s1_hash_code <= beat_start.hash == HashReserved;
+    s1_hash_build <= !KECCAK
+                     && (beat_start.hash == HashKeccak256 || beat_start.hash == HashSha3_256);
+    s1_kec_cont <= keccak_batch && !header_beat && beat_type == DescContinue;
+    s1_kec_msg <= keccak_batch && !header_beat && beat_type == DescMessage;
 
     if (header_beat) begin
       s1_type <= beat_type != DescBatchStart;
@@ -318,12 +353,13 @@ module gw_desc_check
     s1_chain_near <= beat_type == DescContinue && chain_near;
     s1_chain_slot <= chain_low[SlotLowW-1:0];
 
+    // Blocks of a SHA-256 entry, or L >> 3 of a Keccak message
     if (beat_type == DescContinue) begin
-      s1_blocks <= blocks_t'(beat_blocks[15:0]);
-      s1_huge   <= beat_blocks[31:16] != '0;
+      s1_units <= units_t'(beat_blocks[15:0]);
+      s1_huge  <= beat_blocks[31:16] != '0;
     end else begin
-      s1_blocks <= msg_blocks;
-      s1_huge   <= msg_len[32:22] != '0;
+      s1_units <= keccak_batch ? msg_len[21:3] : units_t'(msg_blocks);
+      s1_huge  <= msg_len[32:22] != '0;
     end
   end
 
@@ -379,6 +415,12 @@ module gw_desc_check
         s2_reason <= MalChainRegion;
       end else if (s1_header && stride_bad) begin
         s2_reason <= MalStride;
+      end else if (s1_header && s1_hash_code) begin
+        s2_reason <= MalHashCode;
+      end else if (s1_header && s1_hash_build) begin
+        s2_reason <= MalHashBuild;
+      end else if (s1_kec_cont) begin
+        s2_reason <= MalKecCont;
       end else begin
         s2_fault <= 1'b0;
       end
@@ -386,40 +428,102 @@ module gw_desc_check
     s2_entry <= s1_entry && !s1_err;
   end
 
-  // An entry adds 65 rows per block, summed in one carry-propagate add as it
-  // enters stage 2, where the total is compared with the height
-  logic    [AccW-1:0] total;
-  logic               total_over;
-  logic    [  AccW:0] total_next;
-  logic               entry_add;
-  blocks_t            entry_blocks;
+  // Keccak message rows. With x = L >> 3 and r = x mod 17, a message makes
+  // 170 (floor(x / 17) + 1) = 10 x + 10 (17 - r) rows. The adder takes 10 x
+  // as the message enters stage 2, and 10 (17 - r) one cycle later. As 16 is
+  // -1 mod 17, r comes from the alternating sum of the hex digits of x.
+  localparam int unsigned KecDivisor = KecRateBytes / 8;
+  localparam int unsigned DigitSumW = 7;
+  localparam int unsigned DigitSums = 1 << DigitSumW;
+  localparam int unsigned TailW = 5;
+
+  typedef logic [TailW-1:0] tail_t;
+  typedef tail_t [DigitSums-1:0] tail_table_t;
+
+  // The digit sum carries a bias of 30 from its two complemented digits, and
+  // -30 is 4 mod 17
+  function automatic tail_table_t tail_table();
+    tail_table_t units;
+    for (int unsigned sum = 0; sum < DigitSums; sum++) begin
+      units[sum] = TailW'(KecDivisor - (sum + 4) % KecDivisor);
+    end
+    return units;
+  endfunction
+
+  localparam tail_table_t TailUnits = tail_table();
+
+  logic  [          3:0] digit1_inverse;
+  logic  [          3:0] digit3_inverse;
+  logic  [DigitSumW-1:0] digit_sum;
+  tail_t                 tail_units;
+  logic                  tail_valid;
+  logic                  tail_check;
+
+  assign digit1_inverse = ~s1_units[7:4];
+  assign digit3_inverse = ~s1_units[15:12];
+  assign digit_sum = DigitSumW'(s1_units[3:0]) + DigitSumW'(digit1_inverse)
+                     + DigitSumW'(s1_units[11:8]) + DigitSumW'(digit3_inverse)
+                     + DigitSumW'(s1_units[18:16]);
+
+  always_ff @(posedge clk) begin
+    tail_units <= TailUnits[digit_sum];
+  end
+
+  // Row total, in one carry-propagate add as an entry enters stage 2, where
+  // the total is compared with the height. A SHA-256 entry adds 65 rows per
+  // block. In a Keccak batch every add is 10 units, and the tail of a message
+  // takes the adder in the next cycle, while the intake pauses, with its own
+  // comparison after it. A continuation there is malformed, so its rows never
+  // count.
+  logic   [AccW-1:0] total;
+  logic              total_over;
+  logic   [  AccW:0] total_next;
+  logic   [AccW-1:0] add_high;
+  logic   [AccW-1:0] add_low;
+  units_t            add_units;
+  logic              entry_add;
 
   assign entry_add = s1_valid && s1_entry && !s1_err;
-  assign entry_blocks = entry_add ? s1_blocks : '0;
-  assign total_next = {1'b0, total} + (AccW + 1)'({entry_blocks, 6'd0}) + (AccW + 1)'(entry_blocks);
+  assign add_units = tail_valid ? units_t'(tail_units) : entry_add ? s1_units : '0;
+  assign add_high  = keccak_batch ? AccW'({add_units, 3'd0}) : AccW'({add_units, 6'd0});
+  assign add_low   = keccak_batch ? AccW'({add_units, 1'd0}) : AccW'(add_units);
+  assign total_next = {1'b0, total} + (AccW + 1)'(add_high) + (AccW + 1)'(add_low);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       total <= '0;
       total_over <= 1'b0;
+      tail_valid <= 1'b0;
+      tail_check <= 1'b0;
     end else begin
       total <= total_next[AccW-1:0];
-      total_over <= total_over || (entry_add && (s1_huge || total_next[AccW]));
+      total_over <= total_over || total_next[AccW] || (entry_add && s1_huge);
+      tail_valid <= entry_add && s1_kec_msg;
+      tail_check <= tail_valid;
     end
   end
 
-  // First fault in descriptor order. Every beat taken before a fault enters
-  // stage 1, so the descriptor in stage 2 is one or two offsets behind the
-  // next beat. gw_desc keeps the fault's fields in its error record, so only
-  // the flag is held here.
-  logic overflow;
+  assign stall = s1_valid && s1_kec_msg;
 
-  assign overflow = s2_entry && (total_over || total > AccW'(height));
-  assign fault_set = !fault && s2_valid && (s2_fault || overflow);
-  assign fault_status = !s2_fault ? StatusOverflow : s2_read_err ? StatusReadErr : StatusMalformed;
-  assign fault_reason = s2_reason;
+  // First fault in descriptor order. Every beat taken before a fault enters
+  // stage 1, so the descriptor in stage 2, or the Keccak message whose tail
+  // was just added, is one or two offsets behind the next beat. gw_desc keeps
+  // the fault's fields in its error record, so only the flag is held here.
+  // Stage 2 is empty while a tail is checked, and its registers hold nothing
+  // of that message.
+  logic over_height;
+  logic entry_fault;
+  logic tail_fault;
+
+  assign over_height = total_over || total > AccW'(height);
+  assign entry_fault = s2_valid && (s2_fault || (s2_entry && over_height));
+  assign tail_fault = tail_check && over_height;
+  assign fault_set = !fault && (entry_fault || tail_fault);
+  assign fault_status = tail_check || !s2_fault ? StatusOverflow
+                      : s2_read_err ? StatusReadErr : StatusMalformed;
+  assign fault_reason = tail_check ? MalNone : s2_reason;
   assign fault_offset = beat_offset + (s1_valid ? 16'hfffe : 16'hffff);
-  assign fault_resp = s2_resp;
+  assign fault_resp = tail_check ? RespOkay : s2_resp;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -452,7 +556,7 @@ module gw_desc_check
         end_seen <= 1'b1;
         end_irq  <= end_irq_bit(desc_end_t'(beat_data));
       end
-      if (fault_set && !s2_last) begin
+      if (fault_set && (tail_check || !s2_last)) begin
         early_fault <= 1'b1;
       end
     end
@@ -462,6 +566,6 @@ module gw_desc_check
 
   assign real_rows = total[HeightW-1:0];
   assign entries = 32'(entry_count);
-  assign idle = !s1_valid && !s2_valid;
+  assign idle = !s1_valid && !s2_valid && !tail_valid && !tail_check;
 
 endmodule

@@ -33,8 +33,9 @@ module gw_desc_run
   localparam logic [32:0] ChainBytes = 33'd32;
 
   // A batch that runs has passed the height check, so no entry has more than
-  // 2^22 / 65 blocks. A message is then below 2^22 bytes and a continuation
-  // below 2^16 blocks, and we keep only those bits of the length field.
+  // 2^22 / 65 SHA-256 blocks or 2^22 / 170 Keccak blocks. A message is then
+  // below 2^22 bytes and a continuation below 2^16 blocks, and we keep only
+  // those bits of the length field.
   localparam int unsigned SizeW = 22;
   localparam int unsigned BlocksW = 17;
 

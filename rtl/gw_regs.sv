@@ -10,7 +10,8 @@
 module gw_regs
   import gw_pkg::*;
 #(
-    parameter int unsigned INSTANCE_ID = 0
+    parameter int unsigned INSTANCE_ID = 0,
+    parameter bit          KECCAK      = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -50,6 +51,10 @@ module gw_regs
 
   localparam int unsigned WordAddrW = AxilAddrW - 2;
   localparam int unsigned IrqBits = 3;
+
+  // ID: the build's hashes sit beside the instance number
+  localparam logic [31:0] IdValue = {IdMagic, IdVersion, 5'd0, 3'(INSTANCE_ID)}
+                                    | (32'd1 << IdHashSha256) | (32'(KECCAK) << IdHashKeccak);
 
   typedef logic [WordAddrW-1:0] word_addr_t;
 
@@ -361,7 +366,7 @@ module gw_regs
     case (word(
         s_axil_araddr
     ))
-      word(RegId): read_value = {IdMagic, IdVersion, 5'd0, 3'(INSTANCE_ID)};
+      word(RegId): read_value = IdValue;
       word(RegCtrl): read_value = {31'd0, enable};
       word(
           RegStatus

@@ -8,7 +8,7 @@ TESTS += $(DESC_TESTS)
 
 DESC_DIR   := $(BUILD)/desc
 DESC_VLT   := rtl/lint/verilator.vlt rtl/lint/desc.vlt
-DESC_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j 4 $(DESC_VLT)
+DESC_FLAGS := --binary --timing --assert --x-assign unique --x-initial unique -j 2 $(DESC_VLT)
 DESC_IF    := rtl/if/gw_ctl_if.sv rtl/if/gw_cfg_if.sv rtl/if/gw_rdreq_if.sv \
               rtl/if/gw_rddata_if.sv rtl/if/gw_job_if.sv rtl/if/gw_wsrc_if.sv
 DESC_RTL   := rtl/gw_pkg.sv $(DESC_IF) rtl/gw_regs.sv rtl/gw_desc_fetch.sv \

@@ -2,15 +2,18 @@
 module gw_desc_chk
   import gw_pkg::*;
 #(
+    parameter bit KECCAK = 1'b0,
     parameter int unsigned NumUnits = 9,
-    localparam int unsigned BatchShapeW = 4 + HeightW + 32
+    localparam int unsigned BatchShapeW = 6 + HeightW + 32
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic cfg_start,
-    input logic cfg_active,
-    input logic cfg_stop,
+    input logic  cfg_start,
+    input logic  cfg_active,
+    input logic  cfg_stop,
+    input hash_e cfg_hash,
+    input rows_t cfg_height,
 
     input logic         desc_req_valid,
     input logic         desc_req_ready,
@@ -54,6 +57,10 @@ module gw_desc_chk
     input logic                    header_done,
     input logic                    fetch_park,
     input logic                    fetch_idle,
+    input logic                    check_beat,
+    input logic                    check_stall,
+    input logic                    entry_add,
+    input logic                    tail_add,
     input addr_t [            2:0] batch_bases,
     input logic  [BatchShapeW-1:0] batch_shape,
     input logic  [           31:0] batch_names
@@ -275,9 +282,41 @@ module gw_desc_chk
   ) && cpl_record.status == StatusOk |-> jobs == entries);
   assert property (@(posedge clk) disable iff (!rst_n) job_valid || msg_req_valid |-> cfg_active);
 
+  // A batch runs a hash of the build
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cfg_active |-> cfg_hash != HashReserved && (KECCAK || cfg_hash == HashSha256));
+
+  // The record's reason belongs to a malformed batch, and reason 11 only to a
+  // build without the Keccak path. Overflow and malformed records carry no
+  // response.
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && cpl_record.status == StatusMalformed
+      |-> cpl_record.err_reason >= MalType && cpl_record.err_reason <= MalKecCont
+          && !(KECCAK && cpl_record.err_reason == MalHashBuild));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && cpl_record.status != StatusMalformed |-> cpl_record.err_reason == MalNone);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && (cpl_record.status == StatusMalformed || cpl_record.status == StatusOverflow)
+      |-> cpl_record.err_resp == RespOkay);
+
+  // Real rows: whole blocks of the batch's hash within the height, and none
+  // for a batch that failed
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && cpl_record.status == StatusOk && cfg_active
+      |-> cpl_record.real_rows <= cfg_height
+          && 32'(cpl_record.real_rows) % (cfg_hash == HashSha256 ? BlockRows : KecBlockRows) == 0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_valid && cpl_record.status != StatusOk |-> cpl_record.real_rows == '0);
+
+  // The check pass takes no beat while a Keccak message's tail waits for the
+  // row adder, so the adder never has two entries at once
+  assert property (@(posedge clk) disable iff (!rst_n) check_stall |-> !check_beat);
+  assert property (@(posedge clk) disable iff (!rst_n) !(entry_add && tail_add));
+
 endmodule
 
 bind gw_desc gw_desc_chk #(
+    .KECCAK  (KECCAK),
     .NumUnits(NumUnits)
 ) u_gw_desc_chk (
     .clk(clk),
@@ -285,6 +324,8 @@ bind gw_desc gw_desc_chk #(
     .cfg_start(cfg.start),
     .cfg_active(cfg.active),
     .cfg_stop(cfg.stop),
+    .cfg_hash(cfg.hash),
+    .cfg_height(cfg.height),
     .desc_req_valid(desc_req.valid),
     .desc_req_ready(desc_req.ready),
     .desc_req_addr(desc_req.addr),
@@ -322,7 +363,11 @@ bind gw_desc gw_desc_chk #(
     .header_done(header_done),
     .fetch_park(state == StPrep),
     .fetch_idle(fetch_idle),
+    .check_beat(check_beat),
+    .check_stall(check_stall),
+    .entry_add(u_check.entry_add),
+    .tail_add(u_check.tail_valid),
     .batch_bases({cfg.trace_base, cfg.result_base, cfg.mult_base}),
-    .batch_shape({cfg.layout, cfg.field, cfg.encoding, cfg.height, cfg.col_stride}),
+    .batch_shape({cfg.hash, cfg.layout, cfg.field, cfg.encoding, cfg.height, cfg.col_stride}),
     .batch_names({entries[15:0], tag})
 );
