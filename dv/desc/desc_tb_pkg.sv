@@ -15,6 +15,25 @@ package desc_tb_pkg;
   localparam logic [1:0] Slverr = 2'b10;
   localparam logic [1:0] Decerr = 2'b11;
 
+  localparam int Sha256Code = 0;
+  localparam int Keccak256Code = 1;
+  localparam int Sha3Code = 2;
+  localparam int ReservedHashCode = 3;
+
+  localparam longint unsigned ShaBlockRows = 65;
+  localparam longint unsigned KecBlockRows = 170;
+  localparam longint unsigned KecRate = 136;
+
+  function automatic bit is_keccak(int hash);
+    return hash == Keccak256Code || hash == Sha3Code;
+  endfunction
+
+  // Rows of one message in a batch of the given hash
+  function automatic longint unsigned message_rows(longint unsigned len, int hash);
+    if (is_keccak(hash)) return KecBlockRows * (len / KecRate + 1);
+    return ShaBlockRows * ((len + 72) / 64);
+  endfunction
+
   // Descriptor words, little-endian: word i sits in bits 32i+31:32i
   function automatic logic [31:0] word(line_t d, int i);
     return d[32*i+:32];
@@ -30,7 +49,7 @@ package desc_tb_pkg;
     line_t m = '0;
     case (kind)
       1: begin
-        m[15:8]  = '1;
+        m[15:10] = '1;
         m[63:55] = '1;
       end
       2: begin
@@ -68,9 +87,10 @@ package desc_tb_pkg;
 
   function automatic line_t make_start(bit col_major, int field, bit montgomery, int count,
                                        int unsigned height, logic [31:0] stride, addr48_t trace,
-                                       addr48_t result, addr48_t mult, logic [15:0] tag);
+                                       addr48_t result, addr48_t mult, logic [15:0] tag,
+                                       int hash = Sha256Code);
     line_t d = '0;
-    d[31:0] = {16'(count), 8'd0, montgomery, 2'(field), col_major, 4'd1};
+    d[31:0] = {16'(count), 6'd0, 2'(hash), montgomery, 2'(field), col_major, 4'd1};
     d[63:32] = 32'(height);
     d[95:64] = stride;
     d[127:96] = {result[47:32], trace[47:32]};
@@ -180,6 +200,7 @@ package desc_tb_pkg;
     logic        [ 1:0] resp;
     addr48_t            err_addr;
 
+    int                 hash;
     bit                 col_major;
     int                 field;
     bit                 montgomery;
@@ -215,6 +236,7 @@ package desc_tb_pkg;
     addr48_t     base;
     int unsigned log2;
     int unsigned model_reads[addr48_t];
+    bit          keccak_build;
 
     function new(DescMemory memory);
       mem = memory;
@@ -256,18 +278,22 @@ package desc_tb_pkg;
       int unsigned height = word(d, 1) & 32'h7f_ffff;
       int          field = int'(d[6:5]);
       int unsigned cell_bytes = field == 2 ? 8 : 4;
-      if (d[15:8] != 0 || d[63:55] != 0) return 2;
+      int          hash = int'(d[9:8]);
+      if (d[15:10] != 0 || d[63:55] != 0) return 2;
       if (d[133:128] != 0 || d[164:160] != 0 || d[196:192] != 0) return 3;
       if (height < 64 || height > (1 << 22)) return 5;
       if (count < 2 || count > size()) return 6;
       if (field == 3 || (field == 2 && d[7])) return 7;
       if (d[4] && (word(d, 2) % 64 != 0 || longint'(word(d, 2)) < longint'(height) * cell_bytes))
         return 9;
+      if (hash == ReservedHashCode) return 10;
+      if (is_keccak(hash) && !keccak_build) return 11;
       return 0;
     endfunction
 
     // Reason of a descriptor at offset 1 to count - 1, or 0
-    function int body_reason(line_t d, bit last, addr48_t region_lo, addr48_t region_hi);
+    function int body_reason(line_t d, bit last, addr48_t region_lo, addr48_t region_hi,
+                             bit keccak_batch);
       int              kind = int'(d[3:0]);
       addr48_t         chain = 48'(bits(d, 192, 48));
       longint unsigned len = bits(d, 64, 33);
@@ -275,7 +301,7 @@ package desc_tb_pkg;
       if (kind < 1 || kind > 4) return 1;
       case (kind)
         1: begin
-          if (d[15:8] != 0 || d[63:55] != 0) return 2;
+          if (d[15:10] != 0 || d[63:55] != 0) return 2;
           if (d[133:128] != 0 || d[164:160] != 0 || d[196:192] != 0) return 3;
           if (height < 64 || height > (1 << 22)) return 5;
           return 6;
@@ -311,6 +337,7 @@ package desc_tb_pkg;
           if (word(d, 2) == 0 || word(d, 2) > 32'h0400_0000) return 4;
           if (last) return 6;
           if (chain >= region_lo && chain < region_hi) return 8;
+          if (keccak_batch) return 12;
           return 0;
         end
         default: begin
@@ -373,6 +400,7 @@ package desc_tb_pkg;
           count = word(d, 0) >> 16;
           o.tag = 16'(bits(d, 240, 16));
           o.entries = count >= 2 ? count - 2 : 0;
+          o.hash = int'(d[9:8]);
           o.col_major = d[4];
           o.field = int'(d[6:5]);
           o.montgomery = d[7];
@@ -409,7 +437,7 @@ package desc_tb_pkg;
             end_found = 1;
             o.end_irq = d[4];
           end
-          reason = body_reason(d, k == count - 1, region_lo, region_hi);
+          reason = body_reason(d, k == count - 1, region_lo, region_hi, is_keccak(o.hash));
           if (reason != 0) begin
             fault = 1;
             malformed(o, reason, k, p);
@@ -425,6 +453,8 @@ package desc_tb_pkg;
             if (d[3:0] == 2) begin
               job.cont = 0;
               job.len = 33'(len);
+              // The job port gives every message its SHA-256 block count,
+              // which only matters for continuations
               job.blocks = 32'((len + 72) / 64);
               if (len != 0) begin
                 rd.addr = addr;
@@ -443,7 +473,7 @@ package desc_tb_pkg;
               o.reads.push_back(rd);
             end
             o.jobs.push_back(job);
-            rows += 65 * longint'(job.blocks);
+            rows += job.cont ? ShaBlockRows * longint'(job.blocks) : message_rows(len, o.hash);
             if (rows > 64'(o.height)) begin
               fault = 1;
               o.status = StOverflow;
@@ -534,6 +564,7 @@ package desc_tb_pkg;
   } cpl_seen_t;
 
   typedef struct {
+    int          hash;
     bit          col_major;
     int          field;
     bit          montgomery;
@@ -722,7 +753,8 @@ package desc_tb_pkg;
       seen = cfg_log[starts_checked];
       starts_checked++;
       ordinal = starts_checked;
-      if (seen.col_major != o.col_major || seen.field != o.field || seen.montgomery != o.montgomery
+      if (seen.hash != o.hash || seen.col_major != o.col_major || seen.field != o.field
+          || seen.montgomery != o.montgomery
           || seen.height != o.height || seen.stride != o.stride || seen.trace != o.trace
           || seen.result != o.result || seen.mult != o.mult) begin
         fail($sformatf("%s: batch configuration differs", what));
@@ -786,6 +818,8 @@ package desc_tb_pkg;
     RingModel    model;
     int unsigned tail;
     int unsigned tag_next       = 32'h100;
+    // Random batches pick their hash when set, and are all SHA-256 otherwise
+    bit          hash_mix       = 1'b0;
 
     line_t       case_lines[$];
     int unsigned case_sizes[$];
@@ -805,10 +839,11 @@ package desc_tb_pkg;
       tail = model.wrap(tail + 1);
     endfunction
 
-    function line_t good_start(int unsigned count, int unsigned height = BigHeight);
+    function line_t good_start(int unsigned count, int unsigned height = BigHeight,
+                               int hash = Sha256Code);
       tag_next++;
       return make_start(
-          0, 0, 0, count, height, 32'd0, TraceBase, ResultBase, MultBase, 16'(tag_next)
+          0, 0, 0, count, height, 32'd0, TraceBase, ResultBase, MultBase, 16'(tag_next), hash
       );
     endfunction
 
@@ -832,9 +867,22 @@ package desc_tb_pkg;
       endcase
     endfunction
 
-    function void post_good(int unsigned entries, int unsigned height = BigHeight, bit irq = 0);
-      post(good_start(entries + 2, height));
-      repeat (entries) post(random_entry());
+    // A Keccak entry is a message, mostly of up to 4 KiB and now and then up
+    // to the size that still fits the largest height
+    function line_t random_keccak_entry();
+      case ($urandom_range(7))
+        0: return make_msg(0, random_addr());
+        1: return make_msg(KecRate * 64'($urandom_range(30, 1)) - 64'($urandom_range(1)),
+                           random_addr());
+        2: return make_msg(64'($urandom_range(3_000_000)), random_addr());
+        default: return make_msg(64'($urandom_range(4096)), random_addr());
+      endcase
+    endfunction
+
+    function void post_good(int unsigned entries, int unsigned height = BigHeight, bit irq = 0,
+                            int hash = Sha256Code);
+      post(good_start(entries + 2, height, hash));
+      repeat (entries) post(is_keccak(hash) ? random_keccak_entry() : random_entry());
       post(make_end(irq));
     endfunction
 
@@ -1097,12 +1145,180 @@ package desc_tb_pkg;
       add_case("fault before a later overflow", b);
     endfunction
 
+    // Keccak batches, each to be followed by a good batch in the same doorbell.
+    // The model decides the outcome for the build, so a batch that runs with
+    // the Keccak path is malformed with reason 11 without it.
+    function void keccak_cases();
+      line_t           b     [$];
+      line_t           d;
+      longint unsigned edges [] = '{0, 1, 135, 136, 137, 271, 272, 4096};
+      longint unsigned fill;
+      case_lines.delete();
+      case_sizes.delete();
+      case_names.delete();
+
+      // Hash field
+      for (int hash = 0; hash < 4; hash++) begin
+        b = {
+          good_start(5, BigHeight, hash),
+          make_msg(55, 48'h10),
+          make_msg(200, 48'h1_0000_0011),
+          make_msg(0, 48'h20),
+          make_end(1)
+        };
+        add_case($sformatf("hash %0d", hash), b);
+      end
+
+      // Message rows at the edges of a block, one message a batch and all
+      // of them in one batch
+      foreach (edges[i]) begin
+        b = {good_start(3, BigHeight, Keccak256Code), make_msg(edges[i], 48'h30), make_end(0)};
+        add_case($sformatf("Keccak-256 message of %0d bytes", edges[i]), b);
+      end
+      b = {good_start(edges.size() + 2, BigHeight, Sha3Code)};
+      foreach (edges[i]) b.push_back(make_msg(edges[i], 48'h40 + 48'(i)));
+      b.push_back(make_end(0));
+      add_case("SHA3-256 edge lengths together", b);
+      b = {good_start(3, 1 << 22, Keccak256Code), make_msg(64'hffff_ffff, 48'h50), make_end(0)};
+      add_case("message of 2^32 - 1 bytes", b);
+      b = {good_start(3, 1 << 22, Sha3Code), make_msg(64'h1_0000_0000, 48'h50), make_end(0)};
+      add_case("message of 2^32 bytes", b);
+      b = {
+        good_start(4, 1 << 22, Keccak256Code),
+        make_msg(64'h3f_ffff, 48'h50),
+        make_msg(64'h40_0000, 48'h50),
+        make_end(0)
+      };
+      add_case("messages of 2^22 - 1 and 2^22 bytes", b);
+
+      // Exact fill and one row short. The tail of a block count decides
+      // the overflow for 271 bytes and its first part for 272.
+      b = {good_start(3, 170, Keccak256Code), make_msg(0, 48'h60), make_end(0)};
+      add_case("one block in 170 rows", b);
+      b = {good_start(3, 169, Keccak256Code), make_msg(0, 48'h60), make_end(0)};
+      add_case("one block in 169 rows", b);
+      b = {good_start(2, 169, Sha3Code), make_end(0)};
+      add_case("empty Keccak batch in 169 rows", b);
+      b = {good_start(4, 510, Sha3Code), make_msg(135, 48'h60), make_msg(136, 48'h61), make_end(0)};
+      add_case("exact fill of 510 rows", b);
+      b = {good_start(4, 509, Sha3Code), make_msg(135, 48'h60), make_msg(136, 48'h61), make_end(0)};
+      add_case("one row short of 510", b);
+      b = {good_start(3, 340, Keccak256Code), make_msg(271, 48'h60), make_end(0)};
+      add_case("271 bytes in 340 rows", b);
+      b = {good_start(3, 339, Keccak256Code), make_msg(271, 48'h60), make_end(0)};
+      add_case("271 bytes in 339 rows", b);
+      b = {good_start(3, 340, Keccak256Code), make_msg(272, 48'h60), make_end(0)};
+      add_case("272 bytes in 340 rows", b);
+      b = {good_start(3, 339, Keccak256Code), make_msg(272, 48'h60), make_end(0)};
+      add_case("272 bytes in 339 rows", b);
+      fill = 24672 * KecRate;
+      b = {good_start(3, 24672 * 170, Keccak256Code), make_msg(fill - 1, 48'h70), make_end(0)};
+      add_case("exact fill of 4,194,240 rows", b);
+      b = {good_start(3, 24672 * 170, Keccak256Code), make_msg(fill, 48'h70), make_end(0)};
+      add_case("one block past 4,194,240 rows", b);
+      b = {good_start(3, 1 << 22, Sha3Code), make_msg(fill, 48'h70), make_end(0)};
+      add_case("one block past 2^22", b);
+      b = {
+        good_start(5, 1700, Keccak256Code),
+        make_msg(1000, 48'h80),
+        make_msg(100, 48'h81),
+        make_msg(5000, 48'h82),
+        make_end(0)
+      };
+      add_case("overflow at the third message", b);
+
+      // Reason 10 against lower reasons of the batch-start
+      b = {good_start(3, BigHeight, ReservedHashCode), make_msg(1, 48'h10), make_end(0)};
+      d = b[0];
+      d[12] = 1'b1;
+      b[0] = d;
+      add_case("reserved before hash code", b);
+      b = {
+        make_start(0, 0, 0, 3, 63, 0, TraceBase, ResultBase, MultBase, 16'h21, ReservedHashCode),
+        make_msg(1, 48'h10),
+        make_end(0)
+      };
+      add_case("height before hash code", b);
+      b = {
+        make_start(0, 0, 0, 1, BigHeight, 0, TraceBase, ResultBase, MultBase, 16'h22, ReservedHashCode),
+        make_end(0)
+      };
+      add_case("count before hash code", b);
+      b = {
+        make_start(0, 3, 0, 2, BigHeight, 0, TraceBase, ResultBase, MultBase, 16'h23, ReservedHashCode),
+        make_end(0)
+      };
+      add_case("field before hash code", b);
+      b = {
+        make_start(1, 0, 0, 2, 1000, 3968, TraceBase, ResultBase, MultBase, 16'h24, ReservedHashCode),
+        make_end(0)
+      };
+      add_case("stride before hash code", b);
+
+      // Reason 11, or a batch that runs, against the lower reasons
+      b = {
+        make_start(1, 0, 0, 2, 1000, 3968, TraceBase, ResultBase, MultBase, 16'h25, Keccak256Code),
+        make_end(0)
+      };
+      add_case("stride before hash not built", b);
+      b = {
+        make_start(0, 2, 1, 2, BigHeight, 0, TraceBase, ResultBase, MultBase, 16'h26, Sha3Code),
+        make_end(0)
+      };
+      add_case("field before hash not built", b);
+      b = {
+        make_start(1, 2, 0, 3, 1000, 8000, TraceBase, ResultBase, MultBase, 16'h27, Sha3Code),
+        make_msg(3, 48'h10),
+        make_end(0)
+      };
+      add_case("column-major Goldilocks SHA3-256", b);
+
+      // Reason 12 and the reasons of a continuation below it
+      b = {good_start(4, BigHeight, Keccak256Code), make_msg(5, 48'h10), make_cont(2, 48'h20,
+                                                                               ChainBase),
+           make_end(0)};
+      add_case("continuation in a Keccak-256 batch", b);
+      b = {good_start(3, BigHeight, Sha3Code), make_cont(1, 48'h20, ChainBase), make_end(0)};
+      add_case("continuation in a SHA3-256 batch", b);
+      d = make_cont(2, 48'h20, ChainBase);
+      d[100] = 1'b1;
+      b = {good_start(3, BigHeight, Keccak256Code), d, make_end(0)};
+      add_case("reserved before Keccak continuation", b);
+      b = {good_start(3, BigHeight, Keccak256Code), make_cont(2, 48'h20, ChainBase + 8), make_end(0)};
+      add_case("alignment before Keccak continuation", b);
+      b = {good_start(3, BigHeight, Sha3Code), make_cont(0, 48'h20, ChainBase), make_end(0)};
+      add_case("block count before Keccak continuation", b);
+      b = {good_start(3, BigHeight, Sha3Code), make_msg(1, 48'h10), make_cont(1, 48'h20, ChainBase)};
+      add_case("count before Keccak continuation", b);
+      b = {
+        good_start(4, BigHeight, Keccak256Code),
+        make_msg(1, 48'h10),
+        make_cont(1, 48'h20, ResultBase),
+        make_end(0)
+      };
+      add_case("chaining state before Keccak continuation", b);
+      b = {good_start(3, 170, Keccak256Code), make_cont(64000, 48'h20, ChainBase), make_end(0)};
+      add_case("Keccak continuation before overflow", b);
+      b = {
+        good_start(4, 170, Sha3Code),
+        make_msg(136, 48'h10),
+        make_cont(1, 48'h20, ChainBase),
+        make_end(0)
+      };
+      add_case("overflow before a later Keccak continuation", b);
+
+      // Hash bits are no reserved field of a batch-start inside a batch
+      b = {good_start(4, BigHeight, Keccak256Code), make_msg(1, 48'h10),
+           good_start(3, BigHeight, Sha3Code), make_end(0)};
+      add_case("Keccak batch-start inside a batch", b);
+    endfunction
+
     function void random_fault(ref line_t b[$]);
       int unsigned n = b.size();
       int unsigned k = n > 2 ? $urandom_range(n - 2, 1) : 1;
       line_t       d;
       case ($urandom_range(
-          13
+          hash_mix ? 15 : 13
       ))
         0:  b[0][12] = 1'b1;
         1:  b[0][129] = 1'b1;
@@ -1120,6 +1336,8 @@ package desc_tb_pkg;
         10: if (n > 2) b[k] = make_cont(1, 48'h1, ResultBase + 48'(32 * $urandom_range(n - 3)));
         11: if (n > 2) b[k] = make_msg(64'h1_0000_0001, 48'h1);
         12: b[0][63:32] = 32'd65 * 32'($urandom_range(3));
+        14: b[0][9:8] = 2'd3;
+        15: if (n > 2) b[k] = make_cont($urandom_range(8, 1), 48'h1, ChainBase);
         default: begin
           d = b[0];
           d[4] = 1'b1;
@@ -1134,9 +1352,12 @@ package desc_tb_pkg;
       while (room >= 2) begin
         int unsigned entries = $urandom_range(room - 2 < 6 ? room - 2 : 6);
         line_t       b                                                     [$];
-        b.push_back(good_start(
-                    entries + 2, $urandom_range(3) == 0 ? 65 * $urandom_range(12, 1) : BigHeight));
-        repeat (entries) b.push_back(random_entry());
+        int          hash = hash_mix ? $urandom_range(2) : Sha256Code;
+        int unsigned rows = is_keccak(hash) ? 32'(KecBlockRows) : 32'(ShaBlockRows);
+        b.push_back(good_start(entries + 2,
+                               $urandom_range(3) == 0 ? rows * $urandom_range(12, 1) : BigHeight,
+                               hash));
+        repeat (entries) b.push_back(is_keccak(hash) ? random_keccak_entry() : random_entry());
         b.push_back(make_end($urandom_range(1) != 0));
         if ($urandom_range(2) == 0) begin
           random_fault(b);

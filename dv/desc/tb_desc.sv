@@ -1,5 +1,7 @@
 // gw_regs and gw_desc against the ring model, with behavioural readers, back end and host
-module tb_desc;
+module tb_desc #(
+    parameter bit KECCAK = 1'b0
+);
   import gw_pkg::*;
   import desc_tb_pkg::*;
 
@@ -61,7 +63,8 @@ module tb_desc;
   addr_t                    rd_err_addr;
 
   gw_regs #(
-      .INSTANCE_ID(InstanceId)
+      .INSTANCE_ID(InstanceId),
+      .KECCAK     (KECCAK)
   ) u_regs (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -96,6 +99,7 @@ module tb_desc;
 
   gw_desc #(
       .INSTANCE_ID(InstanceId),
+      .KECCAK     (KECCAK),
       .NumUnits   (NumUnits)
   ) u_desc (
       .clk             (clk),
@@ -414,7 +418,7 @@ module tb_desc;
       jobs_in_batch  = 0;
       reads_in_batch = 0;
       last_job_seen  = cfg.real_rows == 0;
-      sb.cfg_log.push_back('{cfg.layout == LayoutColMajor, int'(cfg.field),
+      sb.cfg_log.push_back('{int'(cfg.hash), cfg.layout == LayoutColMajor, int'(cfg.field),
                            cfg.encoding == EncMontgomery, int'(cfg.height), int'(cfg.real_rows),
                            cfg.col_stride, cfg.trace_base, cfg.result_base, cfg.mult_base});
       if (backend_busy || cfg.active == 1'b0) begin
@@ -643,6 +647,7 @@ module tb_desc;
     cring_log2 = clog2;
     model.base = dbase;
     model.log2 = dlog2;
+    model.keccak_build = KECCAK;
     sb.instance_id = InstanceId;
     sb.cring_base = cbase;
     sb.cring_log2 = clog2;
@@ -1222,6 +1227,52 @@ module tb_desc;
     expect_reg(RegCntBatches, sb.batches_ok + sb.batches_bad, "same tail again");
   endtask
 
+  // Keccak batches: the ID bits, the hash field, reasons 10 to 12 and their
+  // rank, and rows at block edges, at exact fill and one row over
+  task automatic scenario_keccak();
+    logic [31:0] id;
+    setup_rings(48'h0_4400_0000, 6, 48'h0_8800_0000, 4);
+    id = {IdMagic, IdVersion, 8'(InstanceId)};
+    id[IdHashSha256] = 1'b1;
+    id[IdHashKeccak] = KECCAK;
+    expect_reg(RegId, id, "ID with the build's hashes");
+
+    host.keccak_cases();
+    foreach (host.case_names[i]) begin
+      line_t b[$];
+      host.case_batch(i, b);
+      bad_then_good(host.case_names[i], b);
+    end
+
+    // An overflow found on the tail of the last message. The check pass never
+    // reaches the batch-end, so the next batch is searched for, and the
+    // search halts on the first message, which reads only once.
+    if (KECCAK) begin
+      host.post(host.good_start(4, 339, Keccak256Code));
+      host.post(make_msg(0, 48'h90));
+      host.set_fail_rule(host.wrap(host.tail - 1), 32'hffff_fffe);
+      host.post(make_msg(7, 48'h91));
+      host.post(make_end(1'b0));
+      host.post_good(1);
+      run_ring("overflow on the last tail, then a search");
+      check_irq(3'b111, "overflow and halt");
+      axil_write(RegErrLog, 0);
+      mem.clear_rules();
+      model.model_reads.delete();
+      axil_write(RegCtrl, 32'h5);
+      run_ring("after the restart");
+      host_consume();
+    end
+
+    // Random message lengths, each in a batch of its own and then together
+    for (int round = 0; round < 8; round++) begin
+      host.post_good($urandom_range(6, 1), 1 << 22, 1'b0, $urandom_range(2, 1));
+      host.post_good($urandom_range(2), BigHeight, 1'b0, Sha256Code);
+      run_ring($sformatf("Keccak round %0d", round));
+      host_consume();
+    end
+  endtask
+
   // Ring once, with one run-pass error in a started batch one time in three
   task automatic run_random(input string what);
     Outcome             probe              [$];
@@ -1325,7 +1376,12 @@ module tb_desc;
         scenario_control();
       end
       "random": scenario_random();
-      default:  sb.fail($sformatf("unknown test %s", name));
+      "keccak": scenario_keccak();
+      "keccak_random": begin
+        host.hash_mix = 1'b1;
+        scenario_random();
+      end
+      default: sb.fail($sformatf("unknown test %s", name));
     endcase
   endtask
 
@@ -1338,7 +1394,7 @@ module tb_desc;
     void'($value$plusargs("seed=%d", seed_value));
     verbose = $test$plusargs("verbose");
     void'($urandom(seed_value));
-    $display("tb_desc: test %s, seed %0d", test_name, seed_value);
+    $display("tb_desc: test %s, seed %0d, KECCAK %0d", test_name, seed_value, KECCAK);
     run_test(test_name);
     repeat (20) @(posedge clk);
     if (withdrawals == 0) begin

@@ -5,6 +5,9 @@ module tb_regs;
   localparam int unsigned InstanceId = 6;
   localparam int unsigned WatchdogCycles = 200_000;
 
+  // A build without the Keccak path has SHA-256 only
+  localparam logic [31:0] IdValue = {IdMagic, IdVersion, 5'b0_0001, 3'(InstanceId)};
+
   logic        clk = 1'b0;
   logic        rst_n = 1'b0;
   int unsigned cycle = 0;
@@ -246,7 +249,7 @@ module tb_regs;
     rready  <= 1'b1;
     do @(posedge clk); while (!(rvalid && rready));
     rready <= 1'b0;
-    expect_value(rdata, {IdMagic, IdVersion, 5'd0, 3'(InstanceId)}, "ID read first");
+    expect_value(rdata, IdValue, "ID read first");
     expect_reg(RegIrqEnable, 32'h0, "reset clears the enables");
   endtask
 
@@ -280,14 +283,14 @@ module tb_regs;
         12'h7fc,
         12'hffc
     };
-    expect_reg(RegId, {IdMagic, IdVersion, 5'd0, 3'(InstanceId)}, "ID");
+    expect_reg(RegId, IdValue, "ID");
     foreach (offsets[i]) begin
       expect_reg(offsets[i], 32'h0, "reset value");
     end
-    expect_reg(12'h003, {IdMagic, IdVersion, 5'd0, 3'(InstanceId)}, "low address bits ignored");
+    expect_reg(12'h003, IdValue, "low address bits ignored");
     wr(12'h0f0, 32'hffff_ffff);
     wr(RegId, 32'h0);
-    expect_reg(RegId, {IdMagic, IdVersion, 5'd0, 3'(InstanceId)}, "ID is read-only");
+    expect_reg(RegId, IdValue, "ID is read-only");
     expect_reg(12'h0f0, 32'h0, "unmapped write ignored");
   endtask
 

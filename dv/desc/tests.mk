@@ -1,9 +1,12 @@
-# Register file and batch control: gw_regs alone, and gw_regs with gw_desc
-# against the ring model. The three tb_desc tests share one build.
+# Register file and batch control: gw_regs alone, gw_regs with gw_desc against
+# the ring model in builds without and with the Keccak path, and the Keccak
+# row arithmetic of the check pass alone. The tb_desc tests of one build share
+# it.
 VERILATOR ?= verilator
 BUILD     ?= build
 
-DESC_TESTS := desc_regs desc_regs_split desc_batches desc_errors desc_random
+DESC_TESTS := desc_regs desc_regs_split desc_batches desc_errors desc_random desc_keccak \
+              desc_keccak_off desc_keccak_random desc_rows
 TESTS += $(DESC_TESTS)
 
 DESC_DIR   := $(BUILD)/desc
@@ -16,16 +19,32 @@ DESC_RTL   := rtl/gw_pkg.sv $(DESC_IF) rtl/gw_regs.sv rtl/gw_desc_fetch.sv \
               rtl/chk/gw_regs_chk.sv rtl/chk/gw_desc_chk.sv
 DESC_TB    := dv/desc/desc_tb_pkg.sv dv/desc/tb_desc.sv
 DESC_SIM   := $(DESC_DIR)/tb_desc/sim
+DESC_K_SIM := $(DESC_DIR)/tb_desc_keccak/sim
+ROWS_SIM   := $(DESC_DIR)/tb_desc_rows/sim
 REGS_SIM   := $(DESC_DIR)/tb_regs/sim
 
-desc_batches_RUNS := 1
-desc_errors_RUNS  := 2 3
-desc_random_RUNS  := 1 2 3
+desc_batches_RUNS       := 1
+desc_errors_RUNS        := 2 3
+desc_random_RUNS        := 1 2 3
+desc_keccak_RUNS        := 4
+desc_keccak_off_RUNS    := 4
+desc_keccak_random_RUNS := 5 6
 
 $(DESC_SIM): $(DESC_RTL) $(DESC_TB) $(DESC_VLT)
 	mkdir -p $(DESC_DIR)
 	$(VERILATOR) $(DESC_FLAGS) --Mdir $(DESC_DIR)/tb_desc -o sim --top-module tb_desc \
 	  $(DESC_RTL) $(DESC_TB)
+
+$(DESC_K_SIM): $(DESC_RTL) $(DESC_TB) $(DESC_VLT)
+	mkdir -p $(DESC_DIR)
+	$(VERILATOR) $(DESC_FLAGS) --Mdir $(DESC_DIR)/tb_desc_keccak -o sim --top-module tb_desc \
+	  -GKECCAK=1 $(DESC_RTL) $(DESC_TB)
+
+$(ROWS_SIM): rtl/gw_pkg.sv rtl/gw_desc_check.sv dv/desc/desc_tb_pkg.sv dv/desc/tb_desc_rows.sv \
+             $(DESC_VLT)
+	mkdir -p $(DESC_DIR)
+	$(VERILATOR) $(DESC_FLAGS) --Mdir $(DESC_DIR)/tb_desc_rows -o sim --top-module tb_desc_rows \
+	  rtl/gw_pkg.sv rtl/gw_desc_check.sv dv/desc/desc_tb_pkg.sv dv/desc/tb_desc_rows.sv
 
 $(REGS_SIM): rtl/gw_pkg.sv rtl/if/gw_ctl_if.sv rtl/gw_regs.sv rtl/chk/gw_regs_chk.sv \
              dv/desc/tb_regs.sv $(DESC_VLT)
@@ -49,3 +68,26 @@ test-desc_batches test-desc_errors test-desc_random: test-desc_%:
 	@for seed in $(desc_$*_RUNS); do \
 	  $(DESC_SIM) +test=$* +seed=$$seed || exit 1; \
 	done
+
+# Keccak batches without the path are malformed with reason 11
+test-desc_keccak_off:
+	mkdir -p $(DESC_DIR)
+	flock $(DESC_DIR)/.lock $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
+	  $(DESC_SIM)
+	@for seed in $(desc_keccak_off_RUNS); do \
+	  $(DESC_SIM) +test=keccak +seed=$$seed || exit 1; \
+	done
+
+test-desc_keccak test-desc_keccak_random: test-desc_%:
+	mkdir -p $(DESC_DIR)
+	flock $(DESC_DIR)/.keccak.lock $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
+	  $(DESC_K_SIM)
+	@for seed in $(desc_$*_RUNS); do \
+	  $(DESC_K_SIM) +test=$* +seed=$$seed || exit 1; \
+	done
+
+test-desc_rows:
+	mkdir -p $(DESC_DIR)
+	flock $(DESC_DIR)/.rows.lock $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
+	  $(ROWS_SIM)
+	$(ROWS_SIM) +seed=7
