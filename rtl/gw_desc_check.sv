@@ -267,27 +267,27 @@ module gw_desc_check
   assign msg_blocks = blocks_t'(msg_len[21:6]) + (msg_tail_block ? blocks_t'(2) : blocks_t'(1));
 
   // Stage 1: field checks
-  logic           s1_valid;
-  logic           s1_header;
-  logic           s1_last;
-  logic           s1_err;
-  logic    [ 1:0] s1_resp;
-  logic           s1_type;
-  logic           s1_reserved;
-  logic           s1_align;
-  logic           s1_length;
-  logic           s1_height;
-  logic           s1_position;
-  logic           s1_field;
-  logic           s1_chain_near;
-  logic    [15:0] s1_chain_slot;
-  logic           s1_entry;
-  logic           s1_hash_code;
-  logic           s1_hash_build;
-  logic           s1_kec_cont;
-  logic           s1_kec_msg;
-  units_t         s1_units;
-  logic           s1_huge;
+  logic          s1_valid;
+  logic          s1_header;
+  logic          s1_last;
+  logic          s1_err;
+  logic   [ 1:0] s1_resp;
+  logic          s1_type;
+  logic          s1_reserved;
+  logic          s1_align;
+  logic          s1_length;
+  logic          s1_height;
+  logic          s1_position;
+  logic          s1_field;
+  logic          s1_chain_near;
+  logic   [15:0] s1_chain_slot;
+  logic          s1_entry;
+  logic          s1_hash_code;
+  logic          s1_hash_build;
+  logic          s1_kec_cont;
+  logic          s1_kec_msg;
+  units_t        s1_units;
+  logic          s1_huge;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -353,7 +353,8 @@ module gw_desc_check
     s1_chain_near <= beat_type == DescContinue && chain_near;
     s1_chain_slot <= chain_low[SlotLowW-1:0];
 
-    // Blocks of a SHA-256 entry, or L >> 3 of a Keccak message
+    // Blocks of a SHA-256 entry, or x = L >> 3 of a Keccak message. A message
+    // of 2^22 bytes or more overflows every height, so x needs only 19 bits.
     if (beat_type == DescContinue) begin
       s1_units <= units_t'(beat_blocks[15:0]);
       s1_huge  <= beat_blocks[31:16] != '0;
@@ -443,11 +444,11 @@ module gw_desc_check
   // The digit sum carries a bias of 30 from its two complemented digits, and
   // -30 is 4 mod 17
   function automatic tail_table_t tail_table();
-    tail_table_t units;
+    tail_table_t tails;
     for (int unsigned sum = 0; sum < DigitSums; sum++) begin
-      units[sum] = TailW'(KecDivisor - (sum + 4) % KecDivisor);
+      tails[sum] = TailW'(KecDivisor - (sum + 4) % KecDivisor);
     end
-    return units;
+    return tails;
   endfunction
 
   localparam tail_table_t TailUnits = tail_table();
@@ -485,8 +486,8 @@ module gw_desc_check
 
   assign entry_add = s1_valid && s1_entry && !s1_err;
   assign add_units = tail_valid ? units_t'(tail_units) : entry_add ? s1_units : '0;
-  assign add_high  = keccak_batch ? AccW'({add_units, 3'd0}) : AccW'({add_units, 6'd0});
-  assign add_low   = keccak_batch ? AccW'({add_units, 1'd0}) : AccW'(add_units);
+  assign add_high = keccak_batch ? AccW'({add_units, 3'd0}) : AccW'({add_units, 6'd0});
+  assign add_low = keccak_batch ? AccW'({add_units, 1'd0}) : AccW'(add_units);
   assign total_next = {1'b0, total} + (AccW + 1)'(add_high) + (AccW + 1)'(add_low);
 
   always_ff @(posedge clk) begin
@@ -503,6 +504,7 @@ module gw_desc_check
     end
   end
 
+  // Intake pause for the tail
   assign stall = s1_valid && s1_kec_msg;
 
   // First fault in descriptor order. Every beat taken before a fault enters

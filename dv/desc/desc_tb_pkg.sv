@@ -85,10 +85,9 @@ package desc_tb_pkg;
     return d;
   endfunction
 
-  function automatic line_t make_start(bit col_major, int field, bit montgomery, int count,
-                                       int unsigned height, logic [31:0] stride, addr48_t trace,
-                                       addr48_t result, addr48_t mult, logic [15:0] tag,
-                                       int hash = Sha256Code);
+  function automatic line_t make_start(
+      bit col_major, int field, bit montgomery, int count, int unsigned height, logic [31:0] stride,
+      addr48_t trace, addr48_t result, addr48_t mult, logic [15:0] tag, int hash = Sha256Code);
     line_t d = '0;
     d[31:0] = {16'(count), 6'd0, 2'(hash), montgomery, 2'(field), col_major, 4'd1};
     d[63:32] = 32'(height);
@@ -235,7 +234,7 @@ package desc_tb_pkg;
     DescMemory   mem;
     addr48_t     base;
     int unsigned log2;
-    int unsigned model_reads[addr48_t];
+    int unsigned model_reads  [addr48_t];
     bit          keccak_build;
 
     function new(DescMemory memory);
@@ -870,10 +869,14 @@ package desc_tb_pkg;
     // A Keccak entry is a message, mostly of up to 4 KiB and now and then up
     // to the size that still fits the largest height
     function line_t random_keccak_entry();
-      case ($urandom_range(7))
+      case ($urandom_range(
+          7
+      ))
         0: return make_msg(0, random_addr());
-        1: return make_msg(KecRate * 64'($urandom_range(30, 1)) - 64'($urandom_range(1)),
-                           random_addr());
+        1:
+        return make_msg(
+            KecRate * 64'($urandom_range(30, 1)) - 64'($urandom_range(1)), random_addr()
+        );
         2: return make_msg(64'($urandom_range(3_000_000)), random_addr());
         default: return make_msg(64'($urandom_range(4096)), random_addr());
       endcase
@@ -1149,9 +1152,9 @@ package desc_tb_pkg;
     // The model decides the outcome for the build, so a batch that runs with
     // the Keccak path is malformed with reason 11 without it.
     function void keccak_cases();
-      line_t           b     [$];
+      line_t           b    [                                          $];
       line_t           d;
-      longint unsigned edges [] = '{0, 1, 135, 136, 137, 271, 272, 4096};
+      longint unsigned edges[] = '{0, 1, 135, 136, 137, 271, 272, 4096};
       longint unsigned fill;
       case_lines.delete();
       case_sizes.delete();
@@ -1240,17 +1243,23 @@ package desc_tb_pkg;
       };
       add_case("height before hash code", b);
       b = {
-        make_start(0, 0, 0, 1, BigHeight, 0, TraceBase, ResultBase, MultBase, 16'h22, ReservedHashCode),
+        make_start(
+            0, 0, 0, 1, BigHeight, 0, TraceBase, ResultBase, MultBase, 16'h22, ReservedHashCode
+        ),
         make_end(0)
       };
       add_case("count before hash code", b);
       b = {
-        make_start(0, 3, 0, 2, BigHeight, 0, TraceBase, ResultBase, MultBase, 16'h23, ReservedHashCode),
+        make_start(
+            0, 3, 0, 2, BigHeight, 0, TraceBase, ResultBase, MultBase, 16'h23, ReservedHashCode
+        ),
         make_end(0)
       };
       add_case("field before hash code", b);
       b = {
-        make_start(1, 0, 0, 2, 1000, 3968, TraceBase, ResultBase, MultBase, 16'h24, ReservedHashCode),
+        make_start(
+            1, 0, 0, 2, 1000, 3968, TraceBase, ResultBase, MultBase, 16'h24, ReservedHashCode
+        ),
         make_end(0)
       };
       add_case("stride before hash code", b);
@@ -1274,9 +1283,12 @@ package desc_tb_pkg;
       add_case("column-major Goldilocks SHA3-256", b);
 
       // Reason 12 and the reasons of a continuation below it
-      b = {good_start(4, BigHeight, Keccak256Code), make_msg(5, 48'h10), make_cont(2, 48'h20,
-                                                                               ChainBase),
-           make_end(0)};
+      b = {
+        good_start(4, BigHeight, Keccak256Code),
+        make_msg(5, 48'h10),
+        make_cont(2, 48'h20, ChainBase),
+        make_end(0)
+      };
       add_case("continuation in a Keccak-256 batch", b);
       b = {good_start(3, BigHeight, Sha3Code), make_cont(1, 48'h20, ChainBase), make_end(0)};
       add_case("continuation in a SHA3-256 batch", b);
@@ -1284,11 +1296,15 @@ package desc_tb_pkg;
       d[100] = 1'b1;
       b = {good_start(3, BigHeight, Keccak256Code), d, make_end(0)};
       add_case("reserved before Keccak continuation", b);
-      b = {good_start(3, BigHeight, Keccak256Code), make_cont(2, 48'h20, ChainBase + 8), make_end(0)};
+      b = {
+        good_start(3, BigHeight, Keccak256Code), make_cont(2, 48'h20, ChainBase + 8), make_end(0)
+      };
       add_case("alignment before Keccak continuation", b);
       b = {good_start(3, BigHeight, Sha3Code), make_cont(0, 48'h20, ChainBase), make_end(0)};
       add_case("block count before Keccak continuation", b);
-      b = {good_start(3, BigHeight, Sha3Code), make_msg(1, 48'h10), make_cont(1, 48'h20, ChainBase)};
+      b = {
+        good_start(3, BigHeight, Sha3Code), make_msg(1, 48'h10), make_cont(1, 48'h20, ChainBase)
+      };
       add_case("count before Keccak continuation", b);
       b = {
         good_start(4, BigHeight, Keccak256Code),
@@ -1308,8 +1324,12 @@ package desc_tb_pkg;
       add_case("overflow before a later Keccak continuation", b);
 
       // Hash bits are no reserved field of a batch-start inside a batch
-      b = {good_start(4, BigHeight, Keccak256Code), make_msg(1, 48'h10),
-           good_start(3, BigHeight, Sha3Code), make_end(0)};
+      b = {
+        good_start(4, BigHeight, Keccak256Code),
+        make_msg(1, 48'h10),
+        good_start(3, BigHeight, Sha3Code),
+        make_end(0)
+      };
       add_case("Keccak batch-start inside a batch", b);
     endfunction
 
@@ -1351,12 +1371,12 @@ package desc_tb_pkg;
     function void post_random(int unsigned room);
       while (room >= 2) begin
         int unsigned entries = $urandom_range(room - 2 < 6 ? room - 2 : 6);
-        line_t       b                                                     [$];
+        line_t       b                                                              [$];
         int          hash = hash_mix ? $urandom_range(2) : Sha256Code;
         int unsigned rows = is_keccak(hash) ? 32'(KecBlockRows) : 32'(ShaBlockRows);
-        b.push_back(good_start(entries + 2,
-                               $urandom_range(3) == 0 ? rows * $urandom_range(12, 1) : BigHeight,
-                               hash));
+        b.push_back(
+            good_start(
+            entries + 2, $urandom_range(3) == 0 ? rows * $urandom_range(12, 1) : BigHeight, hash));
         repeat (entries) b.push_back(is_keccak(hash) ? random_keccak_entry() : random_entry());
         b.push_back(make_end($urandom_range(1) != 0));
         if ($urandom_range(2) == 0) begin

@@ -1381,7 +1381,7 @@ module tb_desc #(
         host.hash_mix = 1'b1;
         scenario_random();
       end
-      default: sb.fail($sformatf("unknown test %s", name));
+      default:  sb.fail($sformatf("unknown test %s", name));
     endcase
   endtask
 

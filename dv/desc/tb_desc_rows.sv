@@ -106,12 +106,12 @@ module tb_desc_rows;
   endfunction
 
   // Fault seen in the current batch
-  bit          fault_seen;
-  status_e     seen_status;
-  malformed_e  seen_reason;
-  logic [15:0] seen_offset;
-  logic [ 1:0] seen_resp;
-  bit          seen_in_tail;
+  bit                fault_seen;
+  status_e           seen_status;
+  malformed_e        seen_reason;
+  logic       [15:0] seen_offset;
+  logic       [ 1:0] seen_resp;
+  bit                seen_in_tail;
 
   always @(posedge clk) begin
     if (clear) begin
@@ -127,8 +127,8 @@ module tb_desc_rows;
   end
 
   task automatic beat(input line_t data);
-    beat_valid  <= 1'b1;
-    beat_data   <= data;
+    beat_valid <= 1'b1;
+    beat_data  <= data;
     @(posedge clk);
     beat_valid  <= 1'b0;
     beat_data   <= '0;
@@ -170,15 +170,28 @@ module tb_desc_rows;
 
     checks++;
     if (fault_seen != over) begin
-      fail($sformatf("%s: overflow %0d, expected %0d (rows %0d, total %0d)", what, fault_seen,
-                     over, rows, real_rows));
+      fail($sformatf(
+           "%s: overflow %0d, expected %0d (rows %0d, total %0d)",
+           what,
+           fault_seen,
+           over,
+           rows,
+           real_rows
+           ));
     end else if (over) begin
       overflows++;
       tail_overflows += seen_in_tail;
       if (seen_status != StatusOverflow || seen_reason != MalNone || seen_offset != 16'd1
           || seen_resp != 2'b00 || end_found) begin
-        fail($sformatf("%s: fault status %0d reason %0d offset %0d response %0d end %0d", what,
-                       seen_status, seen_reason, seen_offset, seen_resp, end_found));
+        fail($sformatf(
+             "%s: fault status %0d reason %0d offset %0d response %0d end %0d",
+             what,
+             seen_status,
+             seen_reason,
+             seen_offset,
+             seen_resp,
+             end_found
+             ));
       end
     end else if (!end_found) begin
       fail({what, ": batch-end not found"});
@@ -218,9 +231,9 @@ module tb_desc_rows;
     @(posedge clk);
 
     // Every value of L[21:3], with random low bits
-    for (int unsigned units = 0; units < UnitValues; units++) begin
-      automatic longint unsigned len = 8 * 64'(units) + 64'($urandom_range(7));
-      run_batch(len, pick_height(len, units));
+    for (int unsigned eighths = 0; eighths < UnitValues; eighths++) begin
+      automatic longint unsigned len = 8 * 64'(eighths) + 64'($urandom_range(7));
+      run_batch(len, pick_height(len, eighths));
     end
 
     // Lengths of 2^22 and more: each bit alone, the ends, random lengths and

@@ -37,6 +37,9 @@
 #define GW_ID_VERSION         0x10u
 #define GW_ID_INSTANCE_SHIFT  0
 #define GW_ID_INSTANCE_MASK   0x00000007u
+/* Hashes the build has */
+#define GW_ID_SHA256          (1u << 3)
+#define GW_ID_KECCAK          (1u << 4)
 
 /* CTRL */
 #define GW_CTRL_ENABLE        (1u << 0)
@@ -123,11 +126,16 @@ static inline int gw_ring_full(uint32_t head, uint32_t tail, unsigned log2)
 #define GW_MAL_FIELD_ENC      0x07u
 #define GW_MAL_CHAIN_REGION   0x08u
 #define GW_MAL_STRIDE         0x09u
+#define GW_MAL_HASH_CODE      0x0Au
+#define GW_MAL_HASH_BUILD     0x0Bu
+#define GW_MAL_KECCAK_CONT    0x0Cu
 
 /* Trace geometry and limits */
 #define GW_ROW_GROUPS         49u
 #define GW_ROW_CELLS          392u
 #define GW_BLOCK_ROWS         65u
+#define GW_KECCAK_BLOCK_ROWS  170u
+#define GW_KECCAK_RATE_BYTES  136u
 #define GW_LKP_ENTRIES        824u
 #define GW_HEIGHT_MIN         64u
 #define GW_HEIGHT_MAX         (1u << 22)
@@ -139,6 +147,12 @@ static inline int gw_ring_full(uint32_t head, uint32_t tail, unsigned log2)
 static inline uint64_t gw_msg_blocks(uint64_t len)
 {
   return (len + 72u) / 64u;
+}
+
+/* Blocks of a message of len bytes, after Keccak-256 or SHA3-256 padding */
+static inline uint64_t gw_keccak_msg_blocks(uint64_t len)
+{
+  return len / GW_KECCAK_RATE_BYTES + 1u;
 }
 
 /* Descriptors: eight 32-bit words, stored little-endian */
@@ -158,6 +172,8 @@ static inline uint64_t gw_msg_blocks(uint64_t len)
 #define GW_BS_FIELD_MASK      0x00000060u
 #define GW_BS_ENC_SHIFT       7
 #define GW_BS_ENC_MASK        0x00000080u
+#define GW_BS_HASH_SHIFT      8
+#define GW_BS_HASH_MASK       0x00000300u
 #define GW_BS_COUNT_SHIFT     16
 #define GW_BS_COUNT_MASK      0xFFFF0000u
 #define GW_BS_HEIGHT_MASK     0x007FFFFFu
@@ -173,11 +189,15 @@ static inline uint64_t gw_msg_blocks(uint64_t len)
 #define GW_FIELD_GOLDILOCKS   2u
 #define GW_ENC_CANONICAL      0u
 #define GW_ENC_MONTGOMERY     1u
+#define GW_HASH_SHA256        0u
+#define GW_HASH_KECCAK256     1u
+#define GW_HASH_SHA3_256      2u
 
 struct gw_batch_start {
   uint32_t layout;
   uint32_t field;
   uint32_t encoding;
+  uint32_t hash;
   uint32_t count;
   uint32_t height;
   uint32_t col_stride;
@@ -193,6 +213,7 @@ static inline void gw_pack_batch_start(uint32_t w[GW_DESC_WORDS], const struct g
          ((b->layout << GW_BS_LAYOUT_SHIFT) & GW_BS_LAYOUT_MASK) |
          ((b->field << GW_BS_FIELD_SHIFT) & GW_BS_FIELD_MASK) |
          ((b->encoding << GW_BS_ENC_SHIFT) & GW_BS_ENC_MASK) |
+         ((b->hash << GW_BS_HASH_SHIFT) & GW_BS_HASH_MASK) |
          ((b->count << GW_BS_COUNT_SHIFT) & GW_BS_COUNT_MASK);
   w[1] = b->height & GW_BS_HEIGHT_MASK;
   w[2] = b->col_stride;
