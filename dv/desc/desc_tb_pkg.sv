@@ -452,8 +452,8 @@ package desc_tb_pkg;
             if (d[3:0] == 2) begin
               job.cont = 0;
               job.len = 33'(len);
-              // The job port gives every message its SHA-256 block count,
-              // which only matters for continuations
+              // The job port carries a SHA-256 block count for every message,
+              // whatever the hash. Only a continuation's count is used.
               job.blocks = 32'((len + 72) / 64);
               if (len != 0) begin
                 rd.addr = addr;
