@@ -257,8 +257,9 @@ In normal operation a batch goes through these steps.
    gw_desc reads the descriptors from ``DRING_HEAD`` in lines of up to eight
    through gw_rdma.
 3. The check pass parses every descriptor of the batch, from the
-   batch-start to the batch-end, and sums the rows (65 per SHA-256 block, 170 per Keccak block). A fault
-   ends the batch here, before anything has been written.
+   batch-start to the batch-end, and sums the rows (65 per SHA-256 block
+   and 170 per Keccak block). A fault ends the batch here, before anything
+   has been written.
 4. The run pass starts the batch. Every unit gets the batch configuration,
    including the real-row total, and gw_desc dispatches the message and
    continuation jobs in descriptor order. It re-reads descriptor lines as it
