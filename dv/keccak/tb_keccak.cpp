@@ -730,22 +730,45 @@ bool test_multi(Harness& h, std::mt19937& rng) {
   return ok;
 }
 
-// Several batches of random entries under random gaps and stalls
+// Several batches of random entries under random gaps and stalls. The last
+// phase holds every digest longer than a block, so the core must wait
+// before it writes the next entry's digest lanes.
 bool test_batches(Harness& h, std::mt19937& rng) {
-  const Knobs phases[] = {
-      {1.0, 1.0, 1.0, 0, 0.0, 0},         {0.5, 0.5, 0.5, 0, 0.0, 0},
-      {0.2, 0.9, 0.3, 2000, 0.0, 0},      {1.0, 0.1, 1.0, 50, 0.0, 0},
-      {0.9, 0.8, 0.05, 300, 0.003, 400},  {0.7, 0.95, 0.9, 0, 0.01, 60},
+  struct Phase {
+    Knobs knobs;
+    double gop_rate;
+    size_t entries;
+    size_t max_length;
   };
-  const double rates[] = {1.0, 0.5, 0.9, 0.1, 0.5, 0.6};
-
-  // The phase with a slow consumer gets two short entries to keep the run short
+  const Phase phases[] = {
+      {{1.0, 1.0, 1.0, 0, 0.0, 0}, 1.0, 0, 600},
+      {{0.5, 0.5, 0.5, 0, 0.0, 0}, 0.5, 0, 600},
+      {{0.2, 0.9, 0.3, 2000, 0.0, 0}, 0.9, 0, 600},
+      {{1.0, 0.1, 1.0, 50, 0.0, 0}, 0.1, 2, 135},
+      {{0.9, 0.8, 0.05, 300, 0.003, 400}, 0.5, 0, 600},
+      {{0.7, 0.95, 0.9, 0, 0.01, 60}, 0.6, 0, 600},
+      {{1.0, 1.0, 1.0, 20000, 0.0, 0}, 0.2, 4, 135},
+  };
   bool ok = true;
   for (size_t p = 0; p < sizeof phases / sizeof phases[0] && ok; p++) {
-    const bool slow = rates[p] < 0.2;
-    const size_t count = slow ? 2 : 2 + rng() % 6;
-    ok = run_batch(h, random_hash(rng), random_entries(rng, count, slow ? 135 : 600), phases[p],
-                   rates[p], ("phase " + std::to_string(p)).c_str());
+    const Phase& phase = phases[p];
+    const size_t count = phase.entries ? phase.entries : 2 + rng() % 6;
+    ok = run_batch(h, random_hash(rng), random_entries(rng, count, phase.max_length), phase.knobs,
+                   phase.gop_rate, ("phase " + std::to_string(p)).c_str());
+  }
+
+  // Random knobs, one set a batch
+  std::uniform_real_distribution<double> rate(0.2, 1.0);
+  for (int n = 0; n < 12 && ok; n++) {
+    Knobs knobs;
+    knobs.blk = rate(rng);
+    knobs.gop = rate(rng);
+    knobs.digest = rate(rng);
+    knobs.digest_hold = rng() % 12000;
+    knobs.gop_stall_start = rng() % 2 ? 0.002 : 0.0;
+    knobs.gop_stall = 1 + rng() % 200;
+    ok = run_batch(h, random_hash(rng), random_entries(rng, 1 + rng() % 6, 500), knobs,
+                   knobs.gop * 0.5, ("random " + std::to_string(n)).c_str());
   }
   return ok;
 }
@@ -769,19 +792,43 @@ Batch start_random(Harness& h, std::mt19937& rng, size_t count, size_t max_lengt
   return batch;
 }
 
+std::function<bool()> at_op(const Harness& h, size_t block, size_t op) {
+  return [&h, block, op] {
+    return h.op_block() > block || (h.op_block() == block && h.op_index() >= op);
+  };
+}
+
+std::function<bool()> at_words(const Harness& h, size_t words) {
+  return [&h, words] { return h.words_in() >= words; };
+}
+
+// Runs short entries with digest ready low long enough that a digest is
+// waiting and the core has stalled behind it
+const Knobs kDigestStuck{1.0, 1.0, 0.0, 0, 0.0, 0};
+
+bool digest_waiting(Harness& h, std::mt19937& rng, bool* ok) {
+  start_random(h, rng, 3, 135, ok);
+  const uint64_t until = h.cycle() + 20000 + rng() % 5000;
+  return *ok && h.run_until(kDigestStuck, [&h, until] { return h.cycle() >= until; }, 30000,
+                            "a waiting digest");
+}
+
 // Stop while round rows go out, in the first block and in a later one
-// whose successor is streaming in
+// whose successor is streaming in, and while a digest waits
 bool test_stop_round(Harness& h, std::mt19937& rng) {
   const Knobs knobs{0.8, 0.8, 0.6, 100, 0.001, 80};
   bool ok = true;
-  for (int trial = 0; trial < 8 && ok; trial++) {
+  for (int trial = 0; trial < 25 && ok; trial++) {
+    if (trial % 5 == 4) {
+      ok = digest_waiting(h, rng, &ok) &&
+           stop_then_good(h, rng, [] { return true; }, knobs, "stop with a digest waiting");
+      continue;
+    }
     const Batch batch = start_random(h, rng, 2 + rng() % 3, 500, &ok);
     if (!ok) break;
     const size_t block = trial % 2 ? std::min<size_t>(1 + rng() % 2, batch.blocks.size() - 1) : 0;
     const size_t op = kAbsorbOps + rng() % (kBlockOps - kAbsorbOps);
-    ok = stop_then_good(
-        h, rng, [&h, block, op] { return h.op_block() > block || (h.op_block() == block && h.op_index() >= op); },
-        knobs, "stop in a permutation");
+    ok = stop_then_good(h, rng, at_op(h, block, op), knobs, "stop in a permutation");
   }
   return ok;
 }
@@ -790,39 +837,38 @@ bool test_stop_round(Harness& h, std::mt19937& rng) {
 bool test_stop_absorb(Harness& h, std::mt19937& rng) {
   const Knobs knobs{0.7, 0.8, 0.6, 100, 0.0, 0};
   bool ok = true;
-  for (int trial = 0; trial < 8 && ok; trial++) {
+  for (int trial = 0; trial < 24 && ok; trial++) {
     const Batch batch = start_random(h, rng, 2 + rng() % 3, 500, &ok);
     if (!ok) break;
     const size_t block = trial % 4 < 2 ? 0 : std::min<size_t>(1 + rng() % 2, batch.blocks.size() - 1);
     if (trial % 2 == 0) {
       const size_t words = block * kBlockWords + 1 + rng() % (kBlockWords - 1);
-      ok = stop_then_good(h, rng, [&h, words] { return h.words_in() >= words; }, knobs,
-                          "stop in a block's words");
+      ok = stop_then_good(h, rng, at_words(h, words), knobs, "stop in a block's words");
     } else {
       const size_t op = rng() % kAbsorbOps;
-      ok = stop_then_good(
-          h, rng, [&h, block, op] { return h.op_block() > block || (h.op_block() == block && h.op_index() >= op); },
-          knobs, "stop in absorb rows");
+      ok = stop_then_good(h, rng, at_op(h, block, op), knobs, "stop in absorb rows");
     }
   }
   return ok;
 }
 
-// Reset in the middle of a block, then a good batch that starts in the
-// first cycle after reset
+// Reset in the middle of a block or with a digest waiting, then a good
+// batch that starts in the first cycle after reset
 bool test_reset(Harness& h, std::mt19937& rng) {
   const Knobs knobs{0.8, 0.8, 0.7, 100, 0.0, 0};
   bool ok = true;
-  for (int trial = 0; trial < 8 && ok; trial++) {
-    const Batch batch = start_random(h, rng, 2 + rng() % 2, 400, &ok);
-    if (!ok) break;
-    const size_t block = trial % 2 ? 0 : std::min<size_t>(1, batch.blocks.size() - 1);
-    const size_t words = block * kBlockWords + 1 + rng() % (kBlockWords - 1);
-    const size_t op = rng() % kBlockOps;
-    const bool at_words = trial % 3 == 0;
-    std::function<bool()> where = [&h, words] { return h.words_in() >= words; };
-    if (!at_words) where = [&h, block, op] { return h.op_block() > block || (h.op_block() == block && h.op_index() >= op); };
-    ok = h.run_until(knobs, where, 200000, "reset point");
+  for (int trial = 0; trial < 25 && ok; trial++) {
+    if (trial % 5 == 4) {
+      ok = digest_waiting(h, rng, &ok);
+    } else {
+      const Batch batch = start_random(h, rng, 2 + rng() % 2, 400, &ok);
+      if (!ok) break;
+      const size_t block = trial % 2 ? 0 : std::min<size_t>(1, batch.blocks.size() - 1);
+      const size_t words = block * kBlockWords + 1 + rng() % (kBlockWords - 1);
+      const size_t op = rng() % kBlockOps;
+      const auto where = trial % 3 == 0 ? at_words(h, words) : at_op(h, block, op);
+      ok = h.run_until(knobs, where, 200000, "reset point");
+    }
     if (!ok) break;
     printf("reset at cycle %llu, %zu words in, block %zu op %zu\n", (unsigned long long)h.cycle(),
            h.words_in(), h.op_block(), h.op_index());
