@@ -5,14 +5,19 @@
 // indices are formed in the same cycle straight into the output registers.
 // Groups 0 to 20 read the record in place on the row interface, and we take
 // the record at group 21 after keeping only the words, carries and control
-// fields that the later groups use.
+// fields that the later groups use. In a Keccak batch each group arrives
+// instead as a group operation from gw_keccak, through a two-entry skid, and
+// names its own table entry and operands.
 module gw_decomp
   import gw_pkg::*;
-(
+#(
+    parameter bit KECCAK = 1'b0
+) (
     input  logic          clk,
     input  logic          rst_n,
            gw_cfg_if.dst  cfg,
            gw_row_if.dst  row,
+           gw_gop_if.dst  gop,
            gw_cell_if.src cells,
            gw_lkp_if.src  lkp,
     output logic          empty
@@ -85,7 +90,8 @@ module gw_decomp
     OpdBigSigma0Part,
     OpdBigSigma1Part,
     OpdSmallSigma0Part,
-    OpdSmallSigma1Part
+    OpdSmallSigma1Part,
+    OpdOperation
   } opd_sel_e;
 
   typedef enum logic [2:0] {
@@ -243,6 +249,19 @@ module gw_decomp
     endcase
   endfunction
 
+  // Keccak group operations
+  function automatic group_entry_t operation_entry(gop_kind_e kind, logic [1:0] shift);
+    case (kind)
+      GopLimbs:   return limbs(OpdOperation);
+      GopXor:     return bitwise(LimbXor, OpdOperation, OpdOperation);
+      GopAndNot:  return bitwise(LimbAndNot, OpdOperation, OpdOperation);
+      GopSplitLo: return split_lo(OpdOperation, shift);
+      GopSplitHi: return split_hi(OpdOperation, shift);
+      GopControl: return packed_words(QuadControl);
+      default:    return ZeroEntry;
+    endcase
+  endfunction
+
   function automatic word_t rotr(word_t x, int unsigned amount);
     return (x >> amount) | (x << (WordW - amount));
   endfunction
@@ -260,13 +279,74 @@ module gw_decomp
   logic                 row_done;
   logic                 row_take;
 
+  // Keccak operation skid
+  typedef struct packed {
+    gop_kind_e  kind;
+    logic [1:0] shift;
+    logic       last;
+    word_t      p;
+    word_t      q;
+  } operation_t;
+
+  localparam int unsigned OperandsW = 2 * WordW;
+  localparam int unsigned CtlHighW = $bits(kec_ctl_t) - WordW;
+
+  logic       keccak;
+  logic       operation_valid;
+  operation_t operation;
+  kec_ctl_t   operation_ctl;
+
+  assign keccak = KECCAK && cfg.hash != HashSha256;
+
+  if (KECCAK) begin : g_operation
+    operation_t operation_in;
+    logic       operation_room;
+
+    // A control group has no operands, so its control fields travel in q and
+    // the low bits of p, which keeps the skid 70 bits wide.
+    always_comb begin
+      operation_in.kind  = gop.kind;
+      operation_in.shift = gop.shift;
+      operation_in.last  = gop.last;
+      operation_in.p     = gop.p;
+      operation_in.q     = gop.q;
+      if (gop.kind == GopControl) begin
+        {operation_in.p, operation_in.q} = OperandsW'(gop.ctl);
+      end
+    end
+
+    gw_skid #(
+        .Width($bits(operation_t))
+    ) u_operation (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (cfg.stop),
+        .in_valid (gop.valid),
+        .in_ready (operation_room),
+        .in_data  (operation_in),
+        .out_valid(operation_valid),
+        .out_ready(keccak && load),
+        .out_data (operation)
+    );
+
+    // The ready comes from the skid's own flop, so gw_tile's and gw_mult's
+    // readies never reach gw_keccak's register file.
+    assign gop.ready     = rst_n && (cfg.stop || operation_room);
+    assign operation_ctl = kec_ctl_t'({operation.p[CtlHighW-1:0], operation.q});
+  end else begin : g_no_operation
+    assign gop.ready       = 1'b0;
+    assign operation_valid = 1'b0;
+    assign operation       = '0;
+    assign operation_ctl   = '0;
+  end
+
   // No ready while in reset, and every record is taken and dropped during a
   // batch stop. Otherwise ready depends only on our own registers, and gw_round
   // holds the record steady until it is taken.
-  assign row.ready = rst_n && (cfg.stop || (!taken_q && group_idx == TakeGroup));
+  assign row.ready = rst_n && (cfg.stop || (!keccak && !taken_q && group_idx == TakeGroup));
   assign row_done  = group_idx == LastGroup;
   assign row_take  = row.valid && row.ready && !cfg.stop;
-  assign cur_valid = taken_q || row.valid;
+  assign cur_valid = keccak ? operation_valid : (taken_q || row.valid);
   assign keep      = !taken_q && group_idx == '0;
 
   always_ff @(posedge clk) begin
@@ -318,6 +398,7 @@ module gw_decomp
   word_t  carry_lo;
   word_t  carry_hi;
   group_t control;
+  group_t keccak_control;
 
   assign word_a            = keep_q[KeptA];
   assign word_b            = keep_q[KeptB];
@@ -363,13 +444,33 @@ module gw_decomp
     control[CtlSlot]  = ctrl_q.slot;
   end
 
+  always_comb begin
+    keccak_control               = '0;
+    keccak_control[KecCtlReal]   = cell_t'(1'b1);
+    keccak_control[KecCtlRow]    = cell_t'(operation_ctl.row);
+    keccak_control[KecCtlRound]  = cell_t'(operation_ctl.round);
+    keccak_control[KecCtlAbsorb] = cell_t'(operation_ctl.absorb);
+    keccak_control[KecCtlFirst]  = cell_t'(operation_ctl.first);
+    keccak_control[KecCtlLast]   = cell_t'(operation_ctl.last);
+    keccak_control[KecCtlStep]   = cell_t'(operation_ctl.step);
+    keccak_control[KecCtlSlot]   = operation_ctl.slot;
+  end
+
   // Operand selection
   group_entry_t cur_entry;
   group_t       cur_quad;
   word_t        opd_p;
   word_t        opd_q;
 
-  assign cur_entry = ctrl_q.final_row ? final_entry(group_idx) : round_entry(group_idx);
+  always_comb begin
+    if (keccak) begin
+      cur_entry = operation_entry(operation.kind, operation.shift);
+    end else if (ctrl_q.final_row) begin
+      cur_entry = final_entry(group_idx);
+    end else begin
+      cur_entry = round_entry(group_idx);
+    end
+  end
 
   always_comb begin
     case (cur_entry.quad)
@@ -379,13 +480,14 @@ module gw_decomp
       QuadWords12:    cur_quad = group_t'(row.rec.word[15:12]);
       QuadBigSigma:   cur_quad = group_t'({majority, choose, big_sigma1, big_sigma0});
       QuadSmallSigma: cur_quad = group_t'({{2 * WordW{1'b0}}, small_sigma1, small_sigma0});
-      QuadControl:    cur_quad = control;
+      QuadControl:    cur_quad = keccak ? keccak_control : control;
       default:        cur_quad = '0;
     endcase
   end
 
   always_comb begin
     case (cur_entry.p)
+      OpdOperation:       opd_p = operation.p;
       OpdA:               opd_p = word_a;
       OpdC:               opd_p = word_c;
       OpdE:               opd_p = word_e;
@@ -403,6 +505,7 @@ module gw_decomp
 
   always_comb begin
     case (cur_entry.q)
+      OpdOperation:  opd_q = operation.q;
       OpdA:          opd_q = word_a;
       OpdB:          opd_q = word_b;
       OpdC:          opd_q = word_c;
@@ -430,7 +533,7 @@ module gw_decomp
   logic has_lkp;
   logic last_lkp;
 
-  assign last_lkp = row_done && ctrl_q.final_row && ctrl_q.batch_last;
+  assign last_lkp = keccak ? operation.last : row_done && ctrl_q.final_row && ctrl_q.batch_last;
   assign has_lkp  = |cur_entry.lkp_lanes || last_lkp;
 
   // Nibble operations, cells and lookup indices
@@ -516,6 +619,6 @@ module gw_decomp
   assign cells.mask = '1;
   assign lkp.valid = lkp_valid;
 
-  assign empty = !(taken_q || group_idx != '0 || cell_valid || lkp_valid);
+  assign empty = !(taken_q || group_idx != '0 || cell_valid || lkp_valid || operation_valid);
 
 endmodule

@@ -1,5 +1,6 @@
 // Row decomposer testbench: SHA-256 row records in, cells and lookups checked
-// against the trace layout and its within-block constraints.
+// against the trace layout and its within-block constraints, and in the build
+// with the Keccak path, Keccak group operations against the operations table.
 #include <openssl/sha.h>
 
 #include <array>
@@ -512,6 +513,97 @@ Row expected_row(const Record& rec) {
 }
 
 // ---------------------------------------------------------------------------
+// Keccak group operations and the groups the operations table makes of them
+
+enum : unsigned { kHashSha256 = 0, kHashKeccak256 = 1, kHashSha3_256 = 2 };
+enum : unsigned { kGopZero, kGopLimbs, kGopXor, kGopAndNot, kGopSplitLo, kGopSplitHi, kGopControl };
+
+struct KecControl {
+  uint16_t slot = 0;
+  unsigned row = 0;
+  unsigned round = 0;
+  unsigned step = 0;
+  bool absorb = false;
+  bool first = false;
+  bool last = false;
+};
+
+struct Operation {
+  unsigned kind = kGopZero;
+  unsigned shift = 0;
+  uint32_t p = 0;
+  uint32_t q = 0;
+  KecControl ctl;
+  bool last = false;
+};
+
+// The control fields as the packed kec_ctl_t of the interface
+uint64_t pack_control(const KecControl& c) {
+  return static_cast<uint64_t>(c.slot) << 19 | static_cast<uint64_t>(c.row & 0xff) << 11 |
+         static_cast<uint64_t>(c.round & 0x1f) << 6 | static_cast<uint64_t>(c.step & 7) << 3 |
+         static_cast<uint64_t>(c.absorb) << 2 | static_cast<uint64_t>(c.first) << 1 | static_cast<uint64_t>(c.last);
+}
+
+Group operation_group(const Operation& op) {
+  const Limbs p = limbs_of(op.p), q = limbs_of(op.q);
+  Group g;
+  switch (op.kind) {
+    case kGopLimbs:
+      return plain_limbs(q);
+    case kGopXor:
+      return bitwise_lookup(Op::kXor, p, q);
+    case kGopAndNot:
+      return bitwise_lookup(Op::kAndNot, p, q);
+    case kGopSplitLo:
+      return split_lookup(q, op.shift);
+    case kGopSplitHi:
+      return plain_limbs(split_of(q, op.shift).hi);
+    case kGopControl:
+      g.cell = {1, static_cast<uint16_t>(op.ctl.row), static_cast<uint16_t>(op.ctl.round), op.ctl.absorb, op.ctl.first,
+                op.ctl.last, static_cast<uint16_t>(op.ctl.step), op.ctl.slot};
+      return g;
+    default:
+      return g;
+  }
+}
+
+// Random rows in the Keccak row shape: zero groups at 6, 13, 20, 27, 34 and
+// 41, the control group at 48 and random operations elsewhere. Fields that an
+// operation does not use carry junk, so that a wrong operand shows.
+std::vector<Operation> keccak_rows(std::mt19937_64& rng, unsigned rows) {
+  static const unsigned kKinds[] = {kGopLimbs, kGopXor, kGopAndNot, kGopSplitLo, kGopSplitHi};
+  static const uint32_t kEdges[] = {0, 0xffffffff, 0x0f0f0f0f, 0xf0f0f0f0, 0x76543210};
+  auto operand = [&]() { return rng() % 8 == 0 ? kEdges[rng() % 5] : static_cast<uint32_t>(rng()); };
+  std::vector<Operation> ops;
+  for (unsigned r = 0; r < rows; r++) {
+    for (int g = 0; g < kGroups; g++) {
+      Operation op;
+      op.shift = rng() % 4;
+      op.p = operand();
+      op.q = operand();
+      op.ctl.slot = static_cast<uint16_t>(rng());
+      op.ctl.row = rng() % 170;
+      op.ctl.round = rng() % 24;
+      op.ctl.step = rng() % 7;
+      op.ctl.absorb = rng() & 1;
+      op.ctl.first = rng() & 1;
+      op.ctl.last = rng() & 1;
+      if (g == kLastGroup) {
+        op.kind = kGopControl;
+      } else if (g % 7 == 6) {
+        op.kind = kGopZero;
+      } else {
+        op.kind = kKinds[rng() % 5];
+        if (op.kind == kGopSplitLo || op.kind == kGopSplitHi) op.shift = 1 + rng() % 3;
+      }
+      ops.push_back(op);
+    }
+  }
+  if (!ops.empty()) ops.back().last = true;
+  return ops;
+}
+
+// ---------------------------------------------------------------------------
 // Constraint checker on the emitted cells of one block
 
 using Cells = std::array<std::array<uint16_t, kLanes>, kGroups>;
@@ -930,10 +1022,13 @@ class Harness {
     top_->cfg_stop = 0;
     top_->cfg_field = kFieldBabyBear;
     top_->row_valid = 0;
+    top_->gop_valid = 0;
+    top_->cfg_hash = kHashSha256;
     top_->cell_ready = rng_() & 1;
     top_->lkp_ready = rng_() & 1;
     for (int i = 0; i < 5; i++) {
       top_->eval();
+      if (top_->gop_ready) fail("operation input ready during reset");
       tick();
     }
     top_->rst_n = 1;
@@ -952,38 +1047,19 @@ class Harness {
     bool reset;          // a reset in place of the batch stop
   };
 
+  bool keccak_build() { return top_->keccak_build; }
+
   void run_phase(const Phase& phase, const std::vector<Entry>& entries) {
     const Batch batch = build_batch(entries, rng_);
     std::printf("phase %s: %zu entries, %u blocks, %zu rows, field %u\n", phase.name, entries.size(),
                 batch.blocks, batch.records.size(), phase.field);
     if (batch.records.size() != 65ull * batch.blocks) fail("model produced %zu rows", batch.records.size());
-
-    // Batch start
-    top_->cfg_field = phase.field;
-    top_->cfg_start = 1;
-    top_->eval();
-    tick();
-    top_->cfg_start = 0;
+    start_batch(phase, kHashSha256);
 
     // Expected streams
-    expected_cells_.clear();
-    expected_lookups_.clear();
-    std::array<uint64_t, kLookupEntries> expected_counts{};
     uint64_t lookup_total = 0;
     for (size_t i = 0; i < batch.records.size(); i++) {
-      const Row row = expected_row(batch.records[i]);
-      for (int g = 0; g < kGroups; g++) {
-        expected_cells_.push_back(row[g]);
-        if (row[g].lanes != 0) {
-          expected_lookups_.push_back({false, row[g], i, g});
-          for (int j = 0; j < kLanes; j++) {
-            if (row[g].lanes >> j & 1) {
-              expected_counts[row[g].idx[j]]++;
-              lookup_total++;
-            }
-          }
-        }
-      }
+      lookup_total += expect_row(expected_row(batch.records[i]), i);
       if (batch.records[i].final_row && batch.records[i].batch_last) {
         expected_lookups_.push_back({true, {}, i, kLastGroup});
       }
@@ -991,13 +1067,66 @@ class Harness {
     if (phase.stop_after == 0 && lookup_total != 12176ull * batch.blocks) {
       fail("layout model makes %" PRIu64 " lookups for %u blocks", lookup_total, batch.blocks);
     }
+    run_stream(phase, batch.records, {});
+  }
 
+  void run_keccak_phase(const Phase& phase, unsigned hash, const std::vector<Operation>& ops) {
+    std::printf("phase %s: %zu Keccak rows, hash %u, field %u\n", phase.name, ops.size() / kGroups, hash,
+                phase.field);
+    start_batch(phase, hash);
+    for (size_t i = 0; i < ops.size(); i += kGroups) {
+      Row row{};
+      for (int g = 0; g < kGroups; g++) row[g] = operation_group(ops[i + g]);
+      expect_row(row, i / kGroups);
+      if (ops[i + kLastGroup].last) expected_lookups_.push_back({true, {}, i / kGroups, kLastGroup});
+    }
+    run_stream(phase, {}, ops);
+  }
+
+ private:
+  void start_batch(const Phase& phase, unsigned hash) {
+    top_->cfg_field = phase.field;
+    top_->cfg_hash = hash;
+    top_->cfg_start = 1;
+    top_->eval();
+    tick();
+    top_->cfg_start = 0;
+    expected_cells_.clear();
+    expected_lookups_.clear();
+    expected_counts_.fill(0);
+  }
+
+  // Queues the groups and lookups of one row and returns its lookup count
+  uint64_t expect_row(const Row& row, uint64_t row_number) {
+    uint64_t lookups = 0;
+    for (int g = 0; g < kGroups; g++) {
+      expected_cells_.push_back(row[g]);
+      if (row[g].lanes != 0) {
+        expected_lookups_.push_back({false, row[g], row_number, g});
+        for (int j = 0; j < kLanes; j++) {
+          if (row[g].lanes >> j & 1) {
+            expected_counts_[row[g].idx[j]]++;
+            lookups++;
+          }
+        }
+      }
+    }
+    return lookups;
+  }
+
+  // Feeds row records or group operations, whichever is given, and checks
+  // what comes out. Keccak rows have no within-row constraints to check here,
+  // so only SHA-256 rows go through the block checker and the recount.
+  void run_stream(const Phase& phase, const std::vector<Record>& records, const std::vector<Operation>& ops) {
+    const bool keccak = !ops.empty();
+    const std::array<uint64_t, kLookupEntries>& expected_counts = expected_counts_;
     counts_.fill(0);
     recount_.fill(0);
     checker_.start_batch();
     cell_count_ = 0;
     row_count_ = 0;
     size_t next_record = 0;
+    size_t next_op = 0;
     uint64_t producer_wait = 0;
     uint64_t first_cell_cycle = 0, last_cell_cycle = 0;
     uint64_t idle = 0;
@@ -1006,12 +1135,15 @@ class Harness {
 
     while (true) {
       // Inputs for this cycle
-      if (!top_->row_valid) {
+      if (!top_->row_valid && !top_->gop_valid) {
         if (producer_wait > 0) {
           producer_wait--;
-        } else if (next_record < batch.records.size()) {
-          drive_record(batch.records[next_record]);
+        } else if (next_record < records.size()) {
+          drive_record(records[next_record]);
           top_->row_valid = 1;
+        } else if (next_op < ops.size()) {
+          drive_operation(ops[next_op]);
+          top_->gop_valid = 1;
         }
       }
       if (phase.backpressure) {
@@ -1035,6 +1167,7 @@ class Harness {
 
       // Handshakes seen before the edge
       const bool row_fire = top_->row_valid && top_->row_ready;
+      const bool gop_fire = top_->gop_valid && top_->gop_ready;
       const bool cell_fire = top_->cell_valid && top_->cell_ready;
       const bool lkp_fire = top_->lkp_valid && top_->lkp_ready;
       if (cell_fire) {
@@ -1049,6 +1182,11 @@ class Harness {
         top_->row_valid = 0;
         next_record++;
         producer_wait = phase.max_gap ? rng_() % (phase.max_gap + 1) : 0;
+      }
+      if (gop_fire) {
+        top_->gop_valid = 0;
+        next_op++;
+        producer_wait = phase.max_gap && rng_() % 8 == 0 ? rng_() % (phase.max_gap + 1) : 0;
       }
       idle = (cell_fire || lkp_fire) ? 0 : idle + 1;
       if (idle > kStallCycles) {
@@ -1071,7 +1209,7 @@ class Harness {
       if (counts_[i] != expected_counts[i]) {
         fail("lookup entry %d counted %" PRIu64 " times, expected %" PRIu64, i, counts_[i], expected_counts[i]);
       }
-      if (counts_[i] != recount_[i]) {
+      if (!keccak && counts_[i] != recount_[i]) {
         fail("lookup entry %d counted %" PRIu64 " times, emitted cells give %" PRIu64, i, counts_[i],
              recount_[i]);
       }
@@ -1124,6 +1262,15 @@ class Harness {
     top_->row_slot = rec.slot;
   }
 
+  void drive_operation(const Operation& op) {
+    top_->gop_kind = op.kind;
+    top_->gop_shift = op.shift;
+    top_->gop_p = op.p;
+    top_->gop_q = op.q;
+    top_->gop_ctl = pack_control(op.ctl);
+    top_->gop_last = op.last;
+  }
+
   void check_cells() {
     if (expected_cells_.empty()) {
       fail("unexpected group at cycle %" PRIu64, cycle_);
@@ -1145,8 +1292,10 @@ class Harness {
     }
     cell_count_++;
     if (group == kLastGroup) {
-      checker_.check(row_cells_, row_count_);
-      count_row_lookups(row_cells_, recount_);
+      if (top_->cfg_hash == kHashSha256) {
+        checker_.check(row_cells_, row_count_);
+        count_row_lookups(row_cells_, recount_);
+      }
       row_count_++;
     }
   }
@@ -1191,14 +1340,17 @@ class Harness {
     top_->rst_n = 0;
     for (int i = 0; i < 4; i++) {
       top_->row_valid = rng_() & 1;
+      top_->gop_valid = rng_() & 1;
       top_->cell_ready = rng_() & 1;
       top_->lkp_ready = rng_() & 1;
       top_->eval();
       if (top_->row_ready) fail("row input ready during reset");
+      if (top_->gop_ready) fail("operation input ready during reset");
       if (i > 0 && (top_->cell_valid || top_->lkp_valid)) fail("output valid during reset");
       tick();
     }
     top_->row_valid = 0;
+    top_->gop_valid = 0;
     top_->rst_n = 1;
     for (int i = 0; i < 10; i++) {
       top_->eval();
@@ -1230,16 +1382,23 @@ class Harness {
         drive_record(junk);
         top_->row_valid = rng_() & 1;
       }
+      if (!top_->gop_valid) {
+        drive_operation(keccak_rows(rng_, 1)[rng_() % kGroups]);
+        top_->gop_valid = rng_() & 1;
+      }
       top_->cell_ready = rng_() & 1;
       top_->lkp_ready = rng_() & 1;
       top_->eval();
       if (!top_->row_ready) fail("row input not taken during batch stop");
+      if (keccak_build() && !top_->gop_ready) fail("operation input not taken during batch stop");
       if (i > 0 && (top_->cell_valid || top_->lkp_valid)) fail("output valid during batch stop");
       if (i > 0 && !top_->empty) fail("not empty during batch stop");
       tick();
       if (top_->row_valid && top_->row_ready) top_->row_valid = 0;
+      if (top_->gop_valid && top_->gop_ready) top_->gop_valid = 0;
     }
     top_->row_valid = 0;
+    top_->gop_valid = 0;
     top_->cfg_stop = 0;
     top_->eval();
     for (int i = 0; i < 10; i++) {
@@ -1255,6 +1414,7 @@ class Harness {
   uint64_t cycle_ = 0;
   std::deque<Group> expected_cells_;
   std::deque<ExpectedLookup> expected_lookups_;
+  std::array<uint64_t, kLookupEntries> expected_counts_{};
   std::array<uint64_t, kLookupEntries> counts_{};
   std::array<uint64_t, kLookupEntries> recount_{};
   BlockChecker checker_;
@@ -1339,12 +1499,13 @@ int main(int argc, char** argv) {
   for (int i = 1; i < argc; i++) {
     if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 0);
   }
-  std::printf("decomp_rows seed %" PRIu64 "\n", seed);
   Verilated::commandArgs(argc, argv);
 
   std::mt19937_64 stimulus(seed);
   Harness harness(seed ^ 0x5eed);
   harness.reset();
+  const char* name = harness.keccak_build() ? "decomp_keccak" : "decomp_rows";
+  std::printf("%s seed %" PRIu64 "\n", name, seed);
 
   checker_self_test(stimulus);
 
@@ -1364,10 +1525,37 @@ int main(int argc, char** argv) {
     harness.run_phase(phase.first, phase.second);
   }
 
+  // Keccak operations, with a SHA-256 batch between two Keccak batches
+  if (harness.keccak_build() && !g_errors) {
+    std::mt19937_64 operations(seed ^ 0x6b656363);
+    struct KeccakPhase {
+      Phase phase;
+      unsigned hash;
+      unsigned rows;
+    };
+    const std::vector<KeccakPhase> keccak_phases = {
+        {Phase{"keccak babybear full rate", kFieldBabyBear, false, 0, true, 0, false}, kHashKeccak256, 40},
+        {Phase{"keccak babybear backpressure", kFieldBabyBear, true, 6, false, 0, false}, kHashSha3_256, 60},
+        {Phase{"keccak babybear stop", kFieldBabyBear, true, 4, false, 1500, false}, kHashKeccak256, 60},
+        {Phase{"keccak goldilocks full rate", kFieldGoldilocks, false, 0, true, 0, false}, kHashSha3_256, 30},
+        {Phase{"keccak goldilocks backpressure", kFieldGoldilocks, true, 6, false, 0, false}, kHashKeccak256, 40},
+        {Phase{"keccak goldilocks stop", kFieldGoldilocks, true, 0, false, 800, false}, kHashSha3_256, 40},
+        {Phase{"keccak babybear reset", kFieldBabyBear, true, 3, false, 1000, true}, kHashKeccak256, 40},
+        {Phase{"keccak after reset", kFieldBabyBear, true, 5, false, 0, false}, kHashSha3_256, 30}};
+    for (size_t i = 0; i < keccak_phases.size() && !g_errors; i++) {
+      const KeccakPhase& k = keccak_phases[i];
+      harness.run_keccak_phase(k.phase, k.hash, keccak_rows(operations, k.rows));
+      if (i == 2 && !g_errors) {
+        harness.run_phase(Phase{"babybear after keccak", kFieldBabyBear, true, 60, false, 0, false},
+                          random_batch(stimulus, 3));
+      }
+    }
+  }
+
   if (g_errors) {
-    std::printf("FAIL decomp_rows (%d errors)\n", g_errors);
+    std::printf("FAIL %s (%d errors)\n", name, g_errors);
     return 1;
   }
-  std::printf("PASS decomp_rows\n");
+  std::printf("PASS %s\n", name);
   return 0;
 }

@@ -1,12 +1,16 @@
 // Flat-port wrapper of gw_decomp for the C++ testbench
 module tb_decomp
   import gw_pkg::*;
-(
+#(
+    parameter bit KECCAK = 1'b0
+) (
     input  logic                                  clk,
     input  logic                                  rst_n,
     input  logic                                  cfg_start,
     input  logic                                  cfg_stop,
     input  logic     [           1:0]             cfg_field,
+    input  logic     [           1:0]             cfg_hash,
+    output logic                                  keccak_build,
     input  logic                                  row_valid,
     output logic                                  row_ready,
     input  logic     [  RecWords-1:0][      31:0] row_word,
@@ -18,6 +22,14 @@ module tb_decomp
     input  logic                                  row_cont,
     input  logic                                  row_batch_last,
     input  slot_t                                 row_slot,
+    input  logic                                  gop_valid,
+    output logic                                  gop_ready,
+    input  logic     [           2:0]             gop_kind,
+    input  logic     [           1:0]             gop_shift,
+    input  logic     [          31:0]             gop_p,
+    input  logic     [          31:0]             gop_q,
+    input  kec_ctl_t                              gop_ctl,
+    input  logic                                  gop_last,
     output logic                                  cell_valid,
     input  logic                                  cell_ready,
     output group_t                                cell_cells,
@@ -33,6 +45,7 @@ module tb_decomp
 
   gw_cfg_if cfg_bus ();
   gw_row_if row_bus ();
+  gw_gop_if gop_bus ();
   gw_cell_if cell_bus ();
   gw_lkp_if lkp_bus ();
 
@@ -42,6 +55,7 @@ module tb_decomp
   assign cfg_bus.stop                = cfg_stop;
   assign cfg_bus.layout              = LayoutRowMajor;
   assign cfg_bus.field               = field_e'(cfg_field);
+  assign cfg_bus.hash                = hash_e'(cfg_hash);
   assign cfg_bus.encoding            = EncCanonical;
   assign cfg_bus.height              = '0;
   assign cfg_bus.real_rows           = '0;
@@ -63,6 +77,17 @@ module tb_decomp
   assign row_bus.rec.ctrl.batch_last = row_batch_last;
   assign row_bus.rec.ctrl.slot       = row_slot;
 
+  // Keccak group operations
+  assign keccak_build                = KECCAK;
+  assign gop_bus.valid               = gop_valid;
+  assign gop_ready                   = gop_bus.ready;
+  assign gop_bus.kind                = gop_kind_e'(gop_kind);
+  assign gop_bus.shift               = gop_shift;
+  assign gop_bus.p                   = gop_p;
+  assign gop_bus.q                   = gop_q;
+  assign gop_bus.ctl                 = gop_ctl;
+  assign gop_bus.last                = gop_last;
+
   // Cell groups and lookups
   assign cell_valid                  = cell_bus.valid;
   assign cell_bus.ready              = cell_ready;
@@ -75,11 +100,14 @@ module tb_decomp
   assign lkp_idx                     = lkp_bus.idx;
   assign lkp_last                    = lkp_bus.last;
 
-  gw_decomp u_decomp (
+  gw_decomp #(
+      .KECCAK(KECCAK)
+  ) u_decomp (
       .clk  (clk),
       .rst_n(rst_n),
       .cfg  (cfg_bus),
       .row  (row_bus),
+      .gop  (gop_bus),
       .cells(cell_bus),
       .lkp  (lkp_bus),
       .empty(empty)

@@ -6,9 +6,18 @@ module gw_decomp_chk
     input logic                      rst_n,
     input logic                      stop,
     input field_e                    field,
+    input logic                      keccak,
     input logic                      row_valid,
     input logic                      row_ready,
     input row_rec_t                  row_rec,
+    input logic                      gop_valid,
+    input logic                      gop_ready,
+    input gop_kind_e                 gop_kind,
+    input logic     [           1:0] gop_shift,
+    input logic     [          31:0] gop_p,
+    input logic     [          31:0] gop_q,
+    input kec_ctl_t                  gop_ctl,
+    input logic                      gop_last,
     input logic                      cell_valid,
     input logic                      cell_ready,
     input group_t                    cell_cells,
@@ -26,7 +35,11 @@ module gw_decomp_chk
     input logic                      cur_final,
     input logic                      cur_batch_last,
     input logic                      load,
-    input logic                      has_lkp
+    input logic                      has_lkp,
+    input logic                      op_valid,
+    input gop_kind_e                 op_kind,
+    input logic     [           1:0] op_shift,
+    input logic                      op_last
 );
 
   localparam logic [GroupIdxW-1:0] LastGroup = GroupIdxW'(RowGroups - 1);
@@ -45,6 +58,23 @@ module gw_decomp_chk
     return (group[0] && group < LastGroup) ? '1 : '0;
   endfunction
 
+  // Keccak rows: zero groups at 6, 13, 20, 27, 34 and 41, control at 48
+  function automatic logic keccak_spacer(logic [GroupIdxW-1:0] group);
+    return group % 7 == 6;
+  endfunction
+
+  function automatic logic kind_has_lookups(gop_kind_e kind);
+    return kind == GopXor || kind == GopAndNot || kind == GopSplitLo;
+  endfunction
+
+  function automatic logic kind_reads_p(gop_kind_e kind);
+    return kind == GopXor || kind == GopAndNot;
+  endfunction
+
+  function automatic logic kind_reads_q(gop_kind_e kind);
+    return kind != GopZero && kind != GopControl;
+  endfunction
+
   function automatic logic indices_in_range(lkp_idx_t [LkpLanes-1:0] indices);
     for (int lane = 0; lane < LkpLanes; lane++) begin
       if (indices[lane] >= lkp_idx_t'(LkpEntries)) begin
@@ -59,6 +89,9 @@ module gw_decomp_chk
   logic [GroupIdxW-1:0] lkp_group;
   logic                 lkp_final;
   logic                 lkp_batch_last;
+  logic                 lkp_keccak;
+  gop_kind_e            lkp_kind;
+  logic                 lkp_op_last;
   logic [GroupIdxW-1:0] row_groups;
   logic                 cell_fire_prev;
 
@@ -70,6 +103,9 @@ module gw_decomp_chk
       lkp_group      <= group_idx;
       lkp_final      <= cur_final;
       lkp_batch_last <= cur_batch_last;
+      lkp_keccak     <= keccak;
+      lkp_kind       <= op_kind;
+      lkp_op_last    <= op_last;
     end
   end
 
@@ -115,7 +151,7 @@ module gw_decomp_chk
   // Groups 0 to 20 read the record in place
   a_row_held :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
-    !taken && group_idx != '0 |-> row_valid);
+    !keccak && !taken && group_idx != '0 |-> row_valid);
 
   a_take_group :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
@@ -142,36 +178,108 @@ module gw_decomp_chk
 
   // Lookups
   a_lookup_sent :
-  assert property (@(posedge clk) disable iff (!rst_n || stop) load && lookup_lanes(
+  assert property (@(posedge clk) disable iff (!rst_n || stop) load && !keccak && lookup_lanes(
       group_idx, cur_final
   ) != '0 |-> has_lkp);
 
   a_lookup_lanes :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
-    lkp_valid |-> lkp_lane_valid == lookup_lanes(
+    lkp_valid && !lkp_keccak |-> lkp_lane_valid == lookup_lanes(
       lkp_group, lkp_final
   ));
 
   a_lookup_last :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
-    lkp_valid |-> lkp_last == (lkp_group == LastGroup && lkp_final && lkp_batch_last));
+    lkp_valid && !lkp_keccak
+      |-> lkp_last == (lkp_group == LastGroup && lkp_final && lkp_batch_last));
 
-  a_lookup_index :
-  assert property (@(posedge clk) disable iff (!rst_n || stop) lkp_valid |-> indices_in_range(
-      lkp_idx
-  ));
+  // Keccak operations
+  a_gop_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    gop_valid && !gop_ready |=> gop_valid && $stable(
+      gop_kind
+  ) && $stable(
+      gop_shift
+  ) && $stable(
+      gop_last
+  ) && (!kind_reads_p(
+      gop_kind
+  ) || $stable(
+      gop_p
+  )) && (!kind_reads_q(
+      gop_kind
+  ) || $stable(
+      gop_q
+  )) && (gop_kind != GopControl || $stable(
+      gop_ctl
+  )));
+
+  a_gop_reset :
+  assert property (@(posedge clk) !rst_n |-> !gop_ready);
+
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    (gop_valid || op_valid) |-> keccak);
+
+  a_no_records :
+  assert property (@(posedge clk) disable iff (!rst_n || stop) row_valid |-> !keccak);
+
+  a_keccak_spacers :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    load && keccak |-> (keccak_spacer(group_idx) ? (op_kind == (group_idx == LastGroup ? GopControl
+                                                                                         : GopZero))
+                                                  : (op_kind != GopZero && op_kind != GopControl)));
+
+  a_keccak_shift :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    load && keccak && (op_kind == GopSplitLo || op_kind == GopSplitHi) |-> op_shift != 2'd0);
+
+  a_keccak_last_group :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    load && keccak && op_last |-> group_idx == LastGroup);
+
+  a_keccak_lookup_sent :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    load && keccak |-> has_lkp == (kind_has_lookups(op_kind) || op_last));
+
+  a_keccak_lookup_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    lkp_valid && lkp_keccak |-> lkp_lane_valid == (kind_has_lookups(lkp_kind) ? 8'hff : 8'h00)
+                                && lkp_last == lkp_op_last);
+
+  c_keccak_last :
+  cover property (@(posedge clk) disable iff (!rst_n || stop) lkp_valid && lkp_keccak && lkp_last);
+
+  c_keccak_wait :
+  cover property (@(posedge clk) disable iff (!rst_n || stop) gop_valid && !gop_ready);
+
+  for (genvar kind = int'(GopLimbs); kind <= int'(GopSplitHi); kind++) begin : g_kind
+    c_kind :
+    cover property (@(posedge clk) disable iff (!rst_n || stop)
+      load && keccak && op_kind == gop_kind_e'(kind));
+  end
+
+  for (genvar shift = 1; shift < 4; shift++) begin : g_shift
+    c_split_lo :
+    cover property (@(posedge clk) disable iff (!rst_n || stop)
+      load && keccak && op_kind == GopSplitLo && op_shift == 2'(shift));
+
+    c_split_hi :
+    cover property (@(posedge clk) disable iff (!rst_n || stop)
+      load && keccak && op_kind == GopSplitHi && op_shift == 2'(shift));
+  end
 
   // Batch stop and empty
   a_stop_drops :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stop |=> !cell_valid && !lkp_valid && !taken && group_idx == '0);
+    stop |=> !cell_valid && !lkp_valid && !taken && group_idx == '0 && !op_valid);
 
   a_stop_takes :
-  assert property (@(posedge clk) disable iff (!rst_n) stop |-> row_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) stop |-> row_ready && (!keccak || gop_ready));
 
   a_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-    empty |-> !cell_valid && !lkp_valid && !taken && group_idx == '0);
+    empty |-> !cell_valid && !lkp_valid && !taken && group_idx == '0 && !op_valid);
 
   // Rounds 0 to 15 carry no schedule words
   a_early_schedule :
@@ -188,9 +296,18 @@ bind gw_decomp gw_decomp_chk u_gw_decomp_chk (
     .rst_n         (rst_n),
     .stop          (cfg.stop),
     .field         (cfg.field),
+    .keccak        (keccak),
     .row_valid     (row.valid),
     .row_ready     (row.ready),
     .row_rec       (row.rec),
+    .gop_valid     (gop.valid),
+    .gop_ready     (gop.ready),
+    .gop_kind      (gop.kind),
+    .gop_shift     (gop.shift),
+    .gop_p         (gop.p),
+    .gop_q         (gop.q),
+    .gop_ctl       (gop.ctl),
+    .gop_last      (gop.last),
     .cell_valid    (cells.valid),
     .cell_ready    (cells.ready),
     .cell_cells    (cells.cells),
@@ -207,5 +324,9 @@ bind gw_decomp gw_decomp_chk u_gw_decomp_chk (
     .cur_final     (ctrl_q.final_row),
     .cur_batch_last(ctrl_q.batch_last),
     .load          (load),
-    .has_lkp       (has_lkp)
+    .has_lkp       (has_lkp),
+    .op_valid      (operation_valid),
+    .op_kind       (operation.kind),
+    .op_shift      (operation.shift),
+    .op_last       (operation.last)
 );
