@@ -3,44 +3,51 @@
 // has taken its command and its one beat, so the core can go on with the
 // next entry meanwhile. Digest m of a batch, counted from 0, goes to slot m,
 // and we count slots as an address that loads the result base at batch start
-// and steps by one slot per command.
+// and steps by one slot per command. A Keccak digest arrives as four 64-bit
+// lanes that fill the same buffer one lane at a time, and its last lane
+// starts the write.
 module gw_result
   import gw_pkg::*;
-(
-  input  logic            clk,
-  input  logic            rst_n,
-         gw_cfg_if.dst    cfg,
-         gw_digest_if.dst sha,
-         gw_wsrc_if.src   res,
-  output logic            empty
+#(
+  parameter bit KECCAK = 1'b0
+) (
+  input  logic             clk,
+  input  logic             rst_n,
+         gw_cfg_if.dst     cfg,
+         gw_digest_if.dst  sha,
+         gw_kdigest_if.dst kec,
+         gw_wsrc_if.src    res,
+  output logic             empty
 );
 
   localparam int unsigned SlotShift = 5;
+  localparam int unsigned LaneW = 64;
+  localparam int unsigned Lanes = DataW / LaneW;
 
   typedef logic [AddrW-1:SlotShift] slot_addr_t;
 
-  logic write_valid;
   logic write_ready;
-  data_t write_data;
   logic write_fire;
+  logic keccak;
+  logic lane_fire;
   logic cmd_fire;
   logic beat_fire;
 
   logic cmd_q;
   logic beat_q;
-  data_t buffer_q;
+  logic [Lanes-1:0][LaneW-1:0] buffer_q;
   slot_addr_t slot_addr_q;
 
-  // Write port. A second hash core gets its own digest port, and the batch's
-  // hash picks it here, because only one hash runs in a batch.
-  assign write_valid = sha.valid;
-  assign write_data = sha.data;
-  assign sha.ready = write_ready;
-
-  // Only a second digest waits for the first. Batch stop takes and drops
-  // whatever is offered.
+  // Write ports. Only one hash runs in a batch, so the batch's hash picks the
+  // port, and a digest waits only while the one before it is still held.
+  // Batch stop takes and drops whatever is offered.
+  assign keccak = KECCAK && cfg.hash != HashSha256;
   assign write_ready = cfg.stop || !(cmd_q || beat_q);
-  assign write_fire = write_valid && write_ready && !cfg.stop;
+  assign sha.ready = write_ready;
+  assign kec.ready = write_ready && (keccak || cfg.stop);
+
+  assign lane_fire = keccak && kec.valid && kec.ready && !cfg.stop;
+  assign write_fire = !cfg.stop && (keccak ? lane_fire && kec.last : sha.valid && sha.ready);
 
   assign cmd_fire = res.cmd_valid && res.cmd_ready;
   assign beat_fire = res.valid && res.ready;
@@ -60,9 +67,19 @@ module gw_result
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (write_fire) begin
-      buffer_q <= write_data;
+  // A Keccak lane goes to bits 64 * lane up, so byte 0 of lane 0 is byte 0
+  // of the slot.
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    logic lane_load;
+
+    assign lane_load = lane_fire && kec.lane == 2'(lane);
+
+    always_ff @(posedge clk) begin
+      if (lane_load) begin
+        buffer_q[lane] <= kec.data;
+      end else if (write_fire && !keccak) begin
+        buffer_q[lane] <= sha.data[LaneW*lane+:LaneW];
+      end
     end
   end
 

@@ -6,10 +6,16 @@ module gw_result_chk
   input logic        rst_n,
   input logic        start,
   input logic        stop,
+  input logic        keccak,
   input addr_t       result_base,
   input logic        digest_valid,
   input logic        digest_ready,
   input data_t       digest_data,
+  input logic        kec_valid,
+  input logic        kec_ready,
+  input logic [1:0]  kec_lane,
+  input logic [63:0] kec_data,
+  input logic        kec_last,
   input logic        cmd_valid,
   input logic        cmd_ready,
   input addr_t       cmd_addr,
@@ -21,6 +27,8 @@ module gw_result_chk
   input logic        empty
 );
 
+  logic sha_fire;
+  logic lane_fire;
   logic digest_fire;
   logic cmd_fire;
   logic beat_fire;
@@ -29,8 +37,13 @@ module gw_result_chk
   slot_t slot_count_q;
   slot_t held_slot_q;
   data_t held_data_q;
+  logic [3:0] lanes_seen_q;
+  logic [3:0][63:0] lanes_q;
+  logic [3:0][63:0] lanes_next;
 
-  assign digest_fire = digest_valid && digest_ready && !stop;
+  assign sha_fire = digest_valid && digest_ready && !stop && !keccak;
+  assign lane_fire = kec_valid && kec_ready && !stop;
+  assign digest_fire = sha_fire || (lane_fire && kec_last);
   assign cmd_fire = cmd_valid && cmd_ready;
   assign beat_fire = res_valid && res_ready;
 
@@ -62,10 +75,27 @@ module gw_result_chk
     end
   end
 
+  // Keccak lanes gathered for the digest they belong to
+  always_comb begin
+    lanes_next = lanes_q;
+    lanes_next[kec_lane] = kec_data;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop) begin
+      lanes_seen_q <= '0;
+    end else if (lane_fire) begin
+      lanes_seen_q <= kec_last ? '0 : lanes_seen_q | (4'b1 << kec_lane);
+    end
+    if (lane_fire) begin
+      lanes_q <= lanes_next;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (digest_fire) begin
       held_slot_q <= slot_count_q;
-      held_data_q <= digest_data;
+      held_data_q <= keccak ? data_t'(lanes_next) : digest_data;
     end
   end
 
@@ -88,6 +118,32 @@ module gw_result_chk
   assert property (res_valid && !res_ready ##1 !stop |->
       res_valid && $stable(res_data) && $stable(res_strb))
   else $error("result beat changed before it was taken");
+
+  a_lane_stable :
+  assert property (kec_valid && !kec_ready ##1 !stop |->
+      kec_valid && $stable(kec_lane) && $stable(kec_data) && $stable(kec_last))
+  else $error("Keccak lane changed before it was taken");
+
+  // Each hash on its own port, and each Keccak lane once per digest
+  a_sha_port :
+  assert property (disable iff (!rst_n || stop) digest_valid |-> !keccak)
+  else $error("SHA-256 digest offered in a Keccak batch");
+
+  a_kec_port :
+  assert property (disable iff (!rst_n || stop) kec_valid |-> keccak)
+  else $error("Keccak lane offered in a SHA-256 batch");
+
+  a_lane_once :
+  assert property (lane_fire |-> !lanes_seen_q[kec_lane])
+  else $error("Keccak lane taken twice for one digest");
+
+  a_lanes_complete :
+  assert property (lane_fire && kec_last |-> (lanes_seen_q | (4'b1 << kec_lane)) == 4'hf)
+  else $error("Keccak digest ended before all four lanes");
+
+  a_lane_free :
+  assert property (lane_fire |-> !held_q)
+  else $error("Keccak lane written over a digest still held");
 
   // One digest at a time, command before beat
   a_one_held :
@@ -118,7 +174,7 @@ module gw_result_chk
 
   // Batch stop
   a_stop_quiet :
-  assert property (stop |-> !cmd_valid && !res_valid && digest_ready)
+  assert property (stop |-> !cmd_valid && !res_valid && digest_ready && kec_ready)
   else $error("result writer active during batch stop");
 
   a_stop_empty :
@@ -132,10 +188,16 @@ bind gw_result gw_result_chk u_gw_result_chk (
   .rst_n       (rst_n),
   .start       (cfg.start),
   .stop        (cfg.stop),
+  .keccak      (keccak),
   .result_base (cfg.result_base),
   .digest_valid(sha.valid),
   .digest_ready(sha.ready),
   .digest_data (sha.data),
+  .kec_valid   (kec.valid),
+  .kec_ready   (kec.ready),
+  .kec_lane    (kec.lane),
+  .kec_data    (kec.data),
+  .kec_last    (kec.last),
   .cmd_valid   (res.cmd_valid),
   .cmd_ready   (res.cmd_ready),
   .cmd_addr    (res.cmd_addr),
