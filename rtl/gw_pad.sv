@@ -1,13 +1,16 @@
-// SHA-256 padding in front of the hash core. Each job starts with eight
+// Padding in front of the hash cores. We take gw_rdma's message words one at
+// a time and store only the output words. A SHA-256 job starts with eight
 // chaining words (the IV for a message, the stored state for a continuation)
-// and then streams 16 words per block, taking gw_rdma's message words one at
-// a time, so only the output words are stored. A message gets 0x80, zeros and
-// its bit length after the data, and the block count from its length marks
-// the last block before it starts. The output is a two-entry skid, so the
-// message ready comes from our own flops at one word a cycle.
+// and streams 16-word blocks, with 0x80, zeros and the bit length after a
+// message. A Keccak-256 or SHA3-256 message streams 34-word blocks in lane
+// byte order to gw_keccak instead, with the domain byte, zeros and the final
+// 0x80 after the data. One two-entry skid serves both ports, so the message
+// ready comes from our own flops at one word a cycle.
 module gw_pad
   import gw_pkg::*;
-(
+#(
+    parameter bit KECCAK = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -15,37 +18,52 @@ module gw_pad
     gw_job_if.dst job,
     gw_msg_if.dst msg,
     gw_blk_if.src blk,
+    gw_blk_if.src kec,
 
     output logic empty
 );
 
   localparam int unsigned BlockCountW = 27;
+  localparam int unsigned LengthW = 33;
+  // Only a build with Keccak blocks counts words up to 33
+  localparam int unsigned WordPosW = KECCAK ? 6 : 4;
+  localparam logic [WordPosW-1:0] ShaLastWord = WordPosW'(15);
+  localparam logic [WordPosW-1:0] KecLastWord = WordPosW'(KecRateWords - 1);
+  localparam logic [LengthW-1:0] KecRate = LengthW'(KecRateBytes);
 
   typedef enum logic [2:0] {
     StIdle,
     StLoad,
     StChain,
     StData,
-    StPad80,
+    StPadStart,
     StZero
   } state_e;
 
   state_e                      state;
   job_kind_e                   kind;
-  logic      [           32:0] len;
+  logic      [    LengthW-1:0] len;
   slot_t                       slot;
   logic                        batch_last;
   logic      [BlockCountW-1:0] blocks_left;
   logic                        first_block;
-  logic      [            3:0] word_pos;
+  logic      [   WordPosW-1:0] word_pos;
   logic      [            2:0] chain_word;
+  logic                        keccak;
   logic                        last_block;
+  logic                        last_word;
   logic                        out_room;
   logic                        out_empty;
+  logic                        out_valid;
+  logic                        out_ready;
 
-  assign last_block = (blocks_left == BlockCountW'(1));
+  // A Keccak message counts its length down by 136 bytes a block, so its last
+  // block is the one that starts with fewer than 136 bytes left.
+  assign keccak     = KECCAK && cfg.hash != HashSha256;
+  assign last_block = keccak ? len < KecRate : blocks_left == BlockCountW'(1);
+  assign last_word  = word_pos == (keccak ? KecLastWord : ShaLastWord);
 
-  // Message word, big-endian over its four bytes
+  // Message word, big-endian over its four bytes for SHA-256
   logic [31:0] data_word;
   logic        data_ends;
   logic [31:0] end_word;
@@ -63,39 +81,73 @@ module gw_pad
     endcase
   end
 
+  // Keccak words keep the stream's byte order, and the last message word
+  // carries the domain byte right after its bytes
+  logic [ 7:0] domain;
+  logic [31:0] kec_end_word;
+
+  assign domain = (cfg.hash == HashSha3_256) ? KecDomainSha3 : KecDomainKeccak;
+
+  always_comb begin
+    case (msg.bytes)
+      3'd1:    kec_end_word = {16'd0, domain, msg.data[7:0]};
+      3'd2:    kec_end_word = {8'd0, domain, msg.data[15:0]};
+      3'd3:    kec_end_word = {domain, msg.data[23:0]};
+      default: kec_end_word = msg.data;
+    endcase
+  end
+
   // A new job is taken only once the last word of the previous one has
   // left, because the slot and kind registers drive the output directly.
   logic intake;
 
-  assign out_empty = !blk.valid && out_room;
+  assign out_empty = !out_valid && out_room;
   assign intake = (state == StIdle) && job.valid && out_empty;
 
   // Next word
   logic        need_word;
   logic        can_emit;
   logic        emit;
+  logic [31:0] sha_word;
+  logic [31:0] kec_word;
   logic [31:0] next_word;
 
   assign need_word = (state == StData) || (state == StChain && kind == JobContinue);
-  assign can_emit  = (state == StChain || state == StData || state == StPad80 || state == StZero)
+  assign can_emit  = (state == StChain || state == StData || state == StPadStart || state == StZero)
                      && (!need_word || msg.valid);
   assign emit = can_emit && out_room;
 
   always_comb begin
-    next_word = '0;
+    sha_word = '0;
     case (state)
-      StChain: next_word = (kind == JobContinue) ? data_word : ShaIv[chain_word];
-      StData:  next_word = (kind == JobMessage && data_ends) ? end_word : data_word;
-      StPad80: next_word = 32'h8000_0000;
+      StChain:    sha_word = (kind == JobContinue) ? data_word : ShaIv[chain_word];
+      StData:     sha_word = (kind == JobMessage && data_ends) ? end_word : data_word;
+      StPadStart: sha_word = 32'h8000_0000;
       default: begin
-        if (last_block && word_pos == 4'd14) begin
-          next_word = {28'd0, len[32:29]};
-        end else if (last_block && word_pos == 4'd15) begin
-          next_word = {len[28:0], 3'b000};
+        if (last_block && word_pos == WordPosW'(14)) begin
+          sha_word = {28'd0, len[32:29]};
+        end else if (last_block && word_pos == WordPosW'(15)) begin
+          sha_word = {len[28:0], 3'b000};
         end
       end
     endcase
   end
+
+  // Byte 135 of a Keccak message's last block always has bit 7 set. The
+  // message never reaches that byte, so the bit is simply ORed in, and with
+  // 135 bytes left the domain byte and the bit share it (0x81 or 0x86).
+  always_comb begin
+    case (state)
+      StData:     kec_word = data_ends ? kec_end_word : msg.data;
+      StPadStart: kec_word = 32'(domain);
+      default:    kec_word = '0;
+    endcase
+    if (last_block && last_word) begin
+      kec_word[31] = 1'b1;
+    end
+  end
+
+  assign next_word = keccak ? kec_word : sha_word;
 
   assign msg.ready = (need_word && out_room) || cfg.stop;
   assign job.ready = (state == StIdle && out_empty) || cfg.stop;
@@ -103,7 +155,7 @@ module gw_pad
   // Sequencing
   logic block_end;
 
-  assign block_end = emit && state != StChain && word_pos == 4'd15;
+  assign block_end = emit && state != StChain && last_word;
 
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.stop) begin
@@ -115,25 +167,37 @@ module gw_pad
             state <= StLoad;
           end
         end
-        StLoad:  state <= StChain;
+        StLoad: begin
+          if (!keccak) begin
+            state <= StChain;
+          end else if (len == '0) begin
+            state <= StPadStart;
+          end else begin
+            state <= StData;
+          end
+        end
         StChain: begin
           if (emit && chain_word == 3'd7) begin
             if (kind == JobMessage && len == '0) begin
-              state <= StPad80;
+              state <= StPadStart;
             end else begin
               state <= StData;
             end
           end
         end
         StData: begin
-          if (emit && kind == JobMessage && data_ends) begin
-            state <= (msg.bytes == 3'd4) ? StPad80 : StZero;
+          if (emit && keccak && data_ends && block_end && last_block) begin
+            state <= StIdle;
+          end else if (emit && kind == JobMessage && data_ends) begin
+            state <= (msg.bytes == 3'd4) ? StPadStart : StZero;
           end else if (block_end && last_block) begin
             state <= StIdle;
           end
         end
-        StPad80: begin
-          if (emit) begin
+        StPadStart: begin
+          if (keccak && block_end && last_block) begin
+            state <= StIdle;
+          end else if (emit) begin
             state <= StZero;
           end
         end
@@ -147,7 +211,7 @@ module gw_pad
     end
   end
 
-  // Block count: a message of len bytes takes (len + 72) / 64 blocks
+  // Block count: a SHA-256 message of len bytes takes (len + 72) / 64 blocks
   always_ff @(posedge clk) begin
     if (intake) begin
       kind       <= job.kind;
@@ -168,12 +232,16 @@ module gw_pad
     if (emit && state == StChain) begin
       chain_word <= chain_word + 3'd1;
     end
+    // Four bits wrap by themselves at the end of a SHA-256 block
     if (emit && state != StChain) begin
-      word_pos <= word_pos + 4'd1;
+      word_pos <= (KECCAK && block_end) ? '0 : word_pos + 1'b1;
     end
     if (block_end) begin
       blocks_left <= blocks_left - 1'b1;
       first_block <= 1'b0;
+      if (keccak) begin
+        len <= len - KecRate;
+      end
     end
   end
 
@@ -204,11 +272,15 @@ module gw_pad
       .in_valid (emit),
       .in_ready (out_room),
       .in_data  (out_next),
-      .out_valid(blk.valid),
-      .out_ready(blk.ready),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
       .out_data (out_head)
   );
 
+  // Output ports, steered by the batch's hash
+  assign out_ready = keccak ? kec.ready : blk.ready;
+
+  assign blk.valid      = out_valid && !keccak;
   assign blk.kind       = out_head.kind;
   assign blk.word       = out_head.word;
   assign blk.first      = out_head.first;
@@ -216,6 +288,16 @@ module gw_pad
   assign blk.batch_last = out_head.batch_last;
   assign blk.cont       = (kind == JobContinue);
   assign blk.slot       = slot;
-  assign empty          = (state == StIdle) && out_empty;
+
+  assign kec.valid      = out_valid && keccak;
+  assign kec.kind       = BlkMsgWord;
+  assign kec.word       = out_head.word;
+  assign kec.first      = out_head.first;
+  assign kec.last       = out_head.last;
+  assign kec.batch_last = out_head.batch_last;
+  assign kec.cont       = 1'b0;
+  assign kec.slot       = slot;
+
+  assign empty = (state == StIdle) && out_empty;
 
 endmodule

@@ -1,7 +1,9 @@
 // Testbench of gw_pad fed by gw_rdma: message and continuation jobs against
-// a padding model written from SHA-256's definition, scenario chosen by
-// +test=<name>, seed by +seed=<n>
-module tb_gw_pad;
+// padding models written from the SHA-256 and FIPS 202 definitions, scenario
+// chosen by +test=<name>, seed by +seed=<n>
+module tb_gw_pad #(
+    parameter bit KECCAK = 1'b0
+);
   import gw_pkg::*;
   import tb_rdma_pkg::*;
 
@@ -58,6 +60,8 @@ module tb_gw_pad;
   gw_msg_if msg ();
   gw_job_if job ();
   gw_blk_if blk ();
+  gw_blk_if kec ();
+  hash_e hash;
 
   logic        arvalid;
   logic        arready;
@@ -106,13 +110,16 @@ module tb_gw_pad;
       .empty        (rdma_empty)
   );
 
-  gw_pad dut (
+  gw_pad #(
+      .KECCAK(KECCAK)
+  ) dut (
       .clk  (clk),
       .rst_n(rst_n),
       .cfg  (cfg),
       .job  (job),
       .msg  (msg),
       .blk  (blk),
+      .kec  (kec),
       .empty(pad_empty)
   );
 
@@ -138,6 +145,7 @@ module tb_gw_pad;
 
   assign cfg.start       = 1'b0;
   assign cfg.active      = 1'b1;
+  assign cfg.hash        = hash;
   assign cfg.layout      = LayoutRowMajor;
   assign cfg.field       = FieldBabyBear;
   assign cfg.encoding    = EncCanonical;
@@ -201,11 +209,53 @@ module tb_gw_pad;
     };
   endfunction
 
+  function automatic bit keccak_batch();
+    return hash != HashSha256;
+  endfunction
+
   function automatic longint job_blocks(job_t j);
+    if (keccak_batch()) begin
+      return longint'(j.len) / 136 + 1;
+    end
     if (j.kind == JobMessage) begin
       return (longint'(j.len) + 9 + 63) / 64;
     end
     return longint'(j.blocks);
+  endfunction
+
+  function automatic longint job_words(job_t j);
+    return keccak_batch() ? 34 * job_blocks(j) : 8 + 16 * job_blocks(j);
+  endfunction
+
+  // Keccak padding: the message, the domain byte, zeros, and bit 7 of the
+  // last byte of the last block
+  function automatic logic [7:0] keccak_byte(job_t j, longint at);
+    longint     len = longint'(j.len);
+    longint     total = 136 * job_blocks(j);
+    logic [7:0] value = 8'h00;
+    if (at < len) begin
+      value = mem_byte(j.addr + addr_t'(at));
+    end else if (at == len) begin
+      value = (hash == HashSha3_256) ? 8'h06 : 8'h01;
+    end
+    if (at == total - 1) begin
+      value |= 8'h80;
+    end
+    return value;
+  endfunction
+
+  function automatic word_t keccak_word(job_t j, longint index);
+    word_t w;
+    w.kind       = BlkMsgWord;
+    w.first      = index < 34;
+    w.last       = index / 34 == job_blocks(j) - 1;
+    w.cont       = 1'b0;
+    w.batch_last = j.batch_last && w.last;
+    w.slot       = j.slot;
+    for (int k = 0; k < 4; k++) begin
+      w.word[8*k+:8] = keccak_byte(j, 4 * index + longint'(k));
+    end
+    return w;
   endfunction
 
   function automatic logic [7:0] padded_byte(job_t j, longint at);
@@ -227,6 +277,9 @@ module tb_gw_pad;
     longint blocks = job_blocks(j);
     longint block = (index < 8) ? 0 : (index - 8) / 16;
     longint pos = 4 * (index - 8);
+    if (keccak_batch()) begin
+      return keccak_word(j, index);
+    end
     w.kind       = (index < 8) ? BlkChainWord : BlkMsgWord;
     w.first      = (block == 0);
     w.last       = (block == blocks - 1);
@@ -374,47 +427,69 @@ module tb_gw_pad;
     end
   end
 
-  // Hash core side
+  // Hash core side: the SHA-256 core on blk, gw_keccak on kec
+  task automatic check_word(string port, blk_kind_e kind, logic [31:0] word, logic first,
+                            logic last, logic cont, logic batch_last, slot_t slot);
+    word_t  w;
+    longint index;
+    if (pending.size() == 0) begin
+      fail($sformatf("%s word %h with no job", port, word));
+      return;
+    end
+    index = pending[0].next;
+    w     = expected_word(pending[0].job, index);
+    pending[0].next++;
+    if (pending[0].next == job_words(pending[0].job)) begin
+      void'(pending.pop_front());
+    end
+    if (kind != w.kind || word != w.word || first != w.first || last != w.last || cont != w.cont
+        || batch_last != w.batch_last || slot != w.slot) begin
+      fail($sformatf(
+           {
+             "%s slot %0d word %0d: %h kind %0d flags f%b l%b c%b b%b, ",
+             "expected %h kind %0d flags f%b l%b c%b b%b"
+           },
+           port,
+           w.slot,
+           index,
+           word,
+           kind,
+           first,
+           last,
+           cont,
+           batch_last,
+           w.word,
+           w.kind,
+           w.first,
+           w.last,
+           w.cont,
+           w.batch_last
+           ));
+    end
+    words_checked++;
+  endtask
+
   always @(posedge clk) begin
     if (!rst_n) begin
       blk.ready <= 1'b0;
+      kec.ready <= 1'b0;
     end else begin
+      if (blk.valid && keccak_batch()) begin
+        fail("SHA-256 block word in a Keccak batch");
+      end
+      if (kec.valid && !keccak_batch()) begin
+        fail("Keccak block word in a SHA-256 batch");
+      end
       if (blk.valid && blk.ready && !cfg.stop) begin
-        if (pending.size() == 0) begin
-          fail($sformatf("word %h with no job", blk.word));
-        end else begin
-          automatic word_t w = expected_word(pending[0].job, pending[0].next);
-          pending[0].next++;
-          if (pending[0].next == 8 + 16 * job_blocks(pending[0].job)) begin
-            void'(pending.pop_front());
-          end
-          if (blk.kind != w.kind || blk.word != w.word || blk.first != w.first
-              || blk.last != w.last || blk.cont != w.cont || blk.batch_last != w.batch_last
-              || blk.slot != w.slot) begin
-            fail($sformatf(
-                 {
-                   "slot %0d word %h kind %0d flags f%b l%b c%b b%b, ",
-                   "expected %h kind %0d flags f%b l%b c%b b%b"
-                 },
-                 w.slot,
-                 blk.word,
-                 blk.kind,
-                 blk.first,
-                 blk.last,
-                 blk.cont,
-                 blk.batch_last,
-                 w.word,
-                 w.kind,
-                 w.first,
-                 w.last,
-                 w.cont,
-                 w.batch_last
-                 ));
-          end
-          words_checked++;
-        end
+        check_word("blk", blk.kind, blk.word, blk.first, blk.last, blk.cont, blk.batch_last,
+                   blk.slot);
+      end
+      if (kec.valid && kec.ready && !cfg.stop) begin
+        check_word("kec", kec.kind, kec.word, kec.first, kec.last, kec.cont, kec.batch_last,
+                   kec.slot);
       end
       blk.ready <= chance(blk_ready_pct);
+      kec.ready <= chance(blk_ready_pct);
     end
   end
 
@@ -471,7 +546,7 @@ module tb_gw_pad;
       longint run;
 
       // The longest message and continuation, cut short by the stop
-      if (round == 3) begin
+      if (round == 3 || (round == 7 && keccak_batch())) begin
         add_message(MaxMessageBytes, 27, 1'b0);
       end else if (round == 7) begin
         add_continuation(MaxContinueBlocks, 5, 1'b0);
@@ -482,7 +557,7 @@ module tb_gw_pad;
       latency_max   = latency_min + $urandom_range(100);
       blk_ready_pct = $urandom_range(100, 20);
       for (int i = 0; i < 12; i++) begin
-        if (chance(25)) begin
+        if (chance(25) && !keccak_batch()) begin
           add_continuation($urandom_range(4, 1), $urandom_range(31), 1'b0);
         end else begin
           add_message(33'($urandom_range(400)), $urandom_range(31), 1'b0);
@@ -510,19 +585,62 @@ module tb_gw_pad;
       stop_probe = 1'b0;
       wait_cycles(2);
       next_slot = '0;
+      if (keccak_batch()) begin
+        hash = (hash == HashKeccak256) ? HashSha3_256 : HashKeccak256;
+      end
       cfg.stop <= 1'b0;
       @(posedge clk);
     end
 
     err_period = 0;
     for (int i = 0; i < 40; i++) begin
-      if (chance(25)) begin
+      if (chance(25) && !keccak_batch()) begin
         add_continuation($urandom_range(3, 1), $urandom_range(31), i == 39);
       end else begin
         add_message(33'($urandom_range(200)), $urandom_range(31), i == 39);
       end
     end
     wait_drained(500_000);
+  endtask
+
+  // Keccak padding at the block edges and at random lengths, in both hashes,
+  // with a SHA-256 batch in between
+  task automatic run_keccak_blocks();
+    int unsigned edges[] = '{0, 1, 55, 135, 136, 137, 271, 272, 407, 408};
+    ar_ready_pct = 70;
+    r_valid_pct  = 80;
+    latency_min  = 2;
+    latency_max  = 40;
+    foreach (edges[i]) begin
+      hash = HashKeccak256;
+      add_message(33'(edges[i]), $urandom_range(31), 1'b0);
+    end
+    for (int i = 0; i < 60; i++) begin
+      add_message(33'($urandom_range(600)), $urandom_range(31), $urandom_range(9) == 0);
+    end
+    add_message(33'd4096, 4093, 1'b1);
+    wait_drained(2_000_000);
+
+    hash = HashSha256;
+    for (int i = 0; i < 20; i++) begin
+      if (chance(25)) begin
+        add_continuation($urandom_range(3, 1), $urandom_range(31), 1'b0);
+      end else begin
+        add_message(33'($urandom_range(200)), $urandom_range(31), i == 19);
+      end
+    end
+    wait_drained(500_000);
+
+    hash          = HashSha3_256;
+    blk_ready_pct = 40;
+    foreach (edges[i]) begin
+      add_message(33'(edges[i]), $urandom_range(31), 1'b0);
+    end
+    for (int i = 0; i < 60; i++) begin
+      add_message(33'($urandom_range(600)), $urandom_range(31), $urandom_range(9) == 0);
+    end
+    add_message(33'd1000, 4091, 1'b1);
+    wait_drained(2_000_000);
   endtask
 
   initial begin
@@ -540,6 +658,7 @@ module tb_gw_pad;
     cycle         = 0;
     max_cycles    = 3_000_000;
     rst_n         = 1'b0;
+    hash          = HashSha256;
     cfg.stop      = 1'b0;
     stop_probe    = 1'b0;
     next_slot     = '0;
@@ -550,10 +669,18 @@ module tb_gw_pad;
     rst_n <= 1'b1;
     wait_cycles(2);
 
+    if (!KECCAK && test.substr(0, 6) == "keccak") begin
+      fail($sformatf("test %s needs the build with the Keccak path", test));
+    end
     case (test)
       "blocks": run_blocks();
       "stop":   run_stop();
-      default:  fail($sformatf("unknown test %s", test));
+      "keccak_blocks": run_keccak_blocks();
+      "keccak_stop": begin
+        hash = HashKeccak256;
+        run_stop();
+      end
+      default: fail($sformatf("unknown test %s", test));
     endcase
 
     wait_cycles(10);
