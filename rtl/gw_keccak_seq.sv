@@ -34,6 +34,7 @@ module gw_keccak_seq
   output logic            last,
 
   output logic            read_en,
+  output logic            load_en,
   output logic [6:0]      read_addr,
   output logic [2:0]      read_slot,
   output logic [5:0]      read_rot,
@@ -117,8 +118,36 @@ module gw_keccak_seq
     return 5'(x) + {y, 2'b00} + 5'(y);
   endfunction
 
+  // Table reads compare against constant indices, so a position above 4 reads
+  // zero instead of an undefined entry.
+  function automatic logic [4:0] plane_lane(input logic [2:0] plane, input logic [2:0] pos);
+    logic [4:0] found;
+    found = '0;
+    for (int y = 0; y < 5; y++) begin
+      for (int x = 0; x < 5; x++) begin
+        if (plane == 3'(y) && pos == 3'(x)) begin
+          found = PlaneLane[y][x];
+        end
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic logic [5:0] plane_rho(input logic [2:0] plane, input logic [2:0] pos);
+    logic [5:0] rho;
+    rho = '0;
+    for (int y = 0; y < 5; y++) begin
+      for (int x = 0; x < 5; x++) begin
+        if (plane == 3'(y) && pos == 3'(x)) begin
+          rho = PlaneRho[y][x];
+        end
+      end
+    end
+    return rho;
+  endfunction
+
   function automatic logic has_split(input logic [2:0] plane, input logic [2:0] pos);
-    return PlaneRho[plane][pos][1:0] != 2'd0;
+    return (plane_rho(plane, pos) & 6'd3) != 6'd0;
   endfunction
 
   // First split lane of a plane above pos, or from 0 when start is set
@@ -187,6 +216,8 @@ module gw_keccak_seq
   logic row_end;
   logic block_end;
   logic prefetch;
+  logic op_step;
+  logic digest_hold;
   logic go;
   logic op_go;
 
@@ -217,6 +248,8 @@ module gw_keccak_seq
   pick_t plain0;
   pick_t plain1;
   logic [6:0] iota_addr;
+  logic [5:0] rho_here;
+  logic [2:0] plane_next_first;
 
   assign bank = round_q[0];
   assign final_round = last_q && (round_q == LastRound);
@@ -231,6 +264,8 @@ module gw_keccak_seq
   assign split_first = next_split(outer_q, 3'd0, 1'b1).pos;
   assign plain0 = plain_lane(outer_q, 1'b0);
   assign plain1 = plain_lane(outer_q, 1'b1);
+  assign rho_here = plane_rho(outer_q, inner_q[2:0]);
+  assign plane_next_first = next_split(outer_next, 3'd0, 1'b1).pos;
   assign iota_addr = final_round ? {MapDigest, 5'd0} : state_addr(!bank, 5'd0);
 
   // Group position in the row
@@ -349,7 +384,7 @@ module gw_keccak_seq
           wr_addr = {MapThetaD, ParityBase + 5'(outer)};
         end
 
-        // C[outer-1], C[outer+1] rotated by one, then C[outer+2] for the next column
+        // C[x-1], C[x+1] rotated by one, then C[x+2] for the next column
         case (sub_q)
           3'd0: begin
             rd = 1'b1;
@@ -397,7 +432,7 @@ module gw_keccak_seq
         end else if (outer == 3'd4 && inner == 3'd4) begin
           // Plane 0 opens with its first split lane
           rd = 1'b1;
-          rd_addr = state_addr(bank, PlaneLane[0][next_split(3'd0, 3'd0, 1'b1).pos]);
+          rd_addr = state_addr(bank, plane_lane(3'd0, next_split(3'd0, 3'd0, 1'b1).pos));
           rd_slot = next_split(3'd0, 3'd0, 1'b1).pos;
         end else if (inner == 3'd4) begin
           rd = 1'b1;
@@ -413,31 +448,31 @@ module gw_keccak_seq
       // Plane Y in outer, output lane X in inner
       PhSplit: begin
         kind = sub_q[1] ? GopSplitHi : GopSplitLo;
-        shift = 2'd0 - PlaneRho[outer_q][inner][1:0];
+        shift = 2'd0 - rho_here[1:0];
         q_src = inner;
         case (sub_q)
           3'd0: begin
             rd = plain0.found && (inner == split_first);
-            rd_addr = state_addr(bank, PlaneLane[outer_q][plain0.pos]);
+            rd_addr = state_addr(bank, plane_lane(outer, plain0.pos));
             rd_slot = plain0.pos;
-            rd_rot = PlaneRho[outer_q][plain0.pos];
+            rd_rot = plane_rho(outer, plain0.pos);
           end
           3'd1: begin
             rd = plain1.found && (inner == split_first);
-            rd_addr = state_addr(bank, PlaneLane[outer_q][plain1.pos]);
+            rd_addr = state_addr(bank, plane_lane(outer, plain1.pos));
             rd_slot = plain1.pos;
-            rd_rot = PlaneRho[outer_q][plain1.pos];
+            rd_rot = plane_rho(outer, plain1.pos);
           end
           3'd2: begin
             rd = split_next.found;
-            rd_addr = state_addr(bank, PlaneLane[outer_q][split_next.pos]);
+            rd_addr = state_addr(bank, plane_lane(outer, split_next.pos));
             rd_slot = split_next.pos;
           end
           default: begin
             rd = 1'b1;
-            rd_addr = state_addr(bank, PlaneLane[outer_q][inner]);
+            rd_addr = state_addr(bank, plane_lane(outer, inner));
             rd_slot = inner;
-            rd_rot = PlaneRho[outer_q][inner];
+            rd_rot = rho_here;
           end
         endcase
       end
@@ -454,19 +489,19 @@ module gw_keccak_seq
         end
         if (sub_q == 3'd3) begin
           wr = 1'b1;
-          wr_addr = (final_round && outer_q == 3'd0 && inner != 3'd4) ? {MapDigest, 5'(inner)} :
-              state_addr(!bank, lane_of(inner, outer_q));
+          wr_addr = (final_round && outer == 3'd0 && inner != 3'd4) ? {MapDigest, 5'(inner)} :
+              state_addr(!bank, lane_of(inner, outer));
         end
 
         // The next plane's first split lane, or O[0][0] for iota
         if (inner == 3'd4 && sub_q == 3'd2) begin
           rd = 1'b1;
-          if (outer_q == 3'd4) begin
+          if (outer == 3'd4) begin
             rd_addr = iota_addr;
             rd_slot = 3'd2;
           end else begin
-            rd_addr = state_addr(bank, PlaneLane[outer_next][next_split(outer_next, 3'd0, 1'b1).pos]);
-            rd_slot = next_split(outer_next, 3'd0, 1'b1).pos;
+            rd_addr = state_addr(bank, plane_lane(outer_next, plane_next_first));
+            rd_slot = plane_next_first;
           end
         end
       end
@@ -574,7 +609,7 @@ module gw_keccak_seq
             end else begin
               phase_d = PhSplit;
               outer_d = outer_next;
-              inner_d = 5'(next_split(outer_next, 3'd0, 1'b1).pos);
+              inner_d = 5'(plane_next_first);
             end
           end
         end
@@ -593,11 +628,14 @@ module gw_keccak_seq
     endcase
   end
 
-  // Step control
+  // Step control. The register-file ports follow the current step alone and
+  // repeat while it waits, so the output ready never reaches them. A repeated
+  // write stores the same result, and a read lands only after its step goes.
   assign prefetch = (run_q == RunPrefetch);
-  assign go = (run_q == RunBlock) && room &&
-      !(wr && wr_addr[6:5] == MapDigest && digest_busy && !zero_group && !control_group);
-  assign op_go = go && !zero_group && !control_group;
+  assign op_step = (run_q == RunBlock) && !zero_group && !control_group;
+  assign digest_hold = op_step && wr && (wr_addr[6:5] == MapDigest) && digest_busy;
+  assign go = (run_q == RunBlock) && room && !digest_hold;
+  assign op_go = go && op_step;
 
   always_ff @(posedge clk) begin
     if (!rst_n || stop) begin
@@ -698,12 +736,13 @@ module gw_keccak_seq
   assign ctl.last = last_q;
   assign last = control_group && (row_q == LastRow) && batch_last_q;
 
-  assign read_en = (op_go && rd) || prefetch;
+  assign read_en = (op_step && rd) || prefetch;
+  assign load_en = (op_go && rd) || prefetch;
   assign read_addr = prefetch ? {MapMessage, 5'd0} : rd_addr;
   assign read_slot = prefetch ? 3'd1 : rd_slot;
   assign read_rot = prefetch ? 6'd0 : rd_rot;
   assign read_zero = !prefetch && rd_zero;
-  assign write_en = op_go && wr;
+  assign write_en = op_step && wr && !digest_hold;
   assign write_addr = wr_addr;
 
   assign block_take = prefetch || (op_go && take_next);
