@@ -1,8 +1,9 @@
-// Glasswort-SWE SHA-256 witness extractor, one instance
+// Glasswort-SWE witness extractor, one instance
 module gw_top
   import gw_pkg::*;
 #(
-  parameter int unsigned INSTANCE_ID = 0
+  parameter int unsigned INSTANCE_ID = 0,
+  parameter bit          KECCAK      = 1'b0
 ) (
   input  logic clk,
   input  logic rst_n,
@@ -64,7 +65,7 @@ module gw_top
   output logic irq
 );
 
-  localparam int unsigned NumUnits = 10;
+  localparam int unsigned NumUnits = 11;
 
   gw_ctl_if    ctl ();
   gw_cfg_if    cfg ();
@@ -74,6 +75,9 @@ module gw_top
   gw_msg_if    msg ();
   gw_job_if    job ();
   gw_blk_if    blk ();
+  gw_blk_if    kec_blk ();
+  gw_gop_if    gop ();
+  gw_kdigest_if kec_digest ();
   gw_sched_if  sched ();
   gw_row_if    row ();
   gw_digest_if digest ();
@@ -87,6 +91,8 @@ module gw_top
   gw_wsrc_if   cpl_src ();
 
   logic cnt_block;
+  logic sha_block_done;
+  logic kec_block_done;
   logic cnt_beat;
   logic clearing;
   logic trace_done;
@@ -113,16 +119,20 @@ module gw_top
   logic tile_empty;
   logic fenc_empty;
   logic wdma_empty;
+  logic keccak_empty;
   logic [NumUnits-1:0] unit_empty;
 
   assign unit_empty = {
     rdma_empty, pad_empty, sched_empty, round_empty, result_empty,
-    decomp_empty, mult_empty, tile_empty, fenc_empty, wdma_empty
+    decomp_empty, mult_empty, tile_empty, fenc_empty, wdma_empty, keccak_empty
   };
+
+  assign cnt_block = sha_block_done || kec_block_done;
 
   // Control path
   gw_regs #(
-    .INSTANCE_ID(INSTANCE_ID)
+    .INSTANCE_ID(INSTANCE_ID),
+    .KECCAK     (KECCAK)
   ) u_regs (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -157,6 +167,7 @@ module gw_top
 
   gw_desc #(
     .INSTANCE_ID(INSTANCE_ID),
+    .KECCAK     (KECCAK),
     .NumUnits   (NumUnits)
   ) u_desc (
     .clk        (clk),
@@ -214,13 +225,16 @@ module gw_top
     .empty        (rdma_empty)
   );
 
-  gw_pad u_pad (
+  gw_pad #(
+    .KECCAK(KECCAK)
+  ) u_pad (
     .clk     (clk),
     .rst_n   (rst_n),
     .cfg     (cfg),
     .job     (job),
     .msg     (msg),
     .blk     (blk),
+    .kec     (kec_blk),
     .empty   (pad_empty)
   );
 
@@ -241,24 +255,63 @@ module gw_top
     .sched     (sched),
     .row       (row),
     .digest    (digest),
-    .block_done(cnt_block),
+    .block_done(sha_block_done),
     .empty     (round_empty)
   );
 
-  gw_result u_result (
+  // Keccak core, or its interfaces tied off so that nothing of the path is
+  // built
+  if (KECCAK) begin : g_keccak
+    gw_keccak u_keccak (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .blk       (kec_blk),
+      .gop       (gop),
+      .digest    (kec_digest),
+      .block_done(kec_block_done),
+      .empty     (keccak_empty)
+    );
+  end else begin : g_no_keccak
+    assign kec_blk.ready = 1'b0;
+
+    assign gop.valid = 1'b0;
+    assign gop.kind  = GopZero;
+    assign gop.shift = '0;
+    assign gop.p     = '0;
+    assign gop.q     = '0;
+    assign gop.ctl   = '0;
+    assign gop.last  = 1'b0;
+
+    assign kec_digest.valid = 1'b0;
+    assign kec_digest.lane  = '0;
+    assign kec_digest.data  = '0;
+    assign kec_digest.last  = 1'b0;
+
+    assign kec_block_done = 1'b0;
+    assign keccak_empty   = 1'b1;
+  end
+
+  gw_result #(
+    .KECCAK(KECCAK)
+  ) u_result (
     .clk  (clk),
     .rst_n(rst_n),
     .cfg  (cfg),
     .sha  (digest),
+    .kec  (kec_digest),
     .res  (result_src),
     .empty(result_empty)
   );
 
-  gw_decomp u_decomp (
+  gw_decomp #(
+    .KECCAK(KECCAK)
+  ) u_decomp (
     .clk  (clk),
     .rst_n(rst_n),
     .cfg  (cfg),
     .row  (row),
+    .gop  (gop),
     .cells(decomp_cells),
     .lkp  (lkp),
     .empty(decomp_empty)
