@@ -13,10 +13,11 @@ VLT     := $(wildcard rtl/lint/*.vlt)
 MACROS  := $(basename $(notdir $(shell cat $(MACRO_F))))
 
 # Tops to check, each written as top:-Gname=value:...
-LINT_TOPS ?= gw_top gw_top:-GINSTANCE_ID=7 gw_ram_sp:-GDEPTH=16:-GWIDTH=32 gw_ram_sp:-GDEPTH=64:-GWIDTH=256 \
+LINT_TOPS ?= gw_top gw_top:-GINSTANCE_ID=7 gw_top:-GKECCAK=1 \
+             gw_ram_sp:-GDEPTH=16:-GWIDTH=32 gw_ram_sp:-GDEPTH=64:-GWIDTH=256 \
              gw_ram_1r1w:-GDEPTH=32:-GWIDTH=46 gw_ram_1r1w:-GDEPTH=128:-GWIDTH=40
 RTL_FILES := $(shell cat $(RTL_F))
-ELAB_TOPS ?= $(if $(filter rtl/gw_top.sv,$(RTL_FILES)),gw_top,$(LINT_TOPS))
+ELAB_TOPS ?= $(if $(filter rtl/gw_top.sv,$(RTL_FILES)),gw_top gw_top:-GKECCAK=1,$(LINT_TOPS))
 
 SLANG_FLAGS   := -q -Wextra -Werror
 SIM_FLAGS     := --binary --timing --assert --x-assign unique --x-initial unique $(VLT)
@@ -71,12 +72,21 @@ elab:
 	    stat" || exit 1; \
 	done
 
-# Ready paths between units: at most one boundary and no macro pin each
+# Ready paths between units: at most one boundary and no macro pin each. Each
+# build is written as name:readies:-Gname=value:..., where readies is how many
+# the build has between its units and at its ports.
+READY_BUILDS ?= default:35 keccak:35:-GKECCAK=1
+
 .PHONY: ready-paths
 ready-paths:
-	@mkdir -p $(BUILD)/ready_paths
-	@GW_RTL_F=$(RTL_F) GW_MACRO_F=$(MACRO_F) GW_WORK=$(BUILD)/ready_paths \
-	  $(YOSYS) -q -l $(BUILD)/ready_paths/yosys.log -c dv/scripts/ready_paths.tcl
+	@for entry in $(READY_BUILDS); do \
+	  set -- $$(echo $$entry | tr : ' '); name=$$1; readies=$$2; shift 2; \
+	  echo "ready paths of the $$name build"; \
+	  mkdir -p $(BUILD)/ready_paths/$$name; \
+	  GW_RTL_F=$(RTL_F) GW_MACRO_F=$(MACRO_F) GW_WORK=$(BUILD)/ready_paths/$$name \
+	  GW_READIES=$$readies GW_PARAMS="$$*" \
+	    $(YOSYS) -q -l $(BUILD)/ready_paths/$$name/yosys.log -c dv/scripts/ready_paths.tcl || exit 1; \
+	done
 
 test:
 	@JOBS=$(JOBS) bash dv/scripts/run_tests.sh $(TESTS)

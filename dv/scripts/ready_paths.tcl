@@ -3,8 +3,10 @@
 set rtl_f   $::env(GW_RTL_F)
 set macro_f $::env(GW_MACRO_F)
 set work    $::env(GW_WORK)
+set params  $::env(GW_PARAMS)
+set least   $::env(GW_READIES)
 
-set units {regs desc rdma pad sched round result decomp mult tile fenc wdma}
+set units {regs desc rdma pad sched round keccak result decomp mult tile fenc wdma}
 set seq_types {$_*DFF* $_DLATCH* $mem* fakeram* fakeregfile*}
 
 # Names of the objects in a selection, without the module
@@ -33,7 +35,8 @@ set blackboxes {}
 foreach path [split [string trim [exec cat $macro_f]] "\n"] {
   lappend blackboxes --blackboxed-module [file rootname [file tail $path]]
 }
-yosys read_slang -D SYNTHESIS --ignore-assertions {*}$blackboxes -f $rtl_f -f $macro_f --top gw_top
+yosys read_slang -D SYNTHESIS --ignore-assertions {*}$blackboxes -f $rtl_f -f $macro_f --top gw_top \
+  {*}$params
 yosys hierarchy -check -top gw_top
 yosys proc
 yosys flatten
@@ -65,16 +68,18 @@ yosys select -set skid a:src=*rtl/gw_skid.sv*
 yosys select -set global w:clk w:rst_n w:cfg.* %u
 foreach unit $units {
   yosys select -set unit_$unit a:src=*rtl/gw_$unit.sv* a:src=*rtl/gw_${unit}_*.sv* %u \
-    c:u_$unit.* %u w:u_$unit.* %ci1 a:src=*rtl/ram/* %i %u
+    c:*u_$unit.* %u w:*u_$unit.* %ci1 a:src=*rtl/ram/* %i %u
 
-  # Skid cells have no name of their own after mapping, so we walk from the
-  # unit's nets through skid cells only, never across the clock, the reset
-  # or the batch configuration
-  yosys select -set walk w:u_$unit.* @global %d %x1 @skid %i
+  # Skid cells have no name of their own after mapping. We take the skid
+  # cells that drive the unit's nets and walk back from them through skid
+  # cells and unnamed nets only. An interface net can carry the name of
+  # either unit, and where two skids face each other across it, a walk
+  # through named nets would carry one unit's skid into the other.
+  yosys select -set walk w:*u_$unit.* @global %d %ci1 @skid %i
   set size -1
   while {[count @walk] != $size} {
     set size [count @walk]
-    yosys select -set walk @walk %x1 @global %d %x1 @skid %i @walk %u
+    yosys select -set walk @walk %ci1 w:$* %i %ci1 @skid %i @walk %u
   }
   yosys select -set unit_$unit @unit_$unit @walk %u
 }
@@ -82,7 +87,7 @@ foreach unit $units {
 # Readies between units, and ready ports
 set readies {}
 foreach name [sel w:*.ready w:*.cmd_ready w:*.req_ready w:*.chain_ready %u %u %u] {
-  if {![string match u_* $name]} {
+  if {![string match u_* $name] && ![string match g_*.u_* $name]} {
     lappend readies $name
   }
 }
@@ -90,10 +95,11 @@ set in_ports [sel w:m_axi_*ready w:s_axil_*ready %u i:* %i]
 set out_ports [sel w:m_axi_*ready w:s_axil_*ready %u o:* %i]
 set readies [lsort [concat $readies $in_ports $out_ports]]
 
-# gw_top has 32 readies between its units and at its ports. Fewer means the
-# names were not found, and the check would pass on nothing.
-if {[llength $readies] < 32} {
-  puts "ready paths: only [llength $readies] readies found, expected at least 32"
+# Each build names how many readies it has between its units and at its
+# ports. Fewer means the names were not found, and the check would pass on
+# nothing.
+if {[llength $readies] < $least} {
+  puts "ready paths: only [llength $readies] readies found, expected at least $least"
   exit 1
 }
 
