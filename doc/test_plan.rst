@@ -122,11 +122,22 @@ test                       what it checks
                            Every message byte and every descriptor beat is checked
                            against memory.
 ``pad_blocks``             Padding of lengths 0 to 300 and continuation jobs.
+``pad_keccak_blocks``      Keccak-256 and SHA3-256 padding at 0, 1, 55, 135, 136,
+                           137, 271, 272, 407 and 408 bytes and at random lengths,
+                           with stalls on both sides and a SHA-256 batch between
+                           the two hashes, on the build with the Keccak path.
+``pad_keccak_stop``        Batch stops in Keccak batches, then clean messages.
+``pad_keccak_sha``         ``pad_blocks`` on the build with the Keccak path.
 ``core_rows``              Row records and result slot writes of gw_sched,
                            gw_round and gw_result for random and edge blocks and
                            the SHA-256 test vectors.
 ``decomp_rows``            Every cell and lookup of rows built from records, in
                            BabyBear and Goldilocks rate, with backpressure.
+``decomp_keccak``          ``decomp_rows`` on the build with the Keccak path, then
+                           random Keccak rows with every operation kind and shift
+                           and junk in the operands an operation does not use,
+                           against the operations table: cells, lookups, lookup
+                           last, both rates, backpressure, stop and reset.
 ``mult_counts``            Random and adversarial lookup streams (all lanes to
                            one bank, one index, the adder pipeline's forwarding
                            window), flush order, clearing, both encodings.

@@ -38,11 +38,13 @@ module tb_core
   gw_sched_if sched ();
   gw_row_if row ();
   gw_digest_if digest ();
+  gw_kdigest_if kec_digest ();
   gw_wsrc_if res ();
 
   assign cfg.start = cfg_start;
   assign cfg.active = 1'b1;
   assign cfg.stop = cfg_stop;
+  assign cfg.hash = HashSha256;
   assign cfg.layout = LayoutRowMajor;
   assign cfg.field = FieldBabyBear;
   assign cfg.encoding = EncCanonical;
@@ -98,11 +100,18 @@ module tb_core
     .empty     (round_empty)
   );
 
+  // No Keccak core here
+  assign kec_digest.valid = 1'b0;
+  assign kec_digest.lane = '0;
+  assign kec_digest.data = '0;
+  assign kec_digest.last = 1'b0;
+
   gw_result u_result (
     .clk  (clk),
     .rst_n(rst_n),
     .cfg  (cfg),
     .sha  (digest),
+    .kec  (kec_digest),
     .res  (res),
     .empty(result_empty)
   );
