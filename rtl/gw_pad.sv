@@ -1,5 +1,5 @@
-// Padding in front of the hash cores. We take gw_rdma's message words one at
-// a time and store only the output words. A SHA-256 job starts with eight
+// Padding in front of the hash cores, taking gw_rdma's message words one at a
+// time and storing only the output words. A SHA-256 job starts with eight
 // chaining words (the IV for a message, the stored state for a continuation)
 // and streams 16-word blocks, with 0x80, zeros and the bit length after a
 // message. A Keccak-256 or SHA3-256 message streams 34-word blocks in lane
@@ -278,7 +278,7 @@ module gw_pad
   );
 
   // Output ports, steered by the batch's hash
-  assign out_ready = keccak ? kec.ready : blk.ready;
+  assign out_ready      = keccak ? kec.ready : blk.ready;
 
   assign blk.valid      = out_valid && !keccak;
   assign blk.kind       = out_head.kind;
@@ -298,6 +298,6 @@ module gw_pad
   assign kec.cont       = 1'b0;
   assign kec.slot       = slot;
 
-  assign empty = (state == StIdle) && out_empty;
+  assign empty          = (state == StIdle) && out_empty;
 
 endmodule
