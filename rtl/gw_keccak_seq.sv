@@ -637,6 +637,15 @@ module gw_keccak_seq
   assign go = (run_q == RunBlock) && room && !digest_hold;
   assign op_go = go && op_step;
 
+  // Block count from a flop, so gop.ready stops at our own registers
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop) begin
+      block_done <= 1'b0;
+    end else begin
+      block_done <= block_end;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || stop) begin
       run_q <= RunIdle;
@@ -747,7 +756,6 @@ module gw_keccak_seq
 
   assign block_take = prefetch || (op_go && take_next);
   assign block_release = op_go && release_region;
-  assign block_done = block_end;
   assign digest_start = block_end && last_q;
   assign idle = (run_q == RunIdle) && !primed_q;
 
