@@ -158,9 +158,9 @@ FLOW_HOME  ?= /opt/orfs/flow
 PYTHON     ?= python3
 STA        ?= sta
 NUM_CORES  ?= 2
-SYNTH_RUNS ?= flat units
+SYNTH_RUNS ?= flat units keccak
 PNR_TOPS   ?= gw_top
-GW_UNITS   := gw_regs gw_desc gw_rdma gw_pad gw_sched gw_round gw_decomp gw_mult gw_tile gw_fenc gw_wdma
+GW_UNITS   := gw_regs gw_desc gw_rdma gw_pad gw_sched gw_round gw_result gw_decomp gw_mult gw_tile gw_fenc gw_wdma
 FLOW_DIR   := $(abspath $(BUILD)/flow)
 FLOW        = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
               DESIGN_CONFIG=$(abspath syn/config.mk) NUM_CORES=$(NUM_CORES)
@@ -169,19 +169,24 @@ FLAT_OUT   := $(FLAT_HOME)/results/asap7/gw_top/base
 FLAT_RPT   := $(FLAT_HOME)/reports/asap7/gw_top/base
 UNITS_HOME := $(FLOW_DIR)/units
 UNITS_RPT  := $(UNITS_HOME)/reports/asap7/gw_top/base
+KECCAK_HOME := $(FLOW_DIR)/gw_top_keccak
+KECCAK_RPT  := $(KECCAK_HOME)/reports/asap7/gw_top/base
 NETLIST    := $(FLAT_OUT)/1_2_yosys.v
 
 .PHONY: synth synth-flat synth-units sta pnr gate
 
 synth:
-	@$(MAKE) --no-print-directory -j2 $(addprefix synth-,$(SYNTH_RUNS))
+	@$(MAKE) --no-print-directory -j3 $(addprefix synth-,$(SYNTH_RUNS))
 	@$(PYTHON) syn/report.py $(if $(filter flat,$(SYNTH_RUNS)),--flat $(FLAT_RPT)/synth_stat.txt) \
-	  $(if $(filter units,$(SYNTH_RUNS)),--units $(UNITS_RPT)/synth_stat.txt)
+	  $(if $(filter units,$(SYNTH_RUNS)),--units $(UNITS_RPT)/synth_stat.txt) \
+	  $(if $(filter keccak,$(SYNTH_RUNS)),--keccak $(KECCAK_RPT)/synth_stat.txt)
 
 synth-flat: WORK_HOME := $(FLAT_HOME)
 synth-units: WORK_HOME := $(UNITS_HOME)
 synth-units: FLOW_ARGS := GW_KEEP_UNITS=1
-synth-flat synth-units:
+synth-keccak: WORK_HOME := $(KECCAK_HOME)
+synth-keccak: FLOW_ARGS := GW_KECCAK=1
+synth-flat synth-units synth-keccak:
 	@mkdir -p $(WORK_HOME)
 	@$(FLOW) WORK_HOME=$(WORK_HOME) $(FLOW_ARGS) clean_synth > /dev/null
 	@echo "synthesis ($(@:synth-%=%)) started, log in $(WORK_HOME)/synth.log"

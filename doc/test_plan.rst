@@ -158,6 +158,32 @@ test                       what it checks
                            and a full completion ring with a slow host (no record
                            is overwritten, and full and empty are told apart).
 ``desc_random``            Random rings with random faults and run-pass errors.
+``desc_keccak``,           The hash field, reasons 10 to 12 ranked against the
+``desc_keccak_random``     other reasons and overflow, Keccak rows at lengths 0,
+                           1, 135, 136, 137, 271, 272, 4096, ``2^22``, ``2^32``
+                           and random, exact fill at multiples of 170, on the
+                           build with the Keccak path.
+``desc_keccak_off``        A Keccak or SHA3 batch-start on the default build is
+                           malformed with reason 11.
+``desc_rows``              The divide-free Keccak row count for every value of
+                           ``L[21:3]`` with random low bits, at the height, one
+                           below it and at random, and the overflow of every
+                           longer length class.
+``keccak_single``,         gw_keccak against the model's group operations, one
+``keccak_multi``           operation at a time (kind, shift, the operands each
+                           kind reads, control cells, ``last``), single-block and
+                           multi-block entries of both hashes, digest lanes
+                           against the model and OpenSSL.
+``keccak_batches``         Batches of several entries with random gaps on the
+                           block input and stalls on the operation and digest
+                           outputs, including a digest held longer than a block.
+``keccak_stop_round``,     Batch stop in the rounds, in the absorb rows and while
+``keccak_stop_absorb``     a digest waits, each followed by a good batch.
+``keccak_reset``           Reset in mid-block and with a digest waiting, then a
+                           good batch started in the first cycle after reset.
+``keccak_rate``            With every input offered and every ready high, one
+                           operation a cycle across a 10-block entry and across
+                           1-block entries (at least 0.98 required).
 =========================  ==========================================================
 
 Acceptance tests

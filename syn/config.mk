@@ -12,7 +12,10 @@ export SDC_FILE = $(GW_ROOT)/syn/constraint.sdc
 # A unit taken as the top has interface ports, which slang then splits into
 # one port per interface member (cfg.start and so on)
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_SLANG_ARGS = -D SYNTHESIS --allow-toplevel-iface-ports
+# GW_KECCAK=1 builds gw_top with the Keccak-256 and SHA3-256 path
+GW_KECCAK ?= 0
+export SYNTH_SLANG_ARGS = -D SYNTHESIS --allow-toplevel-iface-ports \
+  $(if $(filter 1,$(GW_KECCAK)),-G KECCAK=1)
 # Without -noabc the adders map to slow ripple chains
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=

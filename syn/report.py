@@ -7,6 +7,7 @@ import sys
 
 TOP = "gw_top"
 CELL_LIMIT = 50000
+KECCAK_BUDGET = 5000
 MACRO_BYTE_LIMIT = 64 * 1024
 
 # Area targets per unit, in standard cells. They guide the breakdown and
@@ -177,6 +178,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--flat", help="statistics of the flat run")
     parser.add_argument("--units", help="statistics of the run with units kept")
+    parser.add_argument("--keccak", help="statistics of the flat run with the Keccak path")
     args = parser.parse_args()
     failures = []
 
@@ -198,6 +200,25 @@ def main():
             failures.append(str(error))
     else:
         failures.append("no flat run, so the cell and SRAM limits are not judged")
+
+    if args.keccak:
+        try:
+            cells, flops, macros, macro_bytes = flat_figures(args.keccak)
+            bytes_ok = macro_bytes <= MACRO_BYTE_LIMIT
+            over = "at or over the limit" if cells >= CELL_LIMIT else "under the limit"
+            print(f"flat synthesis with the Keccak path: {cells} standard cells ({flops} flops), "
+                  f"{over} of {CELL_LIMIT} (reported, the default build is judged)")
+            if args.flat:
+                share = cells - flat_figures(args.flat)[0]
+                print(f"Keccak share: {share} standard cells, budget {KECCAK_BUDGET}: "
+                      f"{'within' if share <= KECCAK_BUDGET else 'over'}")
+            print(f"SRAM macros with the Keccak path: {macros}, {macro_bytes} bytes, "
+                  f"limit {MACRO_BYTE_LIMIT}: {'pass' if bytes_ok else 'FAIL'}")
+            if not bytes_ok:
+                failures.append(f"{macro_bytes} bytes of SRAM macros with the Keccak path, "
+                                f"the limit is {MACRO_BYTE_LIMIT}")
+        except ReportError as error:
+            failures.append(str(error))
 
     if args.units:
         try:
