@@ -1,5 +1,7 @@
 #include "harness.h"
 
+#include <openssl/evp.h>
+
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -8,6 +10,15 @@
 namespace gw {
 
 TestInfo g_test;
+
+std::string hash_name(int hash) {
+  switch (hash) {
+    case kHashSha256: return "SHA-256";
+    case kHashKeccak256: return "Keccak-256";
+    case kHashSha3_256: return "SHA3-256";
+    default: return "hash " + std::to_string(hash);
+  }
+}
 
 std::string hex(uint64_t v) {
   char buf[24];
@@ -38,6 +49,44 @@ std::string record_text(const uint32_t* w) {
     out += buf;
   }
   return out;
+}
+
+std::string hex_bytes(const uint8_t* b, size_t n) {
+  std::string out;
+  char buf[4];
+  for (size_t i = 0; i < n; i++) {
+    std::snprintf(buf, sizeof buf, "%02x", b[i]);
+    out += buf;
+  }
+  return out;
+}
+
+// Every result slot of a Keccak-256 or SHA3-256 batch against OpenSSL's
+// digest of the message bytes in memory. Returns an empty string when all
+// agree.
+std::string check_keccak_slots(const Batch& batch, const Memory& memory) {
+  const char* name = batch.config.hash == kHashSha3_256 ? "SHA3-256" : "KECCAK-256";
+  EVP_MD* md = EVP_MD_fetch(nullptr, name, nullptr);
+  if (!md) return std::string("OpenSSL has no ") + name + " digest";
+  std::string error;
+  for (size_t m = 0; m < batch.entries.size() && error.empty(); m++) {
+    const Entry& e = batch.entries[m];
+    std::vector<uint8_t> message(e.length);
+    memory.read(e.addr, message.data(), message.size());
+    uint8_t digest[32], slot[32];
+    unsigned length = 0;
+    if (!EVP_Digest(message.data(), message.size(), digest, &length, md, nullptr) || length != 32) {
+      error = std::string("OpenSSL ") + name + " failed on entry " + std::to_string(m);
+      break;
+    }
+    memory.read(batch.config.result_base + 32 * m, slot, 32);
+    if (std::memcmp(slot, digest, 32) != 0) {
+      error = "result slot " + std::to_string(m) + " (" + std::to_string(e.length) + " bytes): written " +
+              hex_bytes(slot, 32) + " OpenSSL " + hex_bytes(digest, 32);
+    }
+  }
+  EVP_MD_free(md);
+  return error;
 }
 
 void check_burst(const char* channel, uint64_t addr, unsigned len, unsigned size, unsigned burst, unsigned cache,
@@ -417,6 +466,7 @@ void AxilMaster::sample(uint64_t cycle) {
 
 Host::Host(Harness& harness, int id) : model(harness.memory), h_(harness), id_(id) {
   model.instance_id = static_cast<uint8_t>(id);
+  model.keccak_build = kKeccakBuild;
 }
 
 void Host::configure(uint64_t dring_base, unsigned dring_log2, uint64_t cring_base, unsigned cring_log2) {
@@ -605,20 +655,15 @@ void Host::verify(Expected& x, uint64_t cycle) {
         }
       }
     }
-    CheckInput in;
-    in.memory = &h_.memory;
-    in.geometry = b.config.geometry();
-    in.result_base = b.config.result_base;
-    in.mult_base = b.config.mult_base;
-    in.model_blocks = &b.blocks;
-    const CheckReport report = check_trace(in);
+    const CheckReport report = check_trace(check_input(b, h_.memory));
     if (!report.ok) fail("constraint checker rejects the emitted trace", x.stimulus, "valid trace", report.message());
     if (report.recount != b.counts) fail("recounted multiplicities differ from the model", x.stimulus);
     const std::string image = compare_image(b, h_.memory);
     if (!image.empty()) fail("memory differs from the model", x.stimulus, "model image", image);
 
-    const std::string digests = check_digests(b, h_.memory, &h_.memory);
-    if (!digests.empty()) fail("digest differs from OpenSSL", x.stimulus, "OpenSSL SHA-256", digests);
+    std::string digests = check_digests(b, h_.memory, &h_.memory);
+    if (digests.empty() && b.config.keccak()) digests = check_keccak_slots(b, h_.memory);
+    if (!digests.empty()) fail("digest differs from OpenSSL", x.stimulus, "OpenSSL " + hash_name(b.config.hash), digests);
   }
   std::printf("batch %zu ok: %s, %llu W beats, record at cycle %llu\n", checked, b.describe().c_str(),
               static_cast<unsigned long long>(x.beats), static_cast<unsigned long long>(cycle));

@@ -11,12 +11,27 @@
 
 #include "Vgw_harness.h"
 #include "checker.h"
+#include "keccak.h"
 #include "memory.h"
 #include "model.h"
 #include "stimulus.h"
 #include "verilated.h"
 
+#ifndef GW_KECCAK_BUILD
+#define GW_KECCAK_BUILD 0
+#endif
+
 namespace gw {
+
+// The harness build's KECCAK parameter
+constexpr bool kKeccakBuild = GW_KECCAK_BUILD;
+
+// ID register value of an instance of this build
+constexpr uint32_t expected_id(int instance) {
+  return 0x67571008u | uint32_t{kKeccakBuild} << 4 | static_cast<uint32_t>(instance);
+}
+
+std::string hash_name(int hash);
 
 // Register offsets
 enum Reg : uint32_t {

@@ -57,6 +57,32 @@ int layout_arg(int def) {
 
 bool mont_arg() { return g_args.has("mont"); }
 
+int hash_arg(int def) {
+  const std::string v = g_args.get("hash");
+  if (v == "sha256") return kHashSha256;
+  if (v == "keccak") return kHashKeccak256;
+  if (v == "sha3") return kHashSha3_256;
+  return def;
+}
+
+bool keccak_hash(int hash) { return hash == kHashKeccak256 || hash == kHashSha3_256; }
+uint64_t rows_per_block(int hash) { return keccak_hash(hash) ? kKecBlockRows : kBlockRows; }
+
+uint64_t entry_blocks(int hash, const EntrySpec& e) {
+  if (e.cont) return e.blocks;
+  return keccak_hash(hash) ? e.length / kKecRateBytes + 1 : (e.length + 72) / 64;
+}
+
+uint64_t entry_rows(int hash, const EntrySpec& e) { return entry_blocks(hash, e) * rows_per_block(hash); }
+
+// Random batch in the layout, field, encoding and hash of the arguments.
+// Keccak batches take messages only.
+BatchSpec random_batch(Stimulus& s, int min_entries, int max_entries, uint64_t max_length, double cont_share = 0.0) {
+  const int hash = hash_arg(kHashSha256);
+  return s.random_spec(min_entries, max_entries, max_length, layout_arg(kRowMajor), field_arg(kBabyBear), mont_arg(),
+                       keccak_hash(hash) ? 0.0 : cont_share, hash);
+}
+
 // +r_delay=lo:hi and +b_delay=lo:hi set the R and B delays in cycles,
 // +w_ready=p the chance that AWREADY and WREADY are high, +ar_ready=p the
 // same for ARREADY
@@ -104,6 +130,7 @@ BatchSpec spec_of(std::vector<EntrySpec> entries, int layout = kRowMajor, int fi
   spec.layout = layout_arg(layout);
   spec.field = field_arg(field);
   spec.montgomery = mont || mont_arg();
+  spec.hash = hash_arg(kHashSha256);
   spec.entries = std::move(entries);
   return spec;
 }
@@ -144,12 +171,16 @@ void test_accept(Harness& h) {
   if (batches.empty()) batches.assign(g_args.num("batches", 2), "1:200:4096");
   const int field = field_arg(kBabyBear);
   const int layout = layout_arg(kRowMajor);
+  // +hash=both alternates Keccak-256 and SHA3-256 from one batch to the next
+  const bool both = g_args.get("hash") == "both";
   uint64_t messages = 0;
-  for (const std::string& b : batches) {
+  for (size_t k = 0; k < batches.size(); k++) {
     unsigned lo = 1, hi = 200;
     unsigned long long length = 4096;
-    std::sscanf(b.c_str(), "%u:%u:%llu", &lo, &hi, &length);
-    BatchSpec spec = s.random_spec(lo, hi, length, layout, field, mont_arg(), g_args.has("cont") ? 0.2 : 0.0);
+    std::sscanf(batches[k].c_str(), "%u:%u:%llu", &lo, &hi, &length);
+    const int hash = both ? (k % 2 ? kHashSha3_256 : kHashKeccak256) : hash_arg(kHashSha256);
+    const double cont_share = g_args.has("cont") && !keccak_hash(hash) ? 0.2 : 0.0;
+    BatchSpec spec = s.random_spec(lo, hi, length, layout, field, mont_arg(), cont_share, hash);
     messages += spec.entries.size();
     h.host(0).post(s.build(spec));
     run_posted(h);
@@ -304,7 +335,7 @@ struct RowZeroAhead {
     const uint64_t row_bytes = uint64_t{kCells} * cell_bytes(b.config.field);
     unsigned joins = 0;
     for (size_t m = 1; m < b.entries.size(); m++) {
-      const uint64_t row0 = b.config.trace_base + b.entries[m].first_block * kBlockRows * row_bytes;
+      const uint64_t row0 = b.config.trace_base + b.entries[m].first_block * b.config.block_rows() * row_bytes;
       const uint64_t slot = b.config.result_base + 32ull * (m - 1);
       joins += first_aw(row0, row0 + row_bytes) < first_aw(slot, slot + 32);
     }
@@ -330,6 +361,15 @@ void test_digest_wait(Harness& h) {
        continuation(1), message(55), message(55)},
       {message(55), continuation(1), continuation(1), message(55), message(1), message(55)},
   };
+  // Keccak batches take messages only, so their short entries sit around the rate
+  if (keccak_hash(hash_arg(kHashSha256))) {
+    batches = {
+        {message(55), message(55)},
+        {message(55), message(0), message(135), message(55), message(136), message(1), message(55), message(137),
+         message(55), message(55), message(271), message(55)},
+        {message(55), message(272), message(55), message(1), message(55)},
+    };
+  }
   // Heights: an exact fill, a tail of two padding rows, and 40 padding rows
   const int64_t extra[] = {0, 2, 40};
   for (size_t k = 0; k < batches.size(); k++) {
@@ -428,11 +468,12 @@ void test_desc_interleave(Harness& h) {
 
 // Latency: one 55-byte message in a 128-row batch, the first batch after
 // reset, fixed 64-cycle memory and the doorbell as early as the registers
-// allow
+// allow. +height sets the batch height and +slack the cycles allowed over the
+// write beats (300).
 void test_latency(Harness& h) {
   Stimulus s = stimulus(h, 0);
   BatchSpec spec = spec_of({message(55)}, kRowMajor);
-  spec.height = 128;
+  spec.height = static_cast<int64_t>(g_args.num("height", 128));
   // Stimulus is prepared before reset ends, the registers are written right after
   const uint64_t dring = s.alloc().take(32 << 4, 32);
   const uint64_t cring = s.alloc().take(32 << 4, 32);
@@ -449,12 +490,14 @@ void test_latency(Harness& h) {
   run_posted(h);
   const Expected& x = host.done.back();
   const uint64_t latency = x.record_cycle - host.doorbell_cycle;
-  const uint64_t bound = beats + 300;
+  const uint64_t slack = g_args.num("slack", 300);
+  const uint64_t bound = beats + slack;
+  if (x.batch.status != kStatusOk) fail("latency batch ended with an error", x.stimulus, "status 0", x.batch.describe());
   std::printf("latency: doorbell at cycle %llu, completion record W at cycle %llu: %llu cycles, bound %llu "
-              "(%llu write beats + 300)\n",
+              "(%llu write beats + %llu)\n",
               static_cast<unsigned long long>(host.doorbell_cycle), static_cast<unsigned long long>(x.record_cycle),
               static_cast<unsigned long long>(latency), static_cast<unsigned long long>(bound),
-              static_cast<unsigned long long>(beats));
+              static_cast<unsigned long long>(beats), static_cast<unsigned long long>(slack));
   if (latency > bound) {
     fail("latency over the bound", x.stimulus, "at most " + std::to_string(bound) + " cycles",
          std::to_string(latency) + " cycles");
@@ -498,7 +541,7 @@ void test_first_cycle(Harness& h) {
   released = h.cycle;
   r = h.access(0, {false, true, 0, 0, 0xf, kRegId});
   check_first_access(r, false, released, "read ID");
-  if (r.rdata != 0x67571000u) fail("ID register", "read ID in the first cycle", hex(0x67571000u), hex(r.rdata));
+  if (r.rdata != expected_id(0)) fail("ID register", "read ID in the first cycle", hex(expected_id(0)), hex(r.rdata));
   v = h.read_reg(0, kRegDringBaseLo);
   if (v != 0) fail("DRING_BASE_LO after reset", "", "0", hex(v));
 
@@ -556,6 +599,14 @@ void test_reset_mid(Harness& h) {
   std::printf("reset at cycle %llu with %zu writes and %zu reads outstanding\n",
               static_cast<unsigned long long>(h.cycle), h.writer(0).outstanding(), h.reader(0).outstanding());
   h.reset(0, 10);
+
+  // +first_access reads ID in the first cycle after the reset
+  if (g_args.has("first_access")) {
+    const uint64_t released = h.cycle;
+    const AxilMaster::Result r = h.access(0, {false, true, 0, 0, 0xf, kRegId});
+    check_first_access(r, false, released, "read ID in the first cycle after a reset in mid-batch");
+    if (r.rdata != expected_id(0)) fail("ID register after a reset in mid-batch", "", hex(expected_id(0)), hex(r.rdata));
+  }
   bring_up(h, 0, s);
   host.post(s.build(spec_of({message(500), message(55)})));
   run_posted(h);
@@ -643,7 +694,7 @@ void check_counters(Harness& h, int i) {
   for (const Expected& x : host.done) {
     batches++;
     errors += x.batch.status != kStatusOk;
-    blocks += x.batch.record[2] / kBlockRows;
+    blocks += x.batch.record[2] / x.batch.config.block_rows();
   }
   const std::pair<uint32_t, uint32_t> checks[] = {{kRegCntBatches, batches},
                                                   {kRegCntErrors, errors},
@@ -1114,8 +1165,8 @@ void test_errors_random(Harness& h) {
   for (unsigned round = 0; round < rounds; round++) {
     const unsigned kind = kind_list[round % kind_list.size()];
     if (kind >= kKinds) fail("unknown error kind " + std::to_string(kind));
-    BatchSpec spec = s.random_spec(1, static_cast<int>(g_args.num("entries", 6)), 600, layout_arg(kRowMajor),
-                                   field_arg(kBabyBear), mont_arg(), 0.2);
+    BatchSpec spec = random_batch(s, 1, static_cast<int>(g_args.num("entries", 6)), 600, 0.2);
+    if (kind == 10 && keccak_hash(spec.hash)) fail("test setup: error kind 10 needs a SHA-256 batch");
     if (kind == 6 || kind == 10) {
       // Room for an entry to fail, and a continuation for its chaining state
       while (spec.entries.size() < 2) spec.entries.push_back(message(s.random(0, 300)));
@@ -1169,12 +1220,8 @@ void test_errors_random(Harness& h) {
         // The height lies between the rows before entry k and the rows with it
         const uint32_t k = static_cast<uint32_t>(s.random(1, spec.entries.size()));
         uint64_t before = 0;
-        for (uint32_t m = 0; m + 1 < k; m++) {
-          const EntrySpec& e = spec.entries[m];
-          before += kBlockRows * (e.cont ? e.blocks : (e.length + 72) / 64);
-        }
-        const EntrySpec& e = spec.entries[k - 1];
-        const uint64_t with = before + kBlockRows * (e.cont ? e.blocks : (e.length + 72) / 64);
+        for (uint32_t m = 0; m + 1 < k; m++) before += entry_rows(spec.hash, spec.entries[m]);
+        const uint64_t with = before + entry_rows(spec.hash, spec.entries[k - 1]);
         config.height = static_cast<uint32_t>(s.random(std::max<uint64_t>(kMinHeight, before), with - 1));
         descs[0] = desc_start(config);
         break;
@@ -1247,7 +1294,7 @@ void test_errors_random(Harness& h) {
         if (host.done[k].batch.status != kStatusOk) fail("batch after restart", host.done[k].stimulus);
       }
     }
-    run_one(h, s, s.build(s.random_spec(1, 4, 300, layout_arg(kRowMajor), field_arg(kBabyBear), mont_arg())));
+    run_one(h, s, s.build(random_batch(s, 1, 4, 300)));
   }
   h.writer(0).bresp = nullptr;
   check_counters(h);
@@ -1275,7 +1322,7 @@ void test_hold_channels(Harness& h) {
     Injection injection;
     injection.abort = round % 4 >= 2;
     BatchConfig config;
-    BatchSpec spec = s.random_spec(1, 4, 600, layout_arg(kRowMajor), field_arg(kBabyBear), mont_arg());
+    BatchSpec spec = random_batch(s, 1, 4, 600);
     host.post(s.build(spec, &config), injection);
     const uint64_t trace_beats = uint64_t{config.height} * kCells * cell_bytes(config.field) / 32;
     h.watchdog = h.cycle + budget(host) + hold + 20000;
@@ -1297,7 +1344,7 @@ void test_hold_channels(Harness& h) {
       check_err_log(h, 0, x);
       aborted++;
     }
-    run_one(h, s, s.build(s.random_spec(1, 3, 300, layout_arg(kRowMajor), field_arg(kBabyBear), mont_arg())));
+    run_one(h, s, s.build(random_batch(s, 1, 3, 300)));
   }
   writer.hold_aw = nullptr;
   writer.hold_w = nullptr;
@@ -1363,9 +1410,8 @@ void test_occupancy(Harness& h) {
   Stimulus s = stimulus(h, 0);
   bring_up(h, 0, s);
   Host& host = h.host(0);
-  const uint64_t length = 65536;
-  BatchSpec spec = spec_of({message(length)}, kRowMajor, kBabyBear);
-  spec.height = static_cast<int64_t>((length + 72) / 64 * kBlockRows);
+  BatchSpec spec = spec_of({message(65536)}, kRowMajor, kBabyBear);
+  spec.height = static_cast<int64_t>(entry_rows(spec.hash, spec.entries[0]));
   host.post(s.build(spec));
   const Region trace = host.expected.front().batch.regions().front();
   const std::string stimulus_text = host.expected.front().stimulus;
@@ -2724,7 +2770,7 @@ void check_blocks(Harness& h, int i = 0) {
   uint64_t low = 0, high = 0;
   for (const Expected& x : h.host(i).done) {
     if (x.batch.status == kStatusOk) {
-      low += x.batch.record[2] / kBlockRows;
+      low += x.batch.record[2] / x.batch.config.block_rows();
     } else {
       for (const Entry& e : x.batch.entries) high += e.blocks;
     }
@@ -3615,7 +3661,7 @@ struct RegReset {
 };
 
 const RegReset kRegResets[] = {
-    {kRegId, "ID", 0x67571000u},     {kRegCtrl, "CTRL", 0},
+    {kRegId, "ID", expected_id(0)},  {kRegCtrl, "CTRL", 0},
     {kRegStatus, "STATUS", 0},       {kRegDringBaseLo, "DRING_BASE_LO", 0},
     {kRegDringBaseHi, "DRING_BASE_HI", 0}, {kRegDringSize, "DRING_SIZE", 0},
     {kRegDringHead, "DRING_HEAD", 0}, {kRegDringTail, "DRING_TAIL", 0},
@@ -3721,7 +3767,7 @@ void test_reset_regs(Harness& h) {
   for (uint32_t ro : {kRegId, kRegStatus, kRegCringTail, kRegErrAddrLo, kRegErrAddrHi, kRegCntBatches,
                       kRegCntErrors, kRegCntBlocks, kRegCntBeats}) {
     h.write_reg(0, ro, ~0u);
-    expect_reg(h, ro, ro == kRegId ? 0x67571000u : 0, ones + " to a read-only register");
+    expect_reg(h, ro, ro == kRegId ? expected_id(0) : 0, ones + " to a read-only register");
   }
 
   // Ring size and pointers: a disabled ring holds its pointers at 0, and
@@ -4165,6 +4211,511 @@ void test_chain_region_edges(Harness& h) {
   h.pass(std::to_string(sizeof(cases) / sizeof(cases[0])) + " chaining-state placements around a result region");
 }
 
+// Keccak-256 and SHA3-256 batches
+
+BatchSpec hash_spec(std::vector<EntrySpec> entries, int hash, int layout = kRowMajor, int field = kBabyBear,
+                    bool mont = false) {
+  BatchSpec spec = spec_of(std::move(entries), layout, field, mont);
+  spec.hash = hash;
+  return spec;
+}
+
+// Every batch checked since index first ended with status OK
+void expect_ok(const Host& host, size_t first) {
+  for (size_t k = first; k < host.done.size(); k++) {
+    const Expected& x = host.done[k];
+    if (x.batch.status != kStatusOk) fail("batch ended with an error", x.stimulus, "status 0", x.batch.describe());
+  }
+}
+
+// Lengths around the 136-byte rate, one batch per hash
+void test_kec_lengths(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  std::vector<EntrySpec> entries;
+  for (uint64_t n : {0, 1, 55, 135, 136, 137, 271, 272, 4096}) entries.push_back(message(n));
+  for (int hash : {kHashKeccak256, kHashSha3_256}) h.host(0).post(s.build(hash_spec(entries, hash)));
+  run_posted(h);
+  expect_ok(h.host(0), 0);
+  check_counters(h);
+  h.pass("2 batches of 9 lengths");
+}
+
+// Sources that cross a 4 KiB page at odd addresses, one batch per hash
+void test_kec_page_cross(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  for (int hash : {kHashKeccak256, kHashSha3_256}) {
+    h.host(0).post(s.build(hash_spec({message(300, 4096 - 3), message(137, 4096 - 1), message(4096, 4096 - 135),
+                                      message(136, 4096 - 67), message(1, 4096 - 1), message(135, 4096 - 31)},
+                                     hash)));
+  }
+  run_posted(h);
+  expect_ok(h.host(0), 0);
+  check_counters(h);
+  h.pass("2 batches");
+}
+
+uint64_t entry_source(const Desc& d) { return d[4] | uint64_t{d[5] & 0xffff} << 32; }
+
+// Keccak-256 known answers, and SHA3-256 digests of the same messages from
+// OpenSSL, in both layouts. Slot 0 of the empty message must start c5 d2 46
+// 01, which a result written word by word in SHA-256 order gets wrong.
+void test_kec_known_answers(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  struct Answer {
+    const char* message;
+    const char* digest;
+  };
+  const Answer answers[] = {{"", "c5d2460186f7233c927e7db2dcc703c0e500b653ca82273b7bfad8045d85a470"},
+                            {"abc", "4e03657aea45a94fc7d47ba826c8d667c0d1e6e33a64a036ec44f58fa12d6c45"}};
+  unsigned slots = 0;
+  for (int layout : {kRowMajor, kColMajor}) {
+    for (int hash : {kHashKeccak256, kHashSha3_256}) {
+      BatchConfig config;
+      std::vector<Desc> descs = s.build(hash_spec({message(0), message(3), message(3, 4096 - 1)}, hash, layout), &config);
+      for (size_t m = 1; m < 3; m++) h.memory.write(entry_source(descs[m + 1]), "abc", 3);
+      const size_t first = host.done.size();
+      host.post(descs);
+      run_posted(h);
+      expect_ok(host, first);
+      if (hash != kHashKeccak256) continue;
+      for (size_t m = 0; m < 3; m++) {
+        const Answer& a = answers[m == 0 ? 0 : 1];
+        uint8_t slot[32];
+        h.memory.read(config.result_base + 32 * m, slot, 32);
+        std::string seen;
+        char buf[4];
+        for (uint8_t b : slot) {
+          std::snprintf(buf, sizeof buf, "%02x", b);
+          seen += buf;
+        }
+        if (seen != a.digest) {
+          fail("Keccak-256 result slot " + std::to_string(m) + " of \"" + a.message + "\"", host.done.back().stimulus,
+               a.digest, seen);
+        }
+        slots++;
+      }
+    }
+  }
+  check_counters(h);
+  h.pass(std::to_string(slots) + " Keccak-256 known answers, 4 batches");
+}
+
+// Batches that fill their height exactly, a row-major or column-major
+// multiple of 170, and batches a row over it. 1,360 rows is also a multiple
+// of the 16-row tile. An empty Keccak batch may be lower than one block.
+void test_kec_exact_fill(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  const int layout = layout_arg(kRowMajor);
+  struct Case {
+    const char* name;
+    std::vector<EntrySpec> entries;
+    int hash;
+    int64_t height;
+    uint8_t status;
+    uint16_t offset;
+  };
+  const std::vector<Case> cases = {
+      {"two blocks in 340 rows", {message(55), message(0)}, kHashKeccak256, 340, kStatusOk, 0},
+      {"eight blocks in 1,360 rows", {message(7 * 136 + 50)}, kHashSha3_256, 1360, kStatusOk, 0},
+      {"one block of 135 bytes in 170 rows", {message(135)}, kHashKeccak256, 170, kStatusOk, 0},
+      {"three blocks in 509 rows", {message(55), message(200)}, kHashKeccak256, 509, kStatusOverflow, 2},
+      {"one block in 169 rows", {message(0)}, kHashSha3_256, 169, kStatusOverflow, 1},
+      {"two blocks of 136 bytes in 170 rows", {message(136)}, kHashKeccak256, 170, kStatusOverflow, 1},
+      {"no entries in 169 rows", {}, kHashKeccak256, 169, kStatusOk, 0},
+      {"sixteen blocks in 2,720 rows", {message(1500), message(400), message(135)}, kHashSha3_256, 2720, kStatusOk, 0},
+  };
+  for (const Case& c : cases) {
+    BatchSpec spec = hash_spec(c.entries, c.hash, layout);
+    spec.height = c.height;
+    host.post(s.build(spec));
+    const Expected& x = host.expected.back();
+    expect_status(x, c.status);
+    if (x.batch.offset != c.offset) {
+      fail("test setup: the model reports another offset for " + std::string(c.name), x.stimulus,
+           std::to_string(c.offset), std::to_string(x.batch.offset));
+    }
+    if (c.status == kStatusOk && !c.entries.empty() && x.batch.real_rows() != static_cast<uint64_t>(c.height)) {
+      fail("test setup: " + std::string(c.name) + " does not fill its height", x.stimulus, std::to_string(c.height),
+           std::to_string(x.batch.real_rows()));
+    }
+  }
+  const size_t first = host.done.size();
+  run_posted(h);
+  for (size_t k = first; k < host.done.size(); k++) {
+    if (host.done[k].batch.status != kStatusOk) {
+      check_err_log(h, 0, host.done[k]);
+      break;
+    }
+  }
+  run_one(h, s, s.build(hash_spec({message(20)}, kHashKeccak256, layout)));
+  check_counters(h);
+  h.pass(std::to_string(cases.size() + 1) + " batches");
+}
+
+// SHA-256, Keccak-256 and SHA3-256 batches back to back, every change of hash
+// in both orders, first under one doorbell and then one doorbell each. The
+// field, encoding and layout change with them, and the SHA-256 batches carry
+// continuations.
+void test_kec_switch(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  const int hashes[] = {kHashSha256,   kHashKeccak256, kHashSha3_256, kHashSha256,
+                        kHashSha3_256, kHashKeccak256, kHashSha256};
+  struct Shape {
+    int layout, field;
+    bool mont;
+  };
+  const Shape shapes[] = {{kRowMajor, kBabyBear, false}, {kColMajor, kKoalaBear, true}, {kRowMajor, kGoldilocks, false},
+                          {kColMajor, kBabyBear, true},  {kRowMajor, kKoalaBear, false}};
+  unsigned batches = 0;
+  for (int pass = 0; pass < 2; pass++) {
+    const size_t first = host.done.size();
+    for (size_t k = 0; k < std::size(hashes); k++) {
+      const Shape& shape = shapes[(k + pass) % std::size(shapes)];
+      BatchSpec spec = s.random_spec(1, 6, 700, shape.layout, shape.field, shape.mont,
+                                     hashes[k] == kHashSha256 ? 0.3 : 0.0, hashes[k]);
+      host.post(s.build(spec));
+      batches++;
+      if (pass == 1) run_posted(h);
+    }
+    if (pass == 0) run_posted(h);
+    expect_ok(host, first);
+  }
+  check_counters(h);
+  h.pass(std::to_string(batches) + " batches changing hash");
+}
+
+// A read error on a message beat in the middle of a block, SLVERR and then
+// DECERR, each followed by good batches of the other Keccak hash and of
+// SHA-256
+void test_kec_read_error(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  struct Case {
+    int hash;
+    uint8_t resp;
+    uint64_t length, at;
+  };
+  const Case cases[] = {{kHashKeccak256, 2, 500, 300}, {kHashSha3_256, 3, 700, 410}};
+  for (const Case& c : cases) {
+    std::vector<Desc> bad = s.build(hash_spec({message(20), message(c.length, 4096 - 5)}, c.hash));
+    h.memory.read_faults[(entry_source(bad[2]) + c.at) & ~uint64_t{31}] = {c.resp, -1};
+    expect_status(run_one(h, s, bad), kStatusReadError);
+    const int other = c.hash == kHashKeccak256 ? kHashSha3_256 : kHashKeccak256;
+    expect_status(run_one(h, s, s.build(hash_spec({message(100), message(136)}, other))), kStatusOk);
+    expect_status(run_one(h, s, s.build(hash_spec({message(64), continuation(1)}, kHashSha256))), kStatusOk);
+  }
+  h.memory.read_faults.clear();
+  check_counters(h);
+  h.pass("SLVERR and DECERR on Keccak message beats");
+}
+
+// Abort while the permutation of a block is running: the abort is written
+// when the first W beat of a chosen real row lands, in an absorb row, in the
+// middle of a round and in the last round of a block. Row-major, so the row
+// of a beat follows from its address. Each aborted batch is followed by a
+// good batch of the other Keccak hash.
+void test_kec_abort(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  WriteSlave& writer = h.writer(0);
+  struct Point {
+    int hash;
+    unsigned block, row;
+  };
+  const Point points[] = {{kHashKeccak256, 0, 1}, {kHashSha3_256, 2, 2 + 7 * 11 + 3}, {kHashKeccak256, 7, 2 + 7 * 23 + 4}};
+  for (const Point& p : points) {
+    Injection abort;
+    abort.abort = true;
+    BatchConfig config;
+    host.post(s.build(hash_spec({message(1000), message(200)}, p.hash, kRowMajor, field_arg(kBabyBear)), &config),
+              abort);
+    const uint64_t row_bytes = uint64_t{kCells} * cell_bytes(config.field);
+    const uint64_t target = config.trace_base + (uint64_t{p.block} * kKecBlockRows + p.row) * row_bytes;
+    bool reached = false;
+    writer.watch_w = [&](uint64_t addr, const uint32_t*, uint32_t, uint64_t) {
+      reached = reached || (addr >= target && addr < target + row_bytes);
+    };
+    const uint64_t limit = budget(host);
+    h.watchdog = h.cycle + 2 * limit + 10000;
+    host.doorbell();
+    h.run_until([&] { return reached; }, limit, "a W beat of block " + std::to_string(p.block) + " row " +
+                                                    std::to_string(p.row));
+    writer.watch_w = nullptr;
+    const AxilMaster::Result r = h.access(0, {true, false, kRegCtrl, kCtrlEnable | kCtrlAbort, 0xf, 0});
+    std::printf("abort at cycle %llu, after the first W beat of block %u row %u\n",
+                static_cast<unsigned long long>(r.write_cycle), p.block, p.row);
+    host.drain(limit);
+    expect_status(host.done.back(), kStatusAborted);
+    check_err_log(h, 0, host.done.back());
+    const int other = p.hash == kHashKeccak256 ? kHashSha3_256 : kHashKeccak256;
+    expect_status(run_one(h, s, s.build(hash_spec({message(300), message(55)}, other))), kStatusOk);
+  }
+  check_counters(h);
+  h.pass(std::to_string(std::size(points)) + " aborts inside a permutation");
+}
+
+// Malformed Keccak batches in the Keccak build, each followed by a good
+// batch. Continuations are malformed in a Keccak batch (reason 12) and hash
+// code 3 is reserved (reason 10), and a lower reason of the same descriptor
+// wins.
+void test_kec_malformed(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  struct Case {
+    const char* name;
+    std::function<std::vector<Desc>()> build;
+    uint8_t status, reason;
+    uint16_t offset;
+  };
+  auto start_edit = [&s](int hash, std::function<void(BatchConfig&)> edit) {
+    BatchConfig c;
+    std::vector<Desc> d = s.build(hash_spec({message(40)}, hash), &c);
+    edit(c);
+    d[0] = desc_start(c);
+    return d;
+  };
+  auto entry_edit = [&s](int hash, std::vector<EntrySpec> entries, size_t index, std::function<void(Desc&)> edit) {
+    std::vector<Desc> d = s.build(hash_spec(std::move(entries), hash));
+    edit(d[index]);
+    return d;
+  };
+  auto with_height = [&s](int hash, std::vector<EntrySpec> entries, int64_t height) {
+    BatchSpec spec = hash_spec(std::move(entries), hash);
+    spec.height = height;
+    return s.build(spec);
+  };
+  const std::vector<Case> cases = {
+      {"continuation in a Keccak-256 batch",
+       [&] { return s.build(hash_spec({message(8), continuation(1)}, kHashKeccak256)); }, kStatusMalformed,
+       kMalKeccakCont, 2},
+      {"continuation first in a SHA3-256 batch",
+       [&] { return s.build(hash_spec({continuation(2), message(8)}, kHashSha3_256)); }, kStatusMalformed,
+       kMalKeccakCont, 1},
+      {"hash code 3", [&] { return start_edit(kHashKeccak256, [](BatchConfig& c) { c.hash = 3; }); },
+       kStatusMalformed, kMalHashCode, 0},
+      {"hash code 3 with Goldilocks Montgomery",
+       [&] {
+         return start_edit(kHashSha256, [](BatchConfig& c) {
+           c.hash = 3;
+           c.field = kGoldilocks;
+           c.montgomery = true;
+         });
+       },
+       kStatusMalformed, kMalFieldEncoding, 0},
+      {"hash code 3 with a short column stride",
+       [&] {
+         return start_edit(kHashSha256, [](BatchConfig& c) {
+           c.hash = 3;
+           c.layout = kColMajor;
+           c.stride = 64;
+         });
+       },
+       kStatusMalformed, kMalStride, 0},
+      {"Keccak-256 with a height of 63",
+       [&] { return start_edit(kHashKeccak256, [](BatchConfig& c) { c.height = 63; }); }, kStatusMalformed,
+       kMalHeight, 0},
+      {"Keccak continuation with an unaligned chaining state",
+       [&] {
+         return entry_edit(kHashKeccak256, {message(8), continuation(1)}, 2, [](Desc& w) { w[6] += 8; });
+       },
+       kStatusMalformed, kMalAlign, 2},
+      {"Keccak continuation of no blocks",
+       [&] { return entry_edit(kHashSha3_256, {continuation(1)}, 1, [](Desc& w) { w[2] = 0; }); }, kStatusMalformed,
+       kMalLength, 1},
+      {"Keccak continuation with a reserved bit",
+       [&] { return entry_edit(kHashKeccak256, {message(3), continuation(1)}, 2, [](Desc& w) { w[3] = 1; }); },
+       kStatusMalformed, kMalReserved, 2},
+      {"Keccak continuation with its chaining state in the result region",
+       [&] {
+         BatchConfig c;
+         std::vector<Desc> d = s.build(hash_spec({message(8), continuation(1)}, kHashSha3_256), &c);
+         d[2][6] = static_cast<uint32_t>(c.result_base);
+         d[2][7] = static_cast<uint32_t>(c.result_base >> 32) & 0xffff;
+         return d;
+       },
+       kStatusMalformed, kMalChainRegion, 2},
+      {"Keccak message of 2^32 + 1 bytes",
+       [&] {
+         return entry_edit(kHashKeccak256, {message(8)}, 1, [](Desc& w) {
+           w[2] = 1;
+           w[3] = 1;
+         });
+       },
+       kStatusMalformed, kMalLength, 1},
+      {"Keccak message of 2^32 bytes",
+       [&] {
+         return entry_edit(kHashSha3_256, {message(8)}, 1, [](Desc& w) {
+           w[2] = 0;
+           w[3] = 1;
+         });
+       },
+       kStatusOverflow, 0, 1},
+      {"overflow ahead of a Keccak continuation",
+       [&] { return with_height(kHashKeccak256, {message(200), continuation(1)}, 170); }, kStatusOverflow, 0, 1},
+      {"Keccak continuation ahead of an overflow",
+       [&] { return with_height(kHashKeccak256, {message(100), continuation(1), message(300)}, 170); },
+       kStatusMalformed, kMalKeccakCont, 2},
+      {"Keccak continuation that would overflow",
+       [&] { return with_height(kHashSha3_256, {continuation(4)}, 170); }, kStatusMalformed, kMalKeccakCont, 1},
+  };
+  unsigned k = 0;
+  for (const Case& c : cases) {
+    std::printf("case: %s\n", c.name);
+    std::vector<Desc> descs = c.build();
+    const int good_hash = k++ % 2 ? kHashSha3_256 : kHashKeccak256;
+    const std::vector<Desc> good = s.build(hash_spec({message(30), message(140)}, good_hash));
+    descs.insert(descs.end(), good.begin(), good.end());
+    host.post(descs);
+    const Expected bad = host.expected.front();
+    expect_status(bad, c.status, c.reason);
+    if (bad.batch.offset != c.offset) {
+      fail("test setup: the model reports another offset", bad.stimulus, std::to_string(c.offset),
+           std::to_string(bad.batch.offset));
+    }
+    run_posted(h);
+    check_err_log(h, 0, host.done[host.done.size() - 2]);
+    if (host.done.back().batch.status != kStatusOk) fail("good batch after the case", host.done.back().stimulus);
+  }
+  check_counters(h);
+  h.pass(std::to_string(cases.size()) + " malformed Keccak cases");
+}
+
+// The default build rejects Keccak-256 and SHA3-256 batch-starts (reason 11)
+// and runs the SHA-256 batch behind each. A lower reason of the batch-start
+// wins, and hash code 3 is reason 10 here as well.
+void test_kec_not_built(Harness& h) {
+  if (kKeccakBuild) fail("test needs the default build");
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  struct Case {
+    const char* name;
+    std::vector<EntrySpec> entries;
+    int hash;
+    std::function<void(BatchConfig&)> edit;
+    uint8_t reason;
+  };
+  const std::vector<Case> cases = {
+      {"Keccak-256", {message(10)}, kHashKeccak256, nullptr, kMalHashBuild},
+      {"SHA3-256", {message(200), message(0)}, kHashSha3_256, nullptr, kMalHashBuild},
+      {"Keccak-256 with no entries", {}, kHashKeccak256, nullptr, kMalHashBuild},
+      {"Keccak-256 with a continuation", {message(3), continuation(1)}, kHashKeccak256, nullptr, kMalHashBuild},
+      {"hash code 3", {message(10)}, 3, nullptr, kMalHashCode},
+      {"SHA3-256 in Goldilocks Montgomery", {message(10)}, kHashSha3_256,
+       [](BatchConfig& c) {
+         c.field = kGoldilocks;
+         c.montgomery = true;
+       },
+       kMalFieldEncoding},
+      {"Keccak-256 with a height of 63", {}, kHashKeccak256, [](BatchConfig& c) { c.height = 63; }, kMalHeight},
+      {"SHA3-256 with a short column stride", {message(10)}, kHashSha3_256,
+       [](BatchConfig& c) {
+         c.layout = kColMajor;
+         c.stride = 64;
+       },
+       kMalStride},
+  };
+  for (const Case& c : cases) {
+    std::printf("case: %s\n", c.name);
+    BatchConfig config;
+    std::vector<Desc> descs = s.build(hash_spec(c.entries, c.hash == 3 ? kHashSha256 : c.hash), &config);
+    if (c.hash == 3) config.hash = 3;
+    if (c.edit) c.edit(config);
+    descs[0] = desc_start(config);
+    const std::vector<Desc> good = s.build(spec_of({message(30), continuation(1), message(64)}));
+    descs.insert(descs.end(), good.begin(), good.end());
+    host.post(descs);
+    const Expected bad = host.expected.front();
+    expect_status(bad, kStatusMalformed, c.reason);
+    run_posted(h);
+    check_err_log(h, 0, host.done[host.done.size() - 2]);
+    if (host.done.back().batch.status != kStatusOk) fail("SHA-256 batch after the case", host.done.back().stimulus);
+    const uint32_t head = h.read_reg(0, kRegDringHead);
+    if (head != host.model_rings.dring_head) {
+      fail("DRING_HEAD after the case", bad.stimulus, hex(host.model_rings.dring_head), hex(head));
+    }
+  }
+  check_counters(h);
+  const uint32_t id = h.read_reg(0, kRegId);
+  if (id != expected_id(0)) fail("ID register of the default build", "", hex(expected_id(0)), hex(id));
+  h.pass(std::to_string(cases.size()) + " Keccak batch-starts rejected by the default build");
+}
+
+// ID of every instance: SHA-256 always, Keccak as the build has it
+void test_id(Harness& h) {
+  for (int i = 0; i < h.instances(); i++) {
+    const uint32_t id = h.read_reg(i, kRegId);
+    if (id != expected_id(i)) {
+      fail("ID register of instance " + std::to_string(i), "", hex(expected_id(i)), hex(id));
+    }
+    h.write_reg(i, kRegId, ~expected_id(i));
+    const uint32_t again = h.read_reg(i, kRegId);
+    if (again != expected_id(i)) fail("ID register after a write", "", hex(expected_id(i)), hex(again));
+  }
+  h.pass(std::string("ID ") + hex(expected_id(0)) + " on " + std::to_string(h.instances()) + " instances");
+}
+
+// Two instances on one memory running different hashes at the same time,
+// with an abort on one while the other keeps running
+void test_two_hashes(Harness& h) {
+  if (h.instances() < 2) fail("test needs the two-instance build");
+  Stimulus s0 = stimulus(h, 0), s1 = stimulus(h, 1);
+  bring_up(h, 0, s0);
+  bring_up(h, 1, s1);
+  Stimulus* s[2] = {&s0, &s1};
+  for (int i = 0; i < 2; i++) h.host(i).foreign.push_back({Region::kTrace, window(1 - i), kWindowBytes, 0, 1});
+  const int hashes[2][3] = {{kHashKeccak256, kHashSha3_256, kHashSha256}, {kHashSha256, kHashKeccak256, kHashSha3_256}};
+  const unsigned rounds = static_cast<unsigned>(g_args.num("rounds", 3));
+  for (unsigned round = 0; round < rounds; round++) {
+    for (int i = 0; i < 2; i++) {
+      Injection injection;
+      injection.abort = i == 1 && round == 1;
+      const int hash = hashes[i][round % 3];
+      const int field = (round + i) % 3 == 2 ? kGoldilocks : (round + i) % 3 ? kKoalaBear : kBabyBear;
+      h.host(i).post(s[i]->build(s[i]->random_spec(1, 6, 500, round % 2 ? kColMajor : kRowMajor, field,
+                                                   field != kGoldilocks && i == 1,
+                                                   hash == kHashSha256 ? 0.2 : 0.0, hash)),
+                     injection);
+      h.host(i).doorbell();
+    }
+    if (round == 1) {
+      const uint64_t base = h.writer(1).beats;
+      h.run_until([&] { return h.writer(1).beats > base + 300; }, 100000, "W beats on instance 1");
+      h.write_reg(1, kRegCtrl, kCtrlEnable | kCtrlAbort);
+    }
+    const uint64_t limit = budget(h.host(0)) + budget(h.host(1));
+    h.watchdog = h.cycle + limit + 20000;
+    const uint64_t end = h.cycle + limit;
+    while (!h.host(0).idle() || !h.host(1).idle()) {
+      if (h.cycle > end) fail("two-instance batches not completed");
+      h.run(64);
+      h.host(0).service();
+      h.host(1).service();
+    }
+    h.host(0).drain(20000);
+    h.host(1).drain(20000);
+  }
+  for (int i = 0; i < 2; i++) {
+    for (const Expected& x : h.host(i).done) {
+      if (((x.record[0] >> 8) & 7) != static_cast<uint32_t>(i)) {
+        fail("instance number in a completion record", x.stimulus, std::to_string(i), hex(x.record[0]));
+      }
+    }
+    check_counters(h, i);
+  }
+  h.pass(std::to_string(rounds) + " rounds of different hashes on two instances");
+}
+
 struct Test {
   void (*run)(Harness&);
   int instances;
@@ -4221,6 +4772,17 @@ const std::map<std::string, Test> kTests = {
     {"dr21_abort_wready", {test_abort_wready, 1}},
     {"reset_pins", {test_reset_pins, 1}},
     {"layout_switch", {test_layout_switch, 1}},
+    {"kec_lengths", {test_kec_lengths, 1}},
+    {"kec_page_cross", {test_kec_page_cross, 1}},
+    {"kec_known_answers", {test_kec_known_answers, 1}},
+    {"kec_exact_fill", {test_kec_exact_fill, 1}},
+    {"kec_switch", {test_kec_switch, 1}},
+    {"kec_read_error", {test_kec_read_error, 1}},
+    {"kec_abort", {test_kec_abort, 1}},
+    {"kec_malformed", {test_kec_malformed, 1}},
+    {"kec_not_built", {test_kec_not_built, 1}},
+    {"id", {test_id, 1}},
+    {"two_hashes", {test_two_hashes, 2}},
 };
 
 }  // namespace

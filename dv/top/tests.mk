@@ -10,7 +10,9 @@ MACRO_F   ?= dv/macros/macros.f
 CHK_F     ?= rtl/chk/gw_chk.f
 VLT       ?= rtl/lint/verilator.vlt
 
-# One harness build per instance count: top1 for one gw_top, top2 for two
+# Harness builds: top1 and top2 hold one and two gw_top of the default build,
+# topk1 and topk2 the same with the Keccak path (KECCAK 1). A test names its
+# build in top_<name>_BUILD, and top1 is the default.
 TOP_SOURCES ?= -f $(RTL_F) -f $(MACRO_F) -f $(CHK_F)
 TOP_RTL     := $(wildcard $(shell cat $(RTL_F) $(MACRO_F) $(CHK_F) 2>/dev/null)) dv/top/gw_harness.sv
 TOP_CPP     := dv/top/harness.cpp dv/top/tests.cpp
@@ -23,8 +25,10 @@ TOP_VFLAGS  := --cc --exe --build -j $(VERIF_JOBS) --assert --x-assign unique --
 # first to force the link.
 $(VERIF_BUILD)/top%/Vgw_harness: $(MODEL_LIB) $(TOP_CPP) dv/top/harness.h $(TOP_RTL) $(TOP_EXTRA)
 	rm -f $@
-	$(VERILATOR) $(TOP_VFLAGS) --Mdir $(@D) -GINSTANCES=$* $(TOP_SOURCES) dv/top/gw_harness.sv \
-	  $(abspath $(TOP_CPP) $(TOP_EXTRA)) -CFLAGS "$(TOP_CFLAGS)" -LDFLAGS "$(abspath $(MODEL_LIB)) -lcrypto"
+	$(VERILATOR) $(TOP_VFLAGS) --Mdir $(@D) -GINSTANCES=$(subst k,,$*) -GKECCAK=$(if $(findstring k,$*),1,0) \
+	  $(TOP_SOURCES) dv/top/gw_harness.sv $(abspath $(TOP_CPP) $(TOP_EXTRA)) \
+	  -CFLAGS "$(TOP_CFLAGS) -DGW_KECCAK_BUILD=$(if $(findstring k,$*),1,0)" \
+	  -LDFLAGS "$(abspath $(MODEL_LIB)) -lcrypto"
 
 # Every test has its own fixed seed. The acceptance runs in CI are sized to
 # keep the whole suite within a few minutes; top_long below runs the full
@@ -164,10 +168,91 @@ top_dr21_abort_wready_sweep_col_ARGS := +test=dr21_abort_wready +seed=210 +sweep
 top_reset_pins_ARGS              := +test=reset_pins +seed=199
 top_layout_switch_ARGS           := +test=layout_switch +seed=212
 
-TESTS += $(addprefix top_,$(TOP_TESTS))
+# Keccak-256 and SHA3-256 batches run on the Keccak build. A few SHA-256
+# tests run there too, and the default build must reject Keccak batch-starts.
+TOP_KEC_TESTS := kec_accept kec_accept_koalabear kec_accept_goldilocks kec_accept_col kec_accept_col_mont \
+                 kec_accept_col_koalabear kec_accept_col_goldilocks kec_lengths kec_page_cross \
+                 kec_known_answers kec_exact_fill kec_exact_fill_col kec_switch kec_read_error \
+                 kec_write_error kec_abort kec_abort_outstanding kec_dr21_abort_wready \
+                 kec_dr21_abort_wready_col kec_malformed kec_reset_mid kec_two_hashes kec_id \
+                 kec_errors_random kec_errors_random_col kec_digest_wait kec_hold_channels \
+                 kec_occupancy_row kec_occupancy_col kec_latency kec_latency_mont kec_latency_goldilocks \
+                 kec_latency_col kec_latency_col_mont kec_latency_col_goldilocks \
+                 kec_sha_accept kec_sha_accept_col kec_sha_continuation kec_sha_malformed kec_sha_errors_random \
+                 kec_sha_latency kec_sha_latency_col \
+                 kec_not_built kec_id_default
+
+top_kec_accept_ARGS         := +test=accept +seed=301 +hash=both +batch=1:200:96 +batch=1:6:4096 +batch=1:3:1024 \
+                               +tag=_kec
+top_kec_accept_koalabear_ARGS := +test=accept +seed=302 +hash=both +field=koalabear +mont +batch=1:40:160 \
+                                 +batch=1:3:2048 +tag=_kec_koalabear
+top_kec_accept_goldilocks_ARGS := +test=accept +seed=303 +hash=both +field=goldilocks +batch=1:30:160 \
+                                  +batch=1:2:1024 +tag=_kec_goldilocks
+top_kec_accept_col_ARGS     := +test=accept +seed=304 +hash=both +layout=col +batch=1:40:160 +batch=1:3:2048 \
+                               +tag=_kec_col
+top_kec_accept_col_mont_ARGS := +test=accept +seed=305 +hash=both +layout=col +mont +batch=1:20:160 \
+                                +batch=1:2:1024 +tag=_kec_col_mont
+top_kec_accept_col_koalabear_ARGS := +test=accept +seed=306 +hash=both +layout=col +field=koalabear \
+                                     +batch=1:20:160 +batch=1:2:1024 +tag=_kec_col_koalabear
+top_kec_accept_col_goldilocks_ARGS := +test=accept +seed=307 +hash=both +layout=col +field=goldilocks \
+                                      +batch=1:20:160 +batch=1:2:1024 +tag=_kec_col_goldilocks
+top_kec_lengths_ARGS        := +test=kec_lengths +seed=308
+top_kec_page_cross_ARGS     := +test=kec_page_cross +seed=309
+top_kec_known_answers_ARGS  := +test=kec_known_answers +seed=310
+top_kec_exact_fill_ARGS     := +test=kec_exact_fill +seed=311
+top_kec_exact_fill_col_ARGS := +test=kec_exact_fill +seed=312 +layout=col +tag=_col
+top_kec_switch_ARGS         := +test=kec_switch +seed=313
+top_kec_read_error_ARGS     := +test=kec_read_error +seed=314
+top_kec_write_error_ARGS    := +test=write_error +seed=315 +hash=keccak +tag=_kec
+top_kec_abort_ARGS          := +test=kec_abort +seed=316
+top_kec_abort_outstanding_ARGS := +test=abort +seed=317 +hash=sha3 +tag=_kec_outstanding
+top_kec_dr21_abort_wready_ARGS := +test=dr21_abort_wready +seed=318 +hash=keccak +tag=_kec
+top_kec_dr21_abort_wready_col_ARGS := +test=dr21_abort_wready +seed=319 +hash=sha3 +layout=col +wvalid \
+                                      +after_beats=20000 +tag=_kec_col
+top_kec_malformed_ARGS      := +test=kec_malformed +seed=320
+top_kec_reset_mid_ARGS      := +test=reset_mid +seed=321 +hash=keccak +first_access +tag=_kec
+top_kec_two_hashes_ARGS     := +test=two_hashes +seed=322 +rounds=3
+top_kec_id_ARGS             := +test=id +seed=323 +instances=2
+top_kec_errors_random_ARGS  := +test=errors_random +seed=324 +hash=keccak +rounds=12 +kinds=0,1,2,3,4,5,6,8,9 \
+                               +tag=_kec
+top_kec_errors_random_col_ARGS := +test=errors_random +seed=325 +hash=sha3 +layout=col +field=goldilocks \
+                                  +rounds=8 +kinds=0,1,2,4 +tag=_kec_col
+top_kec_digest_wait_ARGS    := +test=dr16_digest_wait +seed=326 +hash=keccak +b_delay=800:1000 +w_ready=1 \
+                               +tag=_kec
+top_kec_hold_channels_ARGS  := +test=hold_channels +seed=327 +hash=sha3 +rounds=4 +tag=_kec
+top_kec_occupancy_row_ARGS  := +test=occupancy +seed=328 +fixed +hash=keccak +target=90 +tag=_kec_row
+top_kec_occupancy_col_ARGS  := +test=occupancy +seed=329 +fixed +hash=keccak +layout=col +target=80 +tag=_kec_col
+top_kec_latency_ARGS        := +test=latency +seed=330 +fixed +hash=keccak +height=256 +slack=300 +tag=_kec
+top_kec_latency_mont_ARGS   := +test=latency +seed=331 +fixed +hash=keccak +height=256 +slack=300 +mont \
+                               +tag=_kec_mont
+top_kec_latency_goldilocks_ARGS := +test=latency +seed=332 +fixed +hash=keccak +height=256 +slack=300 \
+                                   +field=goldilocks +tag=_kec_goldilocks
+top_kec_latency_col_ARGS    := +test=latency +seed=333 +fixed +hash=keccak +height=256 +slack=600 +layout=col \
+                               +tag=_kec_col
+top_kec_latency_col_mont_ARGS := +test=latency +seed=334 +fixed +hash=keccak +height=256 +slack=600 +layout=col \
+                                 +mont +tag=_kec_col_mont
+top_kec_latency_col_goldilocks_ARGS := +test=latency +seed=335 +fixed +hash=keccak +height=256 +slack=600 \
+                                       +layout=col +field=goldilocks +tag=_kec_col_goldilocks
+top_kec_sha_accept_ARGS     := +test=accept +seed=336 +batch=1:200:96 +batch=1:6:4096 +batch=1:3:1024 +tag=_kec_sha
+top_kec_sha_accept_col_ARGS := +test=accept +seed=337 +layout=col +batch=1:40:128 +batch=1:3:2048 +tag=_kec_sha_col
+top_kec_sha_continuation_ARGS := +test=continuation +seed=338 +tag=_kec_sha
+top_kec_sha_malformed_ARGS  := +test=malformed +seed=339 +tag=_kec_sha
+top_kec_sha_errors_random_ARGS := +test=errors_random +seed=340 +rounds=10 +tag=_kec_sha
+top_kec_sha_latency_ARGS    := +test=latency +seed=341 +fixed +tag=_kec_sha
+top_kec_sha_latency_col_ARGS := +test=latency +seed=342 +fixed +layout=col +tag=_kec_sha_col
+top_kec_not_built_ARGS      := +test=kec_not_built +seed=343
+top_kec_id_default_ARGS     := +test=id +seed=344 +instances=2 +tag=_default
+
+$(foreach t,$(filter-out kec_not_built kec_id_default kec_two_hashes kec_id,$(TOP_KEC_TESTS)),\
+  $(eval top_$t_BUILD := k1))
+top_kec_two_hashes_BUILD    := k2
+top_kec_id_BUILD            := k2
+top_kec_id_default_BUILD    := 2
+
+TESTS += $(addprefix top_,$(TOP_TESTS) $(TOP_KEC_TESTS))
 
 # Parallel tests share one build, so the build goes through one lock
-$(addprefix test-top_,$(TOP_TESTS)): test-top_%:
+$(addprefix test-top_,$(TOP_TESTS) $(TOP_KEC_TESTS)): test-top_%:
 	@mkdir -p $(VERIF_BUILD)
 	flock $(VERIF_LOCK) $(VERIF_MAKE) $(VERIF_BUILD)/top$(or $(top_$*_BUILD),1)/Vgw_harness
 	$(VERIF_BUILD)/top$(or $(top_$*_BUILD),1)/Vgw_harness $(top_$*_ARGS)
