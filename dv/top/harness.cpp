@@ -547,6 +547,8 @@ void Host::on_write(uint64_t addr, const uint32_t* data, uint32_t strb, uint64_t
   uint8_t bytes[32];
   for (int k = 0; k < 32; k++) bytes[k] = static_cast<uint8_t>(data[k / 4] >> (8 * (k % 4)));
   if (strb == 0) return;
+  last_write_addr = addr;
+  last_write_cycle = cycle;
   if (expected.empty()) fail("write with no batch running", "", "", "W beat at " + hex(addr) + " strobe " + hex(strb));
   Expected& x = expected.front();
   const std::vector<Region> regions = x.batch.regions();
@@ -727,7 +729,8 @@ void Host::drain(uint64_t limit_cycles) {
         waiting += "; " + std::to_string(expected.front().beats) + " W beats of it so far, " +
                    std::to_string(h_.writer(id_).outstanding()) + " writes and " +
                    std::to_string(h_.reader(id_).outstanding()) + " reads outstanding, STATUS " + hex(status) +
-                   ", DRING_HEAD " + hex(h_.read_reg(id_, kRegDringHead));
+                   ", DRING_HEAD " + hex(h_.read_reg(id_, kRegDringHead)) + ", last W beat with data at " +
+                   hex(last_write_addr) + " in cycle " + std::to_string(last_write_cycle);
       }
       fail("batch not completed within " + std::to_string(limit_cycles) + " cycles",
            expected.empty() ? "" : expected.front().stimulus, "completion record", "waiting for " + waiting);

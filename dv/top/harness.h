@@ -349,6 +349,8 @@ class Host {
   Rings model_rings;           // as the model advances them
   Model model;
   uint64_t doorbell_cycle = 0;
+  uint64_t last_write_addr = 0;  // last W beat with data, for hang reports
+  uint64_t last_write_cycle = 0;
   uint64_t poll_interval = 64;
   unsigned consume_limit = ~0u;
   // Regions of other instances: writes there are always wrong

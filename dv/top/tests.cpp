@@ -1417,10 +1417,16 @@ void test_occupancy(Harness& h) {
   const std::string stimulus_text = host.expected.front().stimulus;
   const uint64_t target = g_args.num("target", 90);
 
+  // Cycle of the first beat of every row, for the Keccak rates by step
+  const bool by_step = keccak_hash(spec.hash) && spec.layout == kRowMajor;
+  const uint64_t row_bytes = uint64_t{kCells} * cell_bytes(spec.field);
+  std::vector<uint64_t> row_start(by_step ? spec.height : 0);
+
   uint64_t handshakes = 0, trace_beats = 0, first = 0, last = 0, before_first = 0, through_last = 0;
   h.writer(0).watch_w = [&](uint64_t addr, const uint32_t*, uint32_t, uint64_t cycle) {
     handshakes++;
     if (!trace.contains(addr, 1)) return;
+    if (by_step && (addr - trace.base) % row_bytes == 0) row_start[(addr - trace.base) / row_bytes] = cycle;
     if (trace_beats++ == 0) {
       first = cycle;
       before_first = handshakes - 1;
@@ -1447,6 +1453,22 @@ void test_occupancy(Harness& h) {
               static_cast<unsigned long long>(first), static_cast<unsigned long long>(last), percent,
               static_cast<unsigned long long>(target), static_cast<unsigned long long>(trace_beats),
               h.writer(0).max_outstanding);
+  if (by_step) {
+    // Absorb rows, then the seven steps of a round
+    uint64_t cycles[8] = {}, rows[8] = {};
+    for (size_t r = 0; r + 1 < row_start.size(); r++) {
+      const uint64_t j = r % kKecBlockRows;
+      const int step = j < 2 ? 0 : 1 + static_cast<int>((j - 2) % 7);
+      cycles[step] += row_start[r + 1] - row_start[r];
+      rows[step]++;
+    }
+    std::printf("cycles per row of %d W beats: absorb %.1f", kGroups,
+                static_cast<double>(cycles[0]) / static_cast<double>(rows[0]));
+    for (int u = 1; u < 8; u++) {
+      std::printf(", step %d %.1f", u - 1, static_cast<double>(cycles[u]) / static_cast<double>(rows[u]));
+    }
+    std::printf("\n");
+  }
   if (busy * 100 < target * window) {
     char seen[64];
     std::snprintf(seen, sizeof seen, "%.2f%%", percent);
@@ -2404,7 +2426,7 @@ void test_abort_wready(Harness& h) {
 
     abort_cycle = ~uint64_t{0};
     zero_strobes = 0;
-    h.watchdog = h.cycle + 600000;
+    h.watchdog = h.cycle + std::max<uint64_t>(600000, 3 * budget(host));
     host.doorbell();
     h.run_until([&] { return writer.beats >= after; }, 200000, std::to_string(after) + " W beats");
     hold_b = true;
@@ -2436,7 +2458,7 @@ void test_abort_wready(Harness& h) {
     h.run_until([&] { return h.cycle >= r.write_cycle + hold; }, hold + 10, "the end of the WREADY hold");
     h.run(100);
     hold_b = false;
-    host.drain(200000);
+    host.drain(std::max<uint64_t>(200000, budget(host)));
     std::printf("round %u: %llu W beats with WSTRB zero from the abort on\n", round,
                 static_cast<unsigned long long>(zero_strobes));
 
@@ -4228,12 +4250,13 @@ void expect_ok(const Host& host, size_t first) {
   }
 }
 
-// Lengths around the 136-byte rate, one batch per hash
+// Lengths around the 136-byte rate, one batch per hash. +lengths=a,b,...
+// replaces the list.
 void test_kec_lengths(Harness& h) {
   Stimulus s = stimulus(h, 0);
   bring_up(h, 0, s);
   std::vector<EntrySpec> entries;
-  for (uint64_t n : {0, 1, 55, 135, 136, 137, 271, 272, 4096}) entries.push_back(message(n));
+  for (uint64_t n : list_arg("lengths", "0,1,55,135,136,137,271,272,4096")) entries.push_back(message(n));
   for (int hash : {kHashKeccak256, kHashSha3_256}) h.host(0).post(s.build(hash_spec(entries, hash)));
   run_posted(h);
   expect_ok(h.host(0), 0);

@@ -206,13 +206,13 @@ top_kec_read_error_ARGS     := +test=kec_read_error +seed=314
 top_kec_write_error_ARGS    := +test=write_error +seed=315 +hash=keccak +tag=_kec
 top_kec_abort_ARGS          := +test=kec_abort +seed=316
 top_kec_abort_outstanding_ARGS := +test=abort +seed=317 +hash=sha3 +tag=_kec_outstanding
-top_kec_dr21_abort_wready_ARGS := +test=dr21_abort_wready +seed=318 +hash=keccak +tag=_kec
+top_kec_dr21_abort_wready_ARGS := +test=dr21_abort_wready +seed=318 +hash=keccak +after_beats=5000 +tag=_kec
 top_kec_dr21_abort_wready_col_ARGS := +test=dr21_abort_wready +seed=319 +hash=sha3 +layout=col +wvalid \
                                       +after_beats=20000 +tag=_kec_col
 top_kec_malformed_ARGS      := +test=kec_malformed +seed=320
 top_kec_reset_mid_ARGS      := +test=reset_mid +seed=321 +hash=keccak +first_access +tag=_kec
 top_kec_two_hashes_ARGS     := +test=two_hashes +seed=322 +rounds=3
-top_kec_id_ARGS             := +test=id +seed=323 +instances=2
+top_kec_id_ARGS             := +test=id +seed=323 +instances=2 +tag=_kec
 top_kec_errors_random_ARGS  := +test=errors_random +seed=324 +hash=keccak +rounds=12 +kinds=0,1,2,3,4,5,6,8,9 \
                                +tag=_kec
 top_kec_errors_random_col_ARGS := +test=errors_random +seed=325 +hash=sha3 +layout=col +field=goldilocks \
