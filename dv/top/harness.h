@@ -11,12 +11,27 @@
 
 #include "Vgw_harness.h"
 #include "checker.h"
+#include "keccak.h"
 #include "memory.h"
 #include "model.h"
 #include "stimulus.h"
 #include "verilated.h"
 
+#ifndef GW_KECCAK_BUILD
+#define GW_KECCAK_BUILD 0
+#endif
+
 namespace gw {
+
+// The harness build's KECCAK parameter
+constexpr bool kKeccakBuild = GW_KECCAK_BUILD;
+
+// ID register value of an instance of this build
+constexpr uint32_t expected_id(int instance) {
+  return 0x67571008u | uint32_t{kKeccakBuild} << 4 | static_cast<uint32_t>(instance);
+}
+
+std::string hash_name(int hash);
 
 // Register offsets
 enum Reg : uint32_t {
@@ -334,6 +349,8 @@ class Host {
   Rings model_rings;           // as the model advances them
   Model model;
   uint64_t doorbell_cycle = 0;
+  uint64_t last_write_addr = 0;  // last W beat with data, for hang reports
+  uint64_t last_write_cycle = 0;
   uint64_t poll_interval = 64;
   unsigned consume_limit = ~0u;
   // Regions of other instances: writes there are always wrong
