@@ -24,6 +24,9 @@ TEST_OF = {
     "gw_fenc": "fenc_cells",
     "gw_fenc_lane": "fenc_cells",
     "gw_fenc_redc": "fenc_redc",
+    "gw_keccak": "keccak_batches",
+    "gw_keccak_path": "keccak_batches",
+    "gw_keccak_seq": "keccak_batches",
     "gw_mult": "mult_counts",
     "gw_mult_bank": "mult_counts",
     "gw_pad": "pad_blocks",
@@ -305,7 +308,7 @@ def candidates(tree):
 
 def unit_of(name):
     stem = name[:-3]
-    for unit in ("desc", "rdma", "fenc", "mult", "wdma", "tile"):
+    for unit in ("desc", "rdma", "fenc", "keccak", "mult", "wdma", "tile"):
         if stem.startswith("gw_" + unit):
             return unit
     return "wdma" if stem == "gw_skid" else stem[3:]
@@ -404,6 +407,10 @@ def main():
             handle.write(f"# Lines drawn by dv/mutants/draw.py with shuf --random-source on a"
                          f" SHA-256 counter stream of '{args.seed}:<rows before the draw>:<class>:<unit>'.\n")
             handle.write("\t".join(COLUMNS) + "\n")
+        elif new_rows:
+            unit = f" --unit {args.unit}" if args.unit else ""
+            handle.write(f"# {new_rows[0][0]} to {new_rows[-1][0]}: draw.py --add --seed {args.seed}{unit}"
+                         f" --control {args.control} --data {args.data}, {len(rows)} rows before the draw\n")
         for row in new_rows:
             handle.write("\t".join(row) + "\n")
     print(f"{len(new_rows)} rows added to {args.table}")
