@@ -370,7 +370,8 @@ register          counts
 ================  ===========================================================
 ``CNT_BATCHES``   Completion records posted (their B returned OKAY).
 ``CNT_ERRORS``    Completion records posted with a non-zero status.
-``CNT_BLOCKS``    Blocks whose hash finished. In a batch that ends with an
+``CNT_BLOCKS``    Blocks whose hash finished (64-byte SHA-256 blocks and
+                  136-byte Keccak blocks alike). In a batch that ends with an
                   error this can be any number up to the batch's blocks.
 ``CNT_BEATS``     W handshakes on the write master, of every kind, including
                   the completion record and beats sent with ``wstrb`` zero.
