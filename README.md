@@ -9,11 +9,16 @@ every lookup the rows make into an 824-entry multiplicity table, writes the
 table and each message's digest, and posts a completion record. A chip carries
 eight identical instances; the `INSTANCE_ID` parameter is the only difference.
 
+A build with the `KECCAK` parameter set (the same in every instance, off by
+default) also runs Keccak-256 and SHA3-256 batches. Each 136-byte block of
+those becomes 170 rows of the same 49-group shape, so the tile unit, the
+encoder, the counters and the writer serve both hashes unchanged.
+
 `ID.VERSION` reads 0x10, the value of release 1.0. Since that release the
 hash core keeps its state in flops, every output of gw_top is driven from a
-flop, and no ready passes combinationally through more than one unit
-boundary. The specification is in `doc/` (reStructuredText), starting at
-`doc/index.rst`.
+flop, no ready passes combinationally through more than one unit boundary,
+and the Keccak path has been added. The specification is in `doc/`
+(reStructuredText), starting at `doc/index.rst`.
 Software includes `sw/include/gw_regs.h`.
 
 ```
@@ -21,11 +26,13 @@ Software includes `sw/include/gw_regs.h`.
  irq ◄────┘               │ ▲  │ jobs                                                  │
                  requests │ │  ▼                                                       │
  m_axi_ar/r ◄──────────► gw_rdma ──words──► gw_pad ──words──► gw_sched                │
-                                                                 │                    │
-                                                                 ▼                    │
-                                                             gw_round ──► gw_result ──┤ digests
-                                                                 │ rows               │
-                                                                 ▼                    │
+                                              │                  │                    │
+                                              │ Keccak blocks    ▼                    │
+                                              │              gw_round ──► gw_result ──┤ digests
+                                              ▼                  │ rows      ▲        │
+                                          gw_keccak ─────────────┼── lanes ──┘        │
+                                              │ group operations │                    │
+                                              └────────────────► ▼                    │
                                      gw_mult ◄──lookups──── gw_decomp                 │
                                       │  ▲                       │ cells              │
                                       │  │                       ▼                    │
@@ -62,6 +69,14 @@ Software includes `sw/include/gw_regs.h`.
 - Every output of gw_top comes straight from a flop. A beat on the AR, AW
   or W pins stays there unchanged until its handshake, batch stop included,
   and W leaves through a two-entry buffer at one beat a cycle.
+- With `KECCAK` set, Keccak-256 and SHA3-256 batches (a hash field in the
+  batch-start): Keccak padding, 170 rows per 136-byte block (two absorb
+  rows and seven rows for each of the 24 rounds, `doc/trace.rst`, Keccak
+  rows), every layout, field and encoding, the 32-byte digest in FIPS 202
+  byte order in each result slot, and the same errors and abort. gw_keccak
+  keeps the state in one 128 x 64 register file and emits one group
+  operation a cycle. `ID[4]` tells software which build it has, and a
+  default build rejects a Keccak batch as malformed (reason 11).
 
 ## Build and test
 
@@ -73,15 +88,16 @@ SymbiYosys, g++ and OpenSSL's headers (Debian package `libssl-dev`).
 make lint elab ready-paths test coverage mutants formal
 ```
 
-- `make lint` runs Verilator `-Wall` and slang on the shipped design and the
-  checkers. Every waiver is in `rtl/lint/` with its reason.
-- `make elab` has Yosys read the whole design and fails on any latch,
+- `make lint` runs Verilator `-Wall` and slang on both builds of gw_top
+  (default and `KECCAK=1`) and the checkers. Every waiver is in `rtl/lint/`
+  with its reason.
+- `make elab` has Yosys read both builds and fails on any latch,
   combinational loop, undriven or multiply driven net, and on any output of
   gw_top that is not driven straight from a flop or a constant.
 - `make ready-paths` has Yosys check that every ready between units and
   every ready port passes combinationally through at most one unit boundary
-  and reaches no macro pin. It fails on any ready that does, and when it
-  finds fewer readies than gw_top has.
+  and reaches no macro pin, in both builds. It fails on any ready that does,
+  and when it finds fewer readies than the build has (35 in each).
 - `make test` runs the 126 unit and top-level tests, the top-level ones
   under the C++ Verilator harness (reference model, constraint checker,
   OpenSSL digests, AXI memory models with random delays and error
