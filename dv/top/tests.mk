@@ -259,10 +259,13 @@ $(addprefix test-top_,$(TOP_TESTS) $(TOP_KEC_TESTS)): test-top_%:
 
 # Long acceptance run, outside make test: the full 1 to 200 messages of 0 to
 # 4 KiB on several seeds, canonical and Montgomery, then one seed in
-# column-major BabyBear and one in Goldilocks, far past the CI budget.
+# column-major BabyBear and one in Goldilocks, and on the Keccak build one
+# seed of each Keccak hash, far past the CI budget.
 TOP_LONG_SEEDS ?= 1 2 3 4
 TOP_LONG_COL_SEED ?= 5
 TOP_LONG_GOLDILOCKS_SEED ?= 6
+TOP_LONG_KECCAK_SEED ?= 7
+TOP_LONG_SHA3_SEED ?= 8
 .PHONY: test-top_long
 test-top_long:
 	@mkdir -p $(VERIF_BUILD)
@@ -275,5 +278,10 @@ test-top_long:
 	  +tag=_long_col
 	$(VERIF_BUILD)/top1/Vgw_harness +test=accept +seed=$(TOP_LONG_GOLDILOCKS_SEED) +batches=3 +cont \
 	  +field=goldilocks +tag=_long_goldilocks
+	flock $(VERIF_LOCK) $(VERIF_MAKE) $(VERIF_BUILD)/topk1/Vgw_harness
+	$(VERIF_BUILD)/topk1/Vgw_harness +test=accept +seed=$(TOP_LONG_KECCAK_SEED) +batches=3 +hash=keccak \
+	  +tag=_long_keccak
+	$(VERIF_BUILD)/topk1/Vgw_harness +test=accept +seed=$(TOP_LONG_SHA3_SEED) +batches=3 +hash=sha3 +mont \
+	  +layout=col +tag=_long_sha3
 
 endif
