@@ -520,9 +520,22 @@ run                unit       property
 Coverage
 --------
 
-``make coverage`` must reach 90% of the RTL's lines and branches over the
-test suite, with every exclusion given a written reason, and must hit every
-cover point below.
+``make coverage`` builds the four harness builds with line and user coverage
+(``top1`` and ``top2`` of the default build, ``topk1`` and ``topk2`` with the
+Keccak path) and runs every top-level test on its own build and seed, the
+SHA-256 tests and the Keccak tests alike. We merge the data of all runs
+before taking the figures, so a line of a shared unit counts when either
+build reaches it. The occupancy tests are left out because they add millions
+of cycles and no new logic. The known failures are left out too, since a run
+that did not pass should not count, and the target prints their names.
+
+The merged data must reach 90% of the RTL's lines and branches and must hit
+every cover point below. Each exclusion in ``dv/coverage/exclusions.txt``
+carries a written reason, and an entry that excludes nothing fails the run.
+A file of the RTL list without any coverage point also fails the run, unless
+it is listed there as one that has none. That holds for the package,
+``gw_top`` and ``gw_tile_bank``, which contain no procedural code, and for
+``gw_ram_sp``, which builds only macros inside ``gw_top``.
 
 =========================  =====================================================
 cover point                covers
@@ -535,6 +548,18 @@ cover point                covers
 ``cp_short_tile``          A column-major batch with a short last tile.
 ``cp_empty_batch``         A batch with no entries.
 ``cp_cont_after_msg``      A continuation entry right after a message entry.
+``cp_hash_batch``          A batch run in each hash (SHA-256, Keccak-256 and
+                           SHA3-256).
+``cp_hash_switch``         A batch of the Keccak path started right after a
+                           SHA-256 batch, and the other way round.
+``cp_kec_pad_shared``      A last Keccak block whose byte 135 holds both the
+                           domain byte and the final bit (0x81 and 0x86).
+``cp_kec_pad_alone``       A Keccak message of a non-zero multiple of 136
+                           bytes, so its last block holds padding alone.
+``cp_kec_empty``           An empty message in Keccak-256 and in SHA3-256.
+``cp_kec_exact_fill``      A Keccak batch whose real rows equal its height.
+``cp_kec_abort_rounds``    An abort while ``gw_keccak`` is in the rounds of a
+                           permutation.
 ``cp_field_enc_layout``    Every valid field, encoding and layout combination.
 ``cp_rd_outstanding_8``    Eight read bursts outstanding.
 ``cp_wr_outstanding_32``   Thirty-two write bursts outstanding.
@@ -542,7 +567,7 @@ cover point                covers
 ``cp_stop_zero_strobe``    A W beat sent with zero strobes during batch stop.
 ``cp_abort_commit``        An abort in the cycle of the completion request.
 ``cp_status``              A completion record with each status 0 to 5.
-``cp_malformed_reason``    Each malformed reason 1 to 9.
+``cp_malformed_reason``    Each malformed reason 1 to 12.
 ``cp_skip_by_count``       The next batch found by the count after an error.
 ``cp_search_start``        The forward search stopping at a batch-start.
 ``cp_search_end``          The forward search stopping at a batch-end.

@@ -9,7 +9,7 @@ from pathlib import Path
 
 LIMIT = 90.0
 COVER_FILE = "rtl/chk/gw_cover.sv"
-KINDS = {"all", "function", "block", "case", "if", "else", "elsif", "cond_then", "cond_else"}
+KINDS = {"all", "function", "none", "block", "case", "if", "else", "elsif", "cond_then", "cond_else"}
 
 
 def read_points(path):
@@ -67,7 +67,9 @@ def read_exclusions(path, files):
             if len(found) != 1:
                 errors.append(f"{where}: '{source}' matches {len(found)} lines of {name}, not one")
                 found = []
-        if kind == "function":
+        if kind == "none":
+            exclusions.extend((where, name, line, kind, reason) for line in found)
+        elif kind == "function":
             # Every line from the function header to its endfunction
             for first in found:
                 last = next((i for i in range(first, len(lines) + 1)
@@ -98,10 +100,20 @@ def main():
     points, spans = read_points(args.data)
     exclusions, errors = read_exclusions(args.exclusions, files)
 
-    # Exclusions
+    # Exclusions. A file named with kind none must have no point at all.
+    pointless = {}
+    for where, name, _, kind, _ in exclusions:
+        if kind == "none":
+            pointless[name] = where
+    measured = {key[0] for key in points if key[3] in ("line", "branch")}
+    for name, where in pointless.items():
+        if name in measured:
+            errors.append(f"{where}: {name} has coverage points, so the entry is stale")
     excluded = set()
-    matched_entries = set()
+    matched_entries = set(pointless.values())
     for where, name, line, kind, _ in exclusions:
+        if kind == "none":
+            continue
         matched = {key for key in points
                    if key[0] == name and key[1] == line and key[3] in ("line", "branch")
                    and kind in ("all", key[4])}
@@ -133,6 +145,8 @@ def main():
                 uncovered.append(f"{name}:{key[1]}: {key[3]} {key[4]}: {text}")
         if not line_count:
             print(f"{name:28} no coverage points")
+            if name not in pointless:
+                errors.append(f"{name} has no coverage points, so nothing of it was measured")
             continue
         lines_hit = sum(1 for count in line_count.values() if count)
         branches_hit = sum(1 for _, count in branches if count)

@@ -47,6 +47,7 @@ module gw_cover
 
     input logic      cfg_start,
     input logic      cfg_stop,
+    input hash_e     cfg_hash,
     input layout_e   cfg_layout,
     input field_e    cfg_field,
     input encoding_e cfg_encoding,
@@ -57,6 +58,16 @@ module gw_cover
     input logic             job_ready,
     input job_kind_e        job_kind,
     input logic      [32:0] job_len,
+
+    input logic       kec_valid,
+    input logic       kec_ready,
+    input logic [7:0] kec_top_byte,
+    input logic       kec_last,
+
+    input logic            gop_valid,
+    input logic            gop_ready,
+    input gop_kind_e       gop_kind,
+    input logic      [7:0] gop_row,
 
     input logic        msg_req_valid,
     input logic        msg_req_ready,
@@ -93,6 +104,8 @@ module gw_cover
   localparam int unsigned BurstCountW = 6;
   localparam int unsigned LineMax = 8;
   localparam logic [32:0] PageBytes = 33'd4096;
+  localparam logic [5:0] KecLastWord = 6'(KecRateWords - 1);
+  localparam logic [7:0] KecLastRow = 8'(KecBlockRows - 1);
 
   typedef logic [BurstCountW-1:0] burst_count_t;
   typedef logic [RingPtrW:0] ring_wide_t;
@@ -111,6 +124,8 @@ module gw_cover
   logic cells_fire;
   logic lkp_fire;
   logic record_fire;
+  logic kec_fire;
+  logic gop_fire;
 
   assign axil_write = s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready;
   assign ar_fire = m_axi_arvalid && m_axi_arready;
@@ -125,6 +140,8 @@ module gw_cover
   assign cells_fire = cells_valid && cells_ready;
   assign lkp_fire = lkp_valid && lkp_ready;
   assign record_fire = cpl_valid && cpl_ready;
+  assign kec_fire = kec_valid && kec_ready;
+  assign gop_fire = gop_valid && gop_ready;
 
   // Register writes by offset
   logic write_irq_status;
@@ -297,6 +314,59 @@ module gw_cover
     end
   end
 
+  // Hash of the batch and of the batch that ran before it
+  function automatic logic keccak_hash(input hash_e hash);
+    return hash == HashKeccak256 || hash == HashSha3_256;
+  endfunction
+
+  logic  keccak_batch;
+  logic  last_hash_valid;
+  hash_e last_hash;
+  logic  after_sha256;
+  logic  after_keccak;
+
+  assign keccak_batch = keccak_hash(cfg_hash);
+  assign after_sha256 = last_hash_valid && last_hash == HashSha256;
+  assign after_keccak = last_hash_valid && keccak_hash(last_hash);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_hash_valid <= 1'b0;
+    end else if (cfg_start) begin
+      last_hash_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cfg_start) begin
+      last_hash <= cfg_hash;
+    end
+  end
+
+  // Word position in a Keccak block. Every Keccak job streams whole blocks
+  // and batch stop flushes the stream, so the count stays aligned.
+  logic [5:0] kec_word_pos;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg_stop) begin
+      kec_word_pos <= '0;
+    end else if (kec_fire) begin
+      kec_word_pos <= (kec_word_pos == KecLastWord) ? '0 : kec_word_pos + 6'd1;
+    end
+  end
+
+  // Rounds of a permutation. The control group closes its row, so after the
+  // one of rows 1 to 168 the core is working on a round row.
+  logic kec_rounds;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg_stop) begin
+      kec_rounds <= 1'b0;
+    end else if (gop_fire && gop_kind == GopControl) begin
+      kec_rounds <= gop_row != '0 && gop_row != KecLastRow;
+    end
+  end
+
   // Cells whose Montgomery closed form takes the s = 0 branch: x a non-zero
   // multiple of 15 (BabyBear) or of 127 (KoalaBear), found by digit sums.
   function automatic logic multiple_of_15(input cell_t x);
@@ -395,6 +465,42 @@ module gw_cover
   cover property (@(posedge clk) disable iff (!rst_n)
     job_fire && job_kind == JobContinue && message_last);
 
+  // Hashes
+  cp_hash_batch_sha256 :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_start && cfg_hash == HashSha256);
+  cp_hash_batch_keccak256 :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_start && cfg_hash == HashKeccak256);
+  cp_hash_batch_sha3_256 :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_start && cfg_hash == HashSha3_256);
+  cp_hash_switch_sha_kec :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_start && keccak_batch && after_sha256);
+  cp_hash_switch_kec_sha :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cfg_start && cfg_hash == HashSha256 && after_keccak);
+
+  // Keccak padding, fill and abort. Byte 135 of a last block is the top byte
+  // of its last word.
+  cp_kec_pad_shared_81 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    kec_fire && kec_last && kec_word_pos == KecLastWord && kec_top_byte == 8'h81);
+  cp_kec_pad_shared_86 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    kec_fire && kec_last && kec_word_pos == KecLastWord && kec_top_byte == 8'h86);
+  cp_kec_pad_alone :
+  cover property (@(posedge clk) disable iff (!rst_n) job_fire && job_kind == JobMessage &&
+    keccak_batch && job_len != '0 && job_len % 33'(KecRateBytes) == '0);
+  cp_kec_empty_keccak256 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    job_fire && job_kind == JobMessage && cfg_hash == HashKeccak256 && job_len == '0);
+  cp_kec_empty_sha3_256 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    job_fire && job_kind == JobMessage && cfg_hash == HashSha3_256 && job_len == '0);
+  cp_kec_exact_fill :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cfg_start && keccak_batch && cfg_real_rows == cfg_height);
+  cp_kec_abort_rounds :
+  cover property (@(posedge clk) disable iff (!rst_n) ctl_abort && kec_rounds);
+
   // Field, encoding and layout
   cp_field_enc_layout_babybear_canonical_row :
   cover property (@(posedge clk) disable iff (!rst_n) cfg_start && cfg_field == FieldBabyBear &&
@@ -488,6 +594,15 @@ module gw_cover
   cp_malformed_reason_9 :
   cover property (@(posedge clk) disable iff (!rst_n) record_fire &&
     cpl_record.status == StatusMalformed && cpl_record.err_reason == MalStride);
+  cp_malformed_reason_10 :
+  cover property (@(posedge clk) disable iff (!rst_n) record_fire &&
+    cpl_record.status == StatusMalformed && cpl_record.err_reason == MalHashCode);
+  cp_malformed_reason_11 :
+  cover property (@(posedge clk) disable iff (!rst_n) record_fire &&
+    cpl_record.status == StatusMalformed && cpl_record.err_reason == MalHashBuild);
+  cp_malformed_reason_12 :
+  cover property (@(posedge clk) disable iff (!rst_n) record_fire &&
+    cpl_record.status == StatusMalformed && cpl_record.err_reason == MalKecCont);
 
   // Finding the next batch
   cp_skip_by_count :
@@ -600,6 +715,7 @@ bind gw_top gw_cover u_gw_cover (
     .cring_reset     (cring_reset),
     .cfg_start       (cfg.start),
     .cfg_stop        (cfg.stop),
+    .cfg_hash        (cfg.hash),
     .cfg_layout      (cfg.layout),
     .cfg_field       (cfg.field),
     .cfg_encoding    (cfg.encoding),
@@ -609,6 +725,14 @@ bind gw_top gw_cover u_gw_cover (
     .job_ready       (job.ready),
     .job_kind        (job.kind),
     .job_len         (job.len),
+    .kec_valid       (kec_blk.valid),
+    .kec_ready       (kec_blk.ready),
+    .kec_top_byte    (kec_blk.word[31:24]),
+    .kec_last        (kec_blk.last),
+    .gop_valid       (gop.valid),
+    .gop_ready       (gop.ready),
+    .gop_kind        (gop.kind),
+    .gop_row         (gop.ctl.row),
     .msg_req_valid   (msg_req.valid),
     .msg_req_ready   (msg_req.ready),
     .msg_req_offset  (msg_req.addr[11:0]),
