@@ -586,16 +586,23 @@ cover point                covers
 ``cp_bank_conflict``       All eight lanes of a group sent to one counter bank.
 ``cp_merge``               Same-index events merged within a group.
 ``cp_forward``             An increment to an address already in a bank's adder
-                           pipeline.
+                           pipeline. No cover property exists for it, because
+                           gw_cover does not see the bank internals, and it is
+                           not counted by the report. ``mult_counts`` drives
+                           the forwarding window on purpose.
 ``cp_fenc_s_zero``         The ``s = 0`` case of both closed forms.
 ``cp_two_instances``       Batches of two instances interleaved on one memory.
+                           No cover property exists for it, because gw_cover
+                           is bound inside one instance, and it is not counted
+                           by the report. ``top_two_instances`` and
+                           ``top_kec_two_hashes`` run it.
 =========================  =====================================================
 
 Mutation run
 ------------
 
-Thirty one-line RTL faults, drawn across the units with half in control
-logic, are kept in one table with the original line, the mutated line and the
-test that catches each. ``make mutants`` applies each to a copy and runs that
-test. A mutant that survives gets a new test or is shown equivalent, and at
+One-line RTL faults, drawn across the units with half in control logic (30
+in the first draw and 12 more on the Keccak path), are kept in one table with
+the original line, the mutated line and the test that catches each. ``make
+mutants`` applies each to a copy and runs that test. A mutant that survives gets a new test or is shown equivalent, and at
 most two are waived, each with its reason.
