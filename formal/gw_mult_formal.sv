@@ -3,7 +3,8 @@
 module gw_mult_formal
   import gw_pkg::*;
 #(
-    parameter int unsigned TrackBank = 0
+    parameter int unsigned TrackBank = 0,
+    parameter int unsigned LaneDepth = 0
 ) (
     input logic clk,
 
@@ -86,7 +87,9 @@ module gw_mult_formal
   assign table_src.cmd_ready = cmd_ready;
   assign table_src.ready     = beat_ready;
 
-  gw_mult u_dut (
+  gw_mult #(
+      .LANE_DEPTH(LaneDepth)
+  ) u_dut (
       .clk       (clk),
       .rst_n     (rst_n),
       .cfg       (cfg),
@@ -406,19 +409,87 @@ module gw_mult_formal
     end
   end
 
-  // Increments that have entered the bank's queues and its read stage in
-  // this batch
+  // Increments of the tracked entry that have left the group buffer, and
+  // those that have entered the bank's queues and its read stage, in this
+  // batch. Without lane buffers the first two are the same.
+  count_t front_in;
   count_t bank_in;
   count_t read_in;
+  count_t bank_step;
+  count_t held_amount;
+  logic   held_counts_ok;
+  logic   lanes_empty;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start || stop) begin
       bank_in <= '0;
       read_in <= '0;
     end else begin
-      bank_in <= bank_in + CountW'(pushed_amount);
+      bank_in <= bank_in + bank_step;
       read_in <= read_in + CountW'(granted);
     end
+  end
+
+  if (LaneDepth == 0) begin : g_direct
+    assign front_in       = bank_in;
+    assign bank_step      = CountW'(pushed_amount);
+    assign held_amount    = '0;
+    assign held_counts_ok = 1'b1;
+    assign lanes_empty    = 1'b1;
+
+  end else begin : g_buffer
+    // Increments of the tracked entry held in each lane buffer, and those
+    // each lane sends to the bank now. Several entries may hold it.
+    count_t [LkpLanes-1:0] lane_amount;
+    count_t [LkpLanes-1:0] lane_step;
+    logic   [LkpLanes-1:0] lane_counts_ok;
+    count_t                front_total;
+
+    for (genvar lane = 0; lane < LkpLanes; lane++) begin : g_lane
+      always_comb begin
+        lane_amount[lane]    = '0;
+        lane_step[lane]      = '0;
+        lane_counts_ok[lane] = 1'b1;
+        for (int entry = 0; entry < LaneDepth; entry++) begin
+          logic   hit;
+          count_t amount;
+          hit = u_dut.g_buffer.g_lane[lane].held_line[entry] == track_line
+              && u_dut.g_buffer.g_lane[lane].held_bank[entry] == track_bank;
+          amount = CountW'(u_dut.g_buffer.g_lane[lane].held_count[entry]) + 1'b1;
+          if (u_dut.held_valid[lane][entry] && hit) begin
+            lane_amount[lane] = lane_amount[lane] + amount;
+          end
+          if (u_dut.held_pick[lane][entry] && hit) begin
+            lane_step[lane] = lane_step[lane] + amount;
+          end
+          if (u_dut.held_valid[lane][entry]
+              && 32'(u_dut.g_buffer.g_lane[lane].held_count[entry]) >= LkpLanes - lane) begin
+            lane_counts_ok[lane] = 1'b0;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      held_amount = '0;
+      bank_step   = '0;
+      for (int lane = 0; lane < LkpLanes; lane++) begin
+        held_amount = held_amount + lane_amount[lane];
+        bank_step   = bank_step + lane_step[lane];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || start || stop) begin
+        front_total <= '0;
+      end else begin
+        front_total <= front_total + CountW'(pushed_amount);
+      end
+    end
+
+    assign front_in       = front_total;
+    assign held_counts_ok = lane_counts_ok == '1;
+    assign lanes_empty    = u_dut.held_valid == '0;
   end
 
   // The tracked entry in the encoding pass. Entries are read in index order,
@@ -501,7 +572,7 @@ module gw_mult_formal
       // Event path empty outside counting, a buffered group only while
       // counting, and lanes sent only from a buffered group
       i_idle : assert (state == StCount && running && !released || state == StDrain
-          || (!u_dut.pend_valid && u_dut.lane_sent == '0 && bank_idle));
+          || (!u_dut.pend_valid && u_dut.lane_sent == '0 && bank_idle && lanes_empty));
       i_pend : assert (!u_dut.pend_valid || (state == StCount && running && !released
           && !stop_prev && !u_dut.end_pending && (events_open || u_dut.pend_last)));
       i_pend_last : assert (!(u_dut.pend_valid && u_dut.pend_last) || !events_open);
@@ -533,7 +604,9 @@ module gw_mult_formal
       i_merge : assert ((merge_hit & (merge_hit - 1'b1)) == '0 && merge_amount == merge_hits);
       i_kept : assert ((kept_hit & (kept_hit - 1'b1)) == '0);
       i_pend_count : assert (!u_dut.pend_valid || pend_counts_ok);
-      i_front : assert (bank_in + CountW'(kept_amount) == total + CountW'(sent_amount));
+      i_front : assert (front_in + CountW'(kept_amount) == total + CountW'(sent_amount));
+      i_held : assert (front_in == bank_in + held_amount);
+      i_held_counts : assert (held_counts_ok);
       i_queue : assert (bank_in == read_in + CountW'(queue_pending));
       i_count : assert (!(state == StCount || state == StDrain)
           || (released ? '0 : read_in) == track_word + CountW'(pipe_pending));

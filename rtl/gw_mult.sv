@@ -1,14 +1,21 @@
 // Lookup multiplicity counters in eight banks. Equal indices of an event
 // group are merged as the group is taken into a one-group buffer, and each
 // lane of the buffered group drops its increment into its own queue at the
-// bank that holds the entry. Our event ready depends on that buffer and the
+// bank that holds the entry, either directly or, with LANE_DEPTH set, through
+// a small lane buffer that feeds the queues oldest first, so that the lanes
+// do not wait for each other. Our event ready depends on our own buffers and
 // queues only. At batch end we drain, run every count through the
 // multiply-reduce in Montgomery mode, and stream the table from the bank
 // outputs line by line, zeroing each line behind its last beat. A clearing
 // pass zeroes the banks after reset and after a batch stop.
 module gw_mult
   import gw_pkg::*;
-(
+#(
+    // Entries of each lane buffer, or 0 for none. Keccak rows make lookups in
+    // up to 42 groups of 49, and four entries keep the event input near one
+    // group a cycle for them.
+    parameter int unsigned LANE_DEPTH = 0
+) (
     input  logic          clk,
     input  logic          rst_n,
            gw_cfg_if.dst  cfg,
@@ -22,6 +29,7 @@ module gw_mult
 
   localparam int unsigned LaneW = $clog2(LkpLanes);
   localparam int unsigned IncW = LaneW;
+  localparam int unsigned HeldW = LANE_DEPTH > 0 ? LANE_DEPTH : 1;
   localparam int unsigned CellBits = 32;
 
   localparam logic [MultBankAddrW-1:0] LastLine = MultBankAddrW'(MultTableLines - 1);
@@ -90,6 +98,14 @@ module gw_mult
   bank_t    [ LkpLanes-1:0]                lane_bank;
   line_t    [ LkpLanes-1:0]                lane_line;
   logic     [ LkpLanes-1:0]                lane_go;
+  line_t    [ LkpLanes-1:0]                push_line;
+  logic     [ LkpLanes-1:0][     IncW-1:0] push_count;
+
+  // Lane buffers
+  logic     [ LkpLanes-1:0][    HeldW-1:0] held_valid;
+  logic     [ LkpLanes-1:0][    HeldW-1:0] held_pick;
+  logic     [ LkpLanes-1:0][    HeldW-1:0] held_load;
+  logic     [ LkpLanes-1:0]                lane_held;
   logic     [MultBanks-1:0][ LkpLanes-1:0] push;
   logic     [MultBanks-1:0][ LkpLanes-1:0] queued;
   logic     [MultBanks-1:0][ LkpLanes-1:0] grant;
@@ -198,16 +214,133 @@ module gw_mult
     end
   end
 
-  // Dispatch: a lane goes when its queue in the target bank is empty or is
-  // being picked this cycle
-  always_comb begin
-    push = '0;
-    for (int lane = 0; lane < LkpLanes; lane++) begin
-      lane_bank[lane] = entry_bank_of(pend_idx[lane]);
-      lane_line[lane] = pend_idx[lane][LkpIdxW-1:LaneW];
-      lane_go[lane]   = group_valid && pend_keep[lane] && !lane_sent[lane]
-          && (!queued[lane_bank[lane]][lane] || grant[lane_bank[lane]][lane]);
-      push[lane_bank[lane]][lane] = lane_go[lane];
+  if (LANE_DEPTH == 0) begin : g_direct
+    // Dispatch: a lane goes when its queue in the target bank is empty or is
+    // being picked this cycle
+    always_comb begin
+      push = '0;
+      for (int lane = 0; lane < LkpLanes; lane++) begin
+        lane_bank[lane] = entry_bank_of(pend_idx[lane]);
+        lane_line[lane] = pend_idx[lane][LkpIdxW-1:LaneW];
+        lane_go[lane]   = group_valid && pend_keep[lane] && !lane_sent[lane]
+            && (!queued[lane_bank[lane]][lane] || grant[lane_bank[lane]][lane]);
+        push[lane_bank[lane]][lane] = lane_go[lane];
+      end
+    end
+
+    assign push_line  = lane_line;
+    assign push_count = pend_count;
+    assign held_valid = '0;
+    assign held_pick  = '0;
+    assign held_load  = '0;
+    assign lane_held  = '0;
+
+  end else begin : g_buffer
+    localparam int unsigned Pairs = LANE_DEPTH * (LANE_DEPTH - 1) / 2;
+    localparam int unsigned AgeW = Pairs > 0 ? Pairs : 1;
+
+    // Age bit of entries first < second, set while first is the older
+    function automatic int unsigned pair_of(int unsigned first, int unsigned second);
+      return first * LANE_DEPTH - first * (first + 1) / 2 + second - first - 1;
+    endfunction
+
+    logic [LkpLanes-1:0][MultBanks-1:0] held_push;
+    logic [LkpLanes-1:0]                lane_room;
+
+    // Dispatch: a lane goes when its lane buffer has room
+    always_comb begin
+      for (int lane = 0; lane < LkpLanes; lane++) begin
+        lane_bank[lane] = entry_bank_of(pend_idx[lane]);
+        lane_line[lane] = pend_idx[lane][LkpIdxW-1:LaneW];
+        lane_go[lane]   = group_valid && pend_keep[lane] && !lane_sent[lane] && lane_room[lane];
+      end
+    end
+
+    for (genvar lane = 0; lane < LkpLanes; lane++) begin : g_lane
+      line_t [LANE_DEPTH-1:0]           held_line;
+      bank_t [LANE_DEPTH-1:0]           held_bank;
+      logic  [LANE_DEPTH-1:0][IncW-1:0] held_count;
+      logic  [      AgeW-1:0]           held_age;
+      logic  [ MultBanks-1:0]           queue_free;
+      logic  [LANE_DEPTH-1:0]           held_ready;
+      logic  [LANE_DEPTH-1:0]           oldest_ready;
+      logic  [LANE_DEPTH-1:0]           held_free;
+      bank_t                            pick_bank;
+
+      // An entry may go when its queue at the bank is empty or is being
+      // picked, and the oldest such entry goes
+      always_comb begin
+        for (int bank = 0; bank < MultBanks; bank++) begin
+          queue_free[bank] = !queued[bank][lane] || grant[bank][lane];
+        end
+        for (int entry = 0; entry < LANE_DEPTH; entry++) begin
+          held_ready[entry] = held_valid[lane][entry] && queue_free[held_bank[entry]];
+        end
+        for (int entry = 0; entry < LANE_DEPTH; entry++) begin
+          oldest_ready[entry] = held_ready[entry];
+          for (int other = 0; other < LANE_DEPTH; other++) begin
+            if (other < entry && held_age[pair_of(other, entry)]
+                || other > entry && !held_age[pair_of(entry, other)]) begin
+              oldest_ready[entry] = oldest_ready[entry] && !held_ready[other];
+            end
+          end
+        end
+      end
+
+      // The lowest entry that is free after this cycle's pick takes the lane
+      assign held_pick[lane] = oldest_ready;
+      assign held_free       = ~held_valid[lane] | oldest_ready;
+      assign held_load[lane] = lane_go[lane] ? held_free & (~held_free + 1'b1) : '0;
+      assign lane_room[lane] = held_free != '0;
+      assign lane_held[lane] = held_valid[lane] != '0;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || cfg.stop) begin
+          held_valid[lane] <= '0;
+        end else begin
+          held_valid[lane] <= held_valid[lane] & ~oldest_ready | held_load[lane];
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        for (int entry = 0; entry < LANE_DEPTH; entry++) begin
+          if (held_load[lane][entry]) begin
+            held_line[entry]  <= lane_line[lane];
+            held_bank[entry]  <= lane_bank[lane];
+            held_count[entry] <= pend_count[lane];
+          end
+          for (int other = entry + 1; other < LANE_DEPTH; other++) begin
+            if (held_load[lane][entry]) begin
+              held_age[pair_of(entry, other)] <= 1'b0;
+            end else if (held_load[lane][other]) begin
+              held_age[pair_of(entry, other)] <= 1'b1;
+            end
+          end
+        end
+      end
+
+      // The pick is one-hot, so the entry read is an AND-OR
+      always_comb begin
+        push_line[lane]  = '0;
+        push_count[lane] = '0;
+        pick_bank        = '0;
+        for (int entry = 0; entry < LANE_DEPTH; entry++) begin
+          push_line[lane]  = push_line[lane] | (oldest_ready[entry] ? held_line[entry] : '0);
+          push_count[lane] = push_count[lane] | (oldest_ready[entry] ? held_count[entry] : '0);
+          pick_bank        = pick_bank | (oldest_ready[entry] ? held_bank[entry] : '0);
+        end
+        for (int bank = 0; bank < MultBanks; bank++) begin
+          held_push[lane][bank] = oldest_ready != '0 && pick_bank == bank_t'(bank);
+        end
+      end
+    end
+
+    always_comb begin
+      for (int bank = 0; bank < MultBanks; bank++) begin
+        for (int lane = 0; lane < LkpLanes; lane++) begin
+          push[bank][lane] = held_push[lane][bank];
+        end
+      end
     end
   end
 
@@ -220,8 +353,8 @@ module gw_mult
         .rst_n      (rst_n),
         .kill       (cfg.stop),
         .push       (push[bank]),
-        .push_line  (lane_line),
-        .push_count (pend_count),
+        .push_line  (push_line),
+        .push_count (push_count),
         .queued     (queued[bank]),
         .grant      (grant[bank]),
         .busy       (bank_busy[bank]),
@@ -234,7 +367,7 @@ module gw_mult
     );
   end
 
-  assign pipe_idle = !pend_valid && lane_sent == '0 && bank_busy == '0;
+  assign pipe_idle = !pend_valid && lane_sent == '0 && bank_busy == '0 && lane_held == '0;
 
   // Encoding and flush reads. The bank outputs are the request and the table
   // beat, and the position counts entries. Encoding reads one entry a cycle,

@@ -318,7 +318,7 @@ module gw_top
   );
 
   // Back end
-  gw_mult u_mult (
+  gw_mult #(.LANE_DEPTH(KECCAK ? 4 : 0)) u_mult (
     .clk       (clk),
     .rst_n     (rst_n),
     .cfg       (cfg),

@@ -1,6 +1,8 @@
 // Testbench of gw_mult against a software count of the events it is sent
 
-module tb_gw_mult;
+module tb_gw_mult #(
+    parameter int unsigned LANE_DEPTH = 0
+);
   import gw_pkg::*;
 
   localparam int unsigned RedcLatency = 7;
@@ -9,6 +11,9 @@ module tb_gw_mult;
   localparam int unsigned WaitCycles = 200_000;
   localparam int unsigned ClearCycles = MultTableLines;
   localparam longint unsigned EncodeTailCycles = 16;
+  localparam int unsigned RowGroups = 49;
+  localparam int unsigned KeccakRows = 170;
+  localparam real MinKeccakRate = 0.99;
 
   typedef enum int {
     StreamRandom,
@@ -18,8 +23,17 @@ module tb_gw_mult;
     StreamCarry,
     StreamLine,
     StreamOneBank,
-    StreamMixed
+    StreamMixed,
+    StreamHalfBank
   } stream_e;
+
+  // Lookup kinds of the groups of a Keccak row
+  typedef enum int {
+    KecNone,
+    KecXor,
+    KecAndNot,
+    KecSplit
+  } kec_op_e;
 
   typedef enum int {
     StopNone,
@@ -41,7 +55,9 @@ module tb_gw_mult;
   logic clearing;
   logic empty;
 
-  gw_mult dut (
+  gw_mult #(
+      .LANE_DEPTH(LANE_DEPTH)
+  ) dut (
       .clk       (clk),
       .rst_n     (rst_n),
       .cfg       (cfg),
@@ -324,6 +340,12 @@ module tb_gw_mult;
           lanes[lane]   = 1'b1;
           indices[lane] = lkp_idx_t'(line * 8 + bank_of(line * 8));
         end
+        StreamHalfBank: begin
+          line          = below(MainSource, MultTableLines);
+          lanes[lane]   = 1'b1;
+          indices[lane] = lane < LkpLanes / 2 ? lkp_idx_t'(line * 8 + (bank ^ bank_of(line * 8))) :
+              lkp_idx_t'(below(MainSource, LkpEntries));
+        end
         StreamCarry: begin
           lanes[lane]   = lane < 6;
           indices[lane] = lkp_idx_t'(LkpCarryBase + below(MainSource, 8));
@@ -530,6 +552,103 @@ module tb_gw_mult;
     batches++;
   endtask
 
+  // Keccak rows: every row has 42 operation groups, group k + k / 6 for
+  // operation k, the first two rows of a block absorb and the other 168 are
+  // seven rows for each of 24 rounds.
+  function automatic kec_op_e keccak_absorb_op(int unsigned op);
+    return op < 68 && op % 4 >= 2 ? KecXor : KecNone;
+  endfunction
+
+  function automatic kec_op_e keccak_round_op(int unsigned op);
+    int unsigned splits[5] = '{3, 3, 4, 3, 5};
+    int unsigned base = 120;
+    if (op < 40 || op >= 70 && op < 120 || op >= 292) begin
+      return KecXor;
+    end
+    if (op < 70) begin
+      return (op - 40) % 6 < 2 ? KecSplit : (op - 40) % 6 < 4 ? KecNone : KecXor;
+    end
+    for (int plane = 0; plane < 5; plane++) begin
+      int unsigned split_ops = 4 * splits[plane];
+      if (op < base + split_ops) begin
+        return (op - base) % 4 < 2 ? KecSplit : KecNone;
+      end
+      if (op < base + split_ops + 20) begin
+        return (op - base - split_ops) % 4 < 2 ? KecAndNot : KecXor;
+      end
+      base += split_ops + 20;
+    end
+    return KecNone;
+  endfunction
+
+  function automatic kec_op_e keccak_group_op(int unsigned row, int unsigned group);
+    int unsigned op;
+    if (group == RowGroups - 1 || group % 7 == 6) begin
+      return KecNone;
+    end
+    op = group - group / 7;
+    if (row < 2) begin
+      return keccak_absorb_op(42 * row + op);
+    end
+    return keccak_round_op(42 * ((row - 2) % 7) + op);
+  endfunction
+
+  // Random operands, as the rows of a random message give them
+  task automatic make_keccak_group(kec_op_e kind, output lkp_idx_t [LkpLanes-1:0] indices);
+    int unsigned shift = below(MainSource, 3);
+    for (int lane = 0; lane < LkpLanes; lane++) begin
+      case (kind)
+        KecXor: indices[lane] = lkp_idx_t'(LkpXorBase + below(MainSource, 256));
+        KecAndNot: indices[lane] = lkp_idx_t'(LkpAndNotBase + below(MainSource, 256));
+        default: indices[lane] = lkp_idx_t'(LkpSplitBase + 16 * shift + below(MainSource, 16));
+      endcase
+    end
+  endtask
+
+  // One batch of Keccak rows offered at one group a cycle. The rate counts
+  // every group of the rows, those without lookups included.
+  task automatic run_keccak_batch(string name, int unsigned blocks);
+    lkp_idx_t        [LkpLanes-1:0] indices;
+    kec_op_e                        kind;
+    int unsigned                    rows;
+    int unsigned                    lookup_groups;
+    longint unsigned                first_cycle;
+    longint unsigned                last_cycle;
+    real                            rate;
+
+    rows = blocks * KeccakRows;
+    lookup_groups = 0;
+    start_batch(FieldBabyBear, EncCanonical, 1'b1);
+    first_cycle = cycle;
+    for (int row = 0; row < rows; row++) begin
+      for (int group = 0; group < RowGroups; group++) begin
+        kind = keccak_group_op(row % KeccakRows, group);
+        if (kind == KecNone) begin
+          idle_events(1);
+        end else begin
+          make_keccak_group(kind, indices);
+          send_group('1, indices, row == rows - 1 && group == RowGroups - 2, 1'b1);
+          lookup_groups++;
+        end
+      end
+    end
+    idle_events(1);
+    last_cycle = cycle;
+
+    wait_for_table(name);
+    check_table(name);
+    wait_for_empty(name);
+    rate = real'(rows * RowGroups) / real'(last_cycle - first_cycle);
+    $display("%-28s %6d events, %5d groups in %6d cycles, %.4f groups a cycle", name,
+             events_sent, lookup_groups, last_cycle - first_cycle, rate);
+    if (LANE_DEPTH != 0 && rate < MinKeccakRate) begin
+      fail($sformatf("%s: %.4f groups a cycle, below %.2f", name, rate, MinKeccakRate));
+    end
+    @(negedge clk);
+    cfg.active = 1'b0;
+    batches++;
+  endtask
+
   task automatic apply_reset(int unsigned cycles);
     @(negedge clk);
     rst_n     = 1'b0;
@@ -681,6 +800,17 @@ module tb_gw_mult;
     wait_for_table("empty batch while clearing");
     check_table("empty batch while clearing");
     run_batch("after reset", FieldBabyBear, EncCanonical, StreamRandom, 1000, 0, StopNone);
+
+    // Keccak rows, and lanes that pile up on one bank, full and stopped
+    beat_ready_pct = 100;
+    cmd_ready_pct  = 100;
+    req_ready_pct  = 100;
+    run_keccak_batch("keccak rows", 2);
+    run_batch("half on one bank", FieldBabyBear, EncCanonical, StreamHalfBank, 800, 0, StopNone);
+    run_batch("stop with lanes full", FieldBabyBear, EncCanonical, StreamHalfBank, 600, 0,
+              StopEvents);
+    run_batch("after stop with lanes full", FieldKoalaBear, EncMontgomery, StreamOneBank, 300, 0,
+              StopNone);
 
     if (errors != 0) begin
       $fatal(1, "FAIL: %0d errors over %0d batches", errors, batches);

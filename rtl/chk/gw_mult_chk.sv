@@ -1,7 +1,10 @@
 // Assertions on the multiplicity counters, bound into every gw_mult
 module gw_mult_chk
   import gw_pkg::*;
-(
+#(
+    parameter  int unsigned LANE_DEPTH = 0,
+    localparam int unsigned HeldW      = LANE_DEPTH > 0 ? LANE_DEPTH : 1
+) (
     input logic                                    clk,
     input logic                                    rst_n,
     input logic                                    start,
@@ -32,12 +35,17 @@ module gw_mult_chk
     input logic                                    empty,
     // Internals
     input logic                                    encoding_pass,
+    input logic                                    counting,
     input logic      [ LkpLanes-1:0]               lane_pending,
     input logic                                    group_buffered,
     input logic      [ LkpLanes-1:0]               lane_sent,
     input logic      [MultBanks-1:0][LkpLanes-1:0] push,
     input logic      [MultBanks-1:0][LkpLanes-1:0] queued,
-    input logic      [MultBanks-1:0][LkpLanes-1:0] grant
+    input logic      [MultBanks-1:0][LkpLanes-1:0] grant,
+    input logic      [ LkpLanes-1:0]               lane_go,
+    input logic      [ LkpLanes-1:0][   HeldW-1:0] held_valid,
+    input logic      [ LkpLanes-1:0][   HeldW-1:0] held_pick,
+    input logic      [ LkpLanes-1:0][   HeldW-1:0] held_load
 );
 
   localparam int unsigned TotalW = 48;
@@ -311,6 +319,77 @@ module gw_mult_chk
   a_grant :
   assert property (@(posedge clk) disable iff (!rst_n) grants_ok(grant, queued));
 
+  // Lane buffers: a lane of the group buffer goes into exactly one free
+  // entry, an entry leaves into exactly one bank queue, and an entry waits
+  // at most one round of its bank's pick for each older entry of its lane
+  localparam int unsigned HeldWaitW = $clog2(LkpLanes * HeldW) + 1;
+
+  logic [LkpLanes-1:0][HeldW-1:0][HeldWaitW-1:0] held_waited;
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LkpLanes; lane++) begin
+      for (int entry = 0; entry < HeldW; entry++) begin
+        if (!rst_n || stop || !held_valid[lane][entry] || held_pick[lane][entry]) begin
+          held_waited[lane][entry] <= '0;
+        end else begin
+          held_waited[lane][entry] <= held_waited[lane][entry] + 1'b1;
+        end
+      end
+    end
+  end
+
+  function automatic logic held_moves_ok(logic [LkpLanes-1:0] going,
+                                         logic [LkpLanes-1:0][HeldW-1:0] loads,
+                                         logic [LkpLanes-1:0][HeldW-1:0] picks,
+                                         logic [MultBanks-1:0][LkpLanes-1:0] pushed);
+    for (int lane = 0; lane < LkpLanes; lane++) begin
+      logic [MultBanks-1:0] banks;
+      for (int bank = 0; bank < MultBanks; bank++) begin
+        banks[bank] = pushed[bank][lane];
+      end
+      if ((loads[lane] & (loads[lane] - 1'b1)) != '0 || (picks[lane] & (picks[lane] - 1'b1)) != '0
+          || going[lane] != (loads[lane] != '0) || (banks != '0) != (picks[lane] != '0)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic held_waits_bounded(
+      logic [LkpLanes-1:0][HeldW-1:0][HeldWaitW-1:0] cycles);
+    for (int lane = 0; lane < LkpLanes; lane++) begin
+      for (int entry = 0; entry < HeldW; entry++) begin
+        if (cycles[lane][entry] >= HeldWaitW'(LkpLanes * HeldW)) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_held_load_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (held_load & held_valid & ~held_pick) == '0);
+
+  a_held_pick_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (held_pick & ~held_valid) == '0);
+
+  a_held_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    LANE_DEPTH == 0 || held_moves_ok(lane_go, held_load, held_pick, push));
+
+  a_held_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) held_waits_bounded(held_waited));
+
+  // Nothing stays in a lane buffer past the drain or a batch stop
+  a_held_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) !(held_valid != '0 && !counting));
+
+  a_held_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) !(stop_prev && held_valid != '0));
+
+  a_held_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !(empty && held_valid != '0));
+
   // Clearing after reset. A batch stop during the pass still takes and drops
   // events.
   a_clearing_blocks :
@@ -358,7 +437,9 @@ module gw_mult_chk
 
 endmodule
 
-bind gw_mult gw_mult_chk u_gw_mult_chk (
+bind gw_mult gw_mult_chk #(
+    .LANE_DEPTH(LANE_DEPTH)
+) u_gw_mult_chk (
     .clk           (clk),
     .rst_n         (rst_n),
     .start         (cfg.start),
@@ -388,10 +469,15 @@ bind gw_mult gw_mult_chk u_gw_mult_chk (
     .clearing      (clearing),
     .empty         (empty),
     .encoding_pass (state == MultEncode),
-    .lane_pending  (pend_valid ? pend_keep & ~lane_sent : '0),
+    .counting      (state == MultCount || state == MultDrain),
+    .lane_pending  (LANE_DEPTH == 0 ? (pend_valid ? pend_keep & ~lane_sent : '0) : lane_held),
     .group_buffered(pend_valid),
     .lane_sent     (lane_sent),
     .push          (push),
     .queued        (queued),
-    .grant         (grant)
+    .grant         (grant),
+    .lane_go       (lane_go),
+    .held_valid    (held_valid),
+    .held_pick     (held_pick),
+    .held_load     (held_load)
 );
