@@ -439,11 +439,18 @@ module gw_mult_formal
 
   end else begin : g_buffer
     // Increments of the tracked entry held in each lane buffer, and those
-    // each lane sends to the bank now. Several entries may hold it.
-    count_t [LkpLanes-1:0] lane_amount;
-    count_t [LkpLanes-1:0] lane_step;
-    logic   [LkpLanes-1:0] lane_counts_ok;
-    count_t                front_total;
+    // each lane sends to the bank now. Several entries may hold it, and at
+    // most one of them goes at a time.
+    localparam int unsigned HeldSumW = $clog2(LkpLanes * LkpLanes * LaneDepth + 1);
+
+    typedef logic [HeldSumW-1:0] held_sum_t;
+
+    held_sum_t [LkpLanes-1:0] lane_amount;
+    held_sum_t [LkpLanes-1:0] lane_step;
+    logic      [LkpLanes-1:0] lane_counts_ok;
+    held_sum_t                held_total;
+    held_sum_t                step_total;
+    count_t                   front_total;
 
     for (genvar lane = 0; lane < LkpLanes; lane++) begin : g_lane
       always_comb begin
@@ -451,16 +458,16 @@ module gw_mult_formal
         lane_step[lane]      = '0;
         lane_counts_ok[lane] = 1'b1;
         for (int entry = 0; entry < LaneDepth; entry++) begin
-          logic   hit;
-          count_t amount;
+          logic      hit;
+          held_sum_t amount;
           hit = u_dut.g_buffer.g_lane[lane].held_line[entry] == track_line
               && u_dut.g_buffer.g_lane[lane].held_bank[entry] == track_bank;
-          amount = CountW'(u_dut.g_buffer.g_lane[lane].held_count[entry]) + 1'b1;
+          amount = HeldSumW'(u_dut.g_buffer.g_lane[lane].held_count[entry]) + 1'b1;
           if (u_dut.held_valid[lane][entry] && hit) begin
             lane_amount[lane] = lane_amount[lane] + amount;
           end
           if (u_dut.held_pick[lane][entry] && hit) begin
-            lane_step[lane] = lane_step[lane] + amount;
+            lane_step[lane] = lane_step[lane] | amount;
           end
           if (u_dut.held_valid[lane][entry]
               && 32'(u_dut.g_buffer.g_lane[lane].held_count[entry]) >= LkpLanes - lane) begin
@@ -471,13 +478,16 @@ module gw_mult_formal
     end
 
     always_comb begin
-      held_amount = '0;
-      bank_step   = '0;
+      held_total = '0;
+      step_total = '0;
       for (int lane = 0; lane < LkpLanes; lane++) begin
-        held_amount = held_amount + lane_amount[lane];
-        bank_step   = bank_step + lane_step[lane];
+        held_total = held_total + lane_amount[lane];
+        step_total = step_total + lane_step[lane];
       end
     end
+
+    assign held_amount = CountW'(held_total);
+    assign bank_step   = CountW'(step_total);
 
     always_ff @(posedge clk) begin
       if (!rst_n || start || stop) begin

@@ -100,17 +100,17 @@ module gw_mult
   logic     [ LkpLanes-1:0]                lane_go;
   line_t    [ LkpLanes-1:0]                push_line;
   logic     [ LkpLanes-1:0][     IncW-1:0] push_count;
+  logic     [MultBanks-1:0][ LkpLanes-1:0] push;
+  logic     [MultBanks-1:0][ LkpLanes-1:0] queued;
+  logic     [MultBanks-1:0][ LkpLanes-1:0] grant;
+  logic     [MultBanks-1:0]                bank_busy;
+  logic                                    pipe_idle;
 
   // Lane buffers
   logic     [ LkpLanes-1:0][    HeldW-1:0] held_valid;
   logic     [ LkpLanes-1:0][    HeldW-1:0] held_pick;
   logic     [ LkpLanes-1:0][    HeldW-1:0] held_load;
   logic     [ LkpLanes-1:0]                lane_held;
-  logic     [MultBanks-1:0][ LkpLanes-1:0] push;
-  logic     [MultBanks-1:0][ LkpLanes-1:0] queued;
-  logic     [MultBanks-1:0][ LkpLanes-1:0] grant;
-  logic     [MultBanks-1:0]                bank_busy;
-  logic                                    pipe_idle;
 
   // Maintenance port
   logic     [MultBanks-1:0]                maint_re;
@@ -239,7 +239,8 @@ module gw_mult
     localparam int unsigned Pairs = LANE_DEPTH * (LANE_DEPTH - 1) / 2;
     localparam int unsigned AgeW = Pairs > 0 ? Pairs : 1;
 
-    // Age bit of entries first < second, set while first is the older
+    // One age bit for each pair of entries first < second, set while first
+    // holds the older increment
     function automatic int unsigned pair_of(int unsigned first, int unsigned second);
       return first * LANE_DEPTH - first * (first + 1) / 2 + second - first - 1;
     endfunction
@@ -278,9 +279,13 @@ module gw_mult
         end
         for (int entry = 0; entry < LANE_DEPTH; entry++) begin
           oldest_ready[entry] = held_ready[entry];
-          for (int other = 0; other < LANE_DEPTH; other++) begin
-            if (other < entry && held_age[pair_of(other, entry)]
-                || other > entry && !held_age[pair_of(entry, other)]) begin
+          for (int other = 0; other < entry; other++) begin
+            if (held_age[pair_of(other, entry)]) begin
+              oldest_ready[entry] = oldest_ready[entry] && !held_ready[other];
+            end
+          end
+          for (int other = entry + 1; other < LANE_DEPTH; other++) begin
+            if (!held_age[pair_of(entry, other)]) begin
               oldest_ready[entry] = oldest_ready[entry] && !held_ready[other];
             end
           end

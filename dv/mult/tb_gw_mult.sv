@@ -343,8 +343,10 @@ module tb_gw_mult #(
         StreamHalfBank: begin
           line          = below(MainSource, MultTableLines);
           lanes[lane]   = 1'b1;
-          indices[lane] = lane < LkpLanes / 2 ? lkp_idx_t'(line * 8 + (bank ^ bank_of(line * 8))) :
-              lkp_idx_t'(below(MainSource, LkpEntries));
+          indices[lane] = lkp_idx_t'(line * 8 + bank_of(line * 8));
+          if (lane >= LkpLanes / 2) begin
+            indices[lane] = lkp_idx_t'(below(MainSource, LkpEntries));
+          end
         end
         StreamCarry: begin
           lanes[lane]   = lane < 6;
@@ -639,8 +641,8 @@ module tb_gw_mult #(
     check_table(name);
     wait_for_empty(name);
     rate = real'(rows * RowGroups) / real'(last_cycle - first_cycle);
-    $display("%-28s %6d events, %5d groups in %6d cycles, %.4f groups a cycle", name,
-             events_sent, lookup_groups, last_cycle - first_cycle, rate);
+    $display("%-28s %6d events, %5d groups in %6d cycles, %.4f groups a cycle", name, events_sent,
+             lookup_groups, last_cycle - first_cycle, rate);
     if (LANE_DEPTH != 0 && rate < MinKeccakRate) begin
       fail($sformatf("%s: %.4f groups a cycle, below %.2f", name, rate, MinKeccakRate));
     end

@@ -325,6 +325,7 @@ module gw_mult_chk
   localparam int unsigned HeldWaitW = $clog2(LkpLanes * HeldW) + 1;
 
   logic [LkpLanes-1:0][HeldW-1:0][HeldWaitW-1:0] held_waited;
+  logic                                          held_moves_good;
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LkpLanes; lane++) begin
@@ -338,10 +339,9 @@ module gw_mult_chk
     end
   end
 
-  function automatic logic held_moves_ok(logic [LkpLanes-1:0] going,
-                                         logic [LkpLanes-1:0][HeldW-1:0] loads,
-                                         logic [LkpLanes-1:0][HeldW-1:0] picks,
-                                         logic [MultBanks-1:0][LkpLanes-1:0] pushed);
+  function automatic logic held_moves_ok(
+      logic [LkpLanes-1:0] going, logic [LkpLanes-1:0][HeldW-1:0] loads,
+      logic [LkpLanes-1:0][HeldW-1:0] picks, logic [MultBanks-1:0][LkpLanes-1:0] pushed);
     for (int lane = 0; lane < LkpLanes; lane++) begin
       logic [MultBanks-1:0] banks;
       for (int bank = 0; bank < MultBanks; bank++) begin
@@ -373,9 +373,10 @@ module gw_mult_chk
   a_held_pick_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (held_pick & ~held_valid) == '0);
 
+  assign held_moves_good = LANE_DEPTH == 0 || held_moves_ok(lane_go, held_load, held_pick, push);
+
   a_held_moves :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    LANE_DEPTH == 0 || held_moves_ok(lane_go, held_load, held_pick, push));
+  assert property (@(posedge clk) disable iff (!rst_n) held_moves_good);
 
   a_held_wait :
   assert property (@(posedge clk) disable iff (!rst_n) held_waits_bounded(held_waited));
