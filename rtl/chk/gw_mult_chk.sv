@@ -321,7 +321,8 @@ module gw_mult_chk
 
   // Lane buffers: a lane of the group buffer goes into exactly one free
   // entry, an entry leaves into exactly one bank queue, and an entry waits
-  // at most one round of its bank's pick for each older entry of its lane
+  // at most one round of a bank's pick for itself and for each older entry
+  // of its lane
   localparam int unsigned HeldWaitW = $clog2(LkpLanes * HeldW) + 1;
 
   logic [LkpLanes-1:0][HeldW-1:0][HeldWaitW-1:0] held_waited;
