@@ -8,7 +8,10 @@ every 64-byte block, expands each block into 65 trace rows of 4-bit limbs,
 halves, carries and control cells, encodes every cell as a BabyBear, KoalaBear
 or Goldilocks field element and writes the rows over a 256-bit AXI4 write
 master. It counts every lookup the rows make, writes the counts as a
-multiplicity table and posts a completion record.
+multiplicity table and posts a completion record. A build with the
+``KECCAK`` parameter also takes Keccak-256 and SHA3-256 batches, whose
+136-byte blocks become 170 rows each of the same shape (Trace layout,
+Keccak rows).
 
 A chip carries eight identical instances. Each has its own AXI4-Lite register
 port, descriptor ring, completion ring, interrupt and AXI ports into the
@@ -37,10 +40,17 @@ Block diagram
                                  descriptor lines  |  |    | jobs                         |
                                                    |  v    v                              |
   m_axi_ar/r <------------------------------->+---------+ +--------+                      |
-                                              | gw_rdma |>| gw_pad |                      |
-                                              +---------+ +--------+                      |
-                                                               | words                    |
-                                                               v                          |
+                                              | gw_rdma |>| gw_pad |--------------+       |
+                                              +---------+ +--------+  Keccak words |       |
+                                                               | words             v       |
+                                                               v            +-----------+  |
+                                                                            | gw_keccak |  |
+                                                                            +-----------+  |
+                                                                    group ops |  | lanes   |
+                                                                              |  v         |
+                                                                              |  gw_result |
+                                                                              v            |
+                                                                        to gw_decomp       |
                                                           +-----------+                   |
                                                           | gw_sched  |                   |
                                                           +-----------+                   |
@@ -85,14 +95,19 @@ gw_rdma       The AR and R channels. Descriptor lines, chaining states and
               reads outstanding.
 gw_pad        SHA-256 padding and the length field, the initial chaining state
               of each entry, and continuation blocks passed through unpadded.
+              Keccak padding and the Keccak blocks in a Keccak batch.
 gw_sched      The 16-word message schedule window with ``σ0`` and ``σ1``.
 gw_round      The working and chaining state in flops. One shared 32-bit
               carry-save adder and one carry-propagate adder, the row records
               and each entry's digest.
 gw_result     The one-entry result buffer, the slot count and the result
               slot writes.
-gw_decomp     The row record being emitted and the next one. It builds one
-              group of 8 cells a cycle and the lookups that group makes.
+gw_keccak     Built with ``KECCAK`` only. The Keccak-f[1600] state in a
+              register file, the 24 rounds on a 32-bit datapath, and one
+              group operation a cycle of the Keccak rows (Keccak core).
+gw_decomp     The row record being emitted and the next one, or the group
+              operations of a Keccak batch. It builds one group of 8 cells a
+              cycle and the lookups that group makes.
 gw_mult       The 824 lookup counters in eight banks, the end-of-batch count
               encoding pass, the table flush and the clearing pass.
 gw_tile       The padding rows, the row order, and for column-major layout
@@ -337,9 +352,8 @@ result buffer          256   the digest waiting for its W beat (gw_result)
 slot address           43    bits 47:5 of the next result slot (gw_result)
 =====================  ====  ===================================================
 
-A later Keccak-256 core fills the same buffer in its own byte order through
-a second digest port, picked by the batch's hash, since one batch runs one
-hash.
+gw_keccak fills the same buffer through a second port, a 64-bit lane at a
+time in the lane's own byte order, since one batch runs one hash.
 
 Keccak core
 -----------
@@ -473,6 +487,7 @@ tile buffers    2 buffers of 8 banks, each 2 one-port     gw_tile    32 KiB
 burst queues    2 queues of 32 x 46 bit, 1R1W             gw_wdma    368 bytes
 schedule        32 x 46 bit, 1R1W                         gw_sched   184 bytes
 window
+Keccak state    128 x 64 bit, 1R1W (``KECCAK`` only)      gw_keccak  1 KiB
 ==============  ========================================  =========  ===============
 
 A tile buffer holds 16 rows of 392 cells, so the two need 24.5 KiB of cells.
