@@ -40,17 +40,10 @@ Block diagram
                                  descriptor lines  |  |    | jobs                         |
                                                    |  v    v                              |
   m_axi_ar/r <------------------------------->+---------+ +--------+                      |
-                                              | gw_rdma |>| gw_pad |--------------+       |
-                                              +---------+ +--------+  Keccak words |       |
-                                                               | words             v       |
-                                                               v            +-----------+  |
-                                                                            | gw_keccak |  |
-                                                                            +-----------+  |
-                                                                    group ops |  | lanes   |
-                                                                              |  v         |
-                                                                              |  gw_result |
-                                                                              v            |
-                                                                        to gw_decomp       |
+                                              | gw_rdma |>| gw_pad |                      |
+                                              +---------+ +--------+                      |
+                                                               | words                    |
+                                                               v                          |
                                                           +-----------+                   |
                                                           | gw_sched  |                   |
                                                           +-----------+                   |
@@ -357,6 +350,15 @@ time in the lane's own byte order, since one batch runs one hash.
 
 Keccak core
 -----------
+
+In a build with ``KECCAK`` the core sits beside the SHA-256 core and shares
+everything around it::
+
+  gw_rdma --bytes--> gw_pad --words--> gw_sched / gw_round --row records--+
+                       |                                                   v
+                       +--words--> gw_keccak --group operations------> gw_decomp --> (as before)
+                                       |
+                                       +--digest lanes--> gw_result --> gw_wdma
 
 gw_keccak absorbs each 136-byte block from gw_pad, runs the 24 rounds of
 Keccak-f[1600] and hands gw_decomp the block's trace groups in order, one a
