@@ -43,8 +43,10 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan by top. gw_top and gw_tile carry more macro edge than a square
-# core has, so their macros go in abutted columns on the left and right core
-# edges with the pins facing in, and the die is sized to hold the columns.
+# core has, so their macros go in columns on the left and right core edges
+# with the pins facing in, and the die is sized to hold the columns. Macros
+# in a column stand 1 um apart, because abutted ones left the router M2 and
+# M4 spacing faults at the pins next to each abutment.
 # Ports then stay off the left and right edges, which the columns cover up
 # to M4. One column an edge made gw_top 670 um high, with 120 ps of clock
 # skew between the tile macros and gw_fenc, so gw_top takes two an edge.
@@ -61,11 +63,16 @@ else ifeq ($(DESIGN_NAME),gw_wdma)
 # corners, need about 260 um of die edge
 export DIE_AREA  = 0 0 90 90
 export CORE_AREA = 2 2 88 88
+else ifeq ($(DESIGN_NAME),gw_result)
+# 935 port bits, more than the edge of a 40% utilization core holds
+export DIE_AREA  = 0 0 40 40
+export CORE_AREA = 2 2 38 38
 else
 export CORE_UTILIZATION = 40
 endif
 ifneq ($(filter gw_top gw_tile,$(DESIGN_NAME)),)
 export MACRO_PLACEMENT_TCL = $(GW_ROOT)/syn/macro_place.tcl
+export GW_MACRO_GAP        = 1
 export PLACE_PINS_ARGS     = -exclude left:* -exclude right:*
 endif
 

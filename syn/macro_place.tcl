@@ -3,8 +3,9 @@
 # Every block instance is taken whatever its name, sorted by name so that a
 # unit's macros stay together, and the list is cut where the column heights
 # balance. The RAMs have all their pins on the left edge, so the left columns
-# are mirrored (MY) to turn them to the core. Macros in a column abut, which
-# leaves no channel for the placer to legalise into. With two columns on an
+# are mirrored (MY) to turn them to the core. Macros in a column stand
+# GW_MACRO_GAP um apart, too little for a row of cells, so the placer finds
+# no channel to legalise into. With two columns on an
 # edge, the outer one faces the back of the inner one across a channel of
 # GW_MACRO_CHANNEL um, wide enough for full rows of cells.
 
@@ -41,6 +42,13 @@ if {$per_side > 1} {
   set channel [expr {round($::env(GW_MACRO_CHANNEL) * $dbu)}]
 }
 
+# Gap between macros in a column, on the pin grid. Abutted macros leave the
+# router no spacing around the pins next to the abutment.
+set gap 0
+if {[info exists ::env(GW_MACRO_GAP)] && $::env(GW_MACRO_GAP) ne ""} {
+  set gap [expr {int(ceil($::env(GW_MACRO_GAP) * $dbu / double($pitch))) * $pitch}]
+}
+
 # Greedy fill of the sorted list into columns no higher than limit
 proc gw_fill {heights limit} {
   set cuts {}
@@ -62,7 +70,7 @@ if {[llength $macros] > 0} {
   set total 0
   set tallest 0
   foreach entry $macros {
-    set height [[[lindex $entry 1] getMaster] getHeight]
+    set height [expr {[[[lindex $entry 1] getMaster] getHeight] + $gap}]
     lappend heights $height
     incr total $height
     set tallest [expr {max($tallest, $height)}]
@@ -129,6 +137,9 @@ if {[llength $macros] > 0} {
     foreach entry $members {
       incr column_height [[[lindex $entry 1] getMaster] getHeight]
     }
+    if {[llength $members] > 1} {
+      incr column_height [expr {$gap * ([llength $members] - 1)}]
+    }
 
     # Centred on the core height
     set y [gw_snap_down [expr {[$core yMin] + ($core_height - $column_height) / 2}] $pitch]
@@ -151,7 +162,7 @@ if {[llength $macros] > 0} {
       $inst setPlacementStatus FIRM
       puts [format "macro %s %d %s at %.3f %.3f %s" $side $index $name \
         [expr {double($x) / $dbu}] [expr {double($y) / $dbu}] $orient]
-      incr y [$master getHeight]
+      incr y [expr {[$master getHeight] + $gap}]
     }
     puts [format "macro column %s %d: %d macros, %.1f um high, %.1f um wide" \
       $side $index [llength $members] [expr {double($column_height) / $dbu}] \
