@@ -198,15 +198,20 @@ synth-flat synth-units synth-keccak:
 	    || { tail -n 30 $(WORK_HOME)/synth.log; exit 1; }; \
 	  echo "synthesis ($(@:synth-%=%)) took $$(( $$(date +%s) - start )) s"
 
+
 sta:
 	@test -f $(NETLIST) || { echo "sta: no netlist, run make synth first"; exit 1; }
 	@mkdir -p $(FLOW_DIR)/sta
 	@libs="$$($(FLOW) WORK_HOME=$(FLAT_HOME) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')"; \
-	  GW_LIBS="$$libs" GW_NETLIST=$(NETLIST) GW_SDC=$(abspath syn/constraint.sdc) \
-	  GW_REPORT=$(FLOW_DIR)/sta/paths.rpt \
-	  $(STA) -no_init -no_splash -exit syn/sta.tcl > $(FLOW_DIR)/sta/sta.log 2>&1; \
-	  status=$$?; cat $(FLOW_DIR)/sta/sta.log; \
-	  echo "full paths in $(FLOW_DIR)/sta/paths.rpt"; exit $$status
+	  status=0; \
+	  for home in $(FLAT_HOME) $(if $(wildcard $(KECCAK_HOME)/results/asap7/gw_top/base/1_2_yosys.v),$(KECCAK_HOME)); do \
+	    name=$$(basename $$home); echo "timing of $$name"; \
+	    GW_LIBS="$$libs" GW_NETLIST=$$home/results/asap7/gw_top/base/1_2_yosys.v \
+	    GW_SDC=$(abspath syn/constraint.sdc) GW_REPORT=$(FLOW_DIR)/sta/$$name.rpt \
+	    $(STA) -no_init -no_splash -exit syn/sta.tcl > $(FLOW_DIR)/sta/$$name.log 2>&1 || status=1; \
+	    cat $(FLOW_DIR)/sta/$$name.log; \
+	    echo "full paths in $(FLOW_DIR)/sta/$$name.rpt"; \
+	  done; exit $$status
 
 # Floorplan, placement, clock tree, global and detailed route and the flow's
 # final report for each top in turn. gw_top
