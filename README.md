@@ -191,15 +191,26 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | the same, column-major Goldilocks | 13,052 | 12,958 | `make test` (`top_latency_col_goldilocks`) |
 | W occupancy, 64 KiB message, row-major | at least 90% | 99.91% | `make test` (`top_occupancy_row`) |
 | W occupancy, 64 KiB message, column-major BabyBear | at least 80% | 96.96% | `make test` (`top_occupancy_col`) |
+| Keccak build: latency, 55-byte Keccak-256 message, 256-row batch, row-major BabyBear canonical | write beats + 300 = 12,949 cycles | 12,883 | `make test` (`top_kec_latency`) |
+| the same, BabyBear Montgomery | 12,949 | 12,866 | `make test` (`top_kec_latency_mont`) |
+| the same, Goldilocks | 25,596 | 25,499 | `make test` (`top_kec_latency_goldilocks`) |
+| the same, column-major BabyBear | write beats + 600 = 13,249 | 13,083 | `make test` (`top_kec_latency_col`) |
+| the same, column-major BabyBear Montgomery | 13,249 | 13,088 | `make test` (`top_kec_latency_col_mont`) |
+| the same, column-major Goldilocks | 25,896 | 25,509 | `make test` (`top_kec_latency_col_goldilocks`) |
+| Keccak build: W occupancy, 64 KiB Keccak-256 message, row-major | at least 90% | 99.60% | `make test` (`top_kec_occupancy_row`) |
+| the same, column-major BabyBear | at least 80% | 96.96% | `make test` (`top_kec_occupancy_col`) |
+| Keccak build: SHA-256 latency, row-major and column-major | 6,677 | 6,580 and 6,663 | `make test` (`top_kec_sha_latency`, `top_kec_sha_latency_col`) |
 | write bursts outstanding, row-major, B 100 to 120 cycles | 32 | 32, BabyBear and Goldilocks | `make test` (`top_write_outstanding`, `top_write_outstanding_goldilocks`) |
-| standard cells per instance, flat synthesis | under 50,000 | 49,179 (6,434 flops) | `make synth` |
+| standard cells per instance, flat synthesis of the default build | under 50,000 | 49,182 (6,436 flops) | `make synth` |
 | SRAM macros | at most 64 KiB | 43,560 bytes in 44 macros | `make synth` |
-| worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | +719.3 ps | `make sta` |
-| every output of gw_top driven from a flop | all | all, constant outputs aside | `make elab` |
-| readies within one unit boundary and off other units' macro pins | all | 32 of 32 | `make ready-paths` |
-| RTL line and branch coverage | at least 90% | 100.0% lines, 99.3% branches, 64 of 64 cover points | `make coverage` |
+| Keccak build, flat synthesis | reported against under 50,000, Keccak share against a budget of 5,000 | 58,652 (7,733 flops), over the limit; share 9,470, over the budget (Known issues) | `make synth` |
+| Keccak build SRAM macros | at most 64 KiB | 44,584 bytes in 45 macros | `make synth` |
+| worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | +678.0 ps default build, +582.0 ps Keccak build | `make sta` |
+| every output of gw_top driven from a flop | all | all, constant outputs aside, in both builds | `make elab` |
+| readies within one unit boundary and off other units' macro pins | all | 35 of 35 in each build | `make ready-paths` |
+| RTL line and branch coverage, both builds' top-level tests | at least 90% | 100.0% lines, 99.6% branches, 79 of 79 cover points | `make coverage` |
 | formal proofs | pass | 2 of 2, by k-induction (gw_mult all eight banks, gw_wdma) | `make formal` |
-| mutants killed | every one, at most two waived | 29 of 30 killed, 1 waived as equivalent (m09) | `make mutants` |
+| mutants killed | every one, at most two waived | 41 of 42 killed (12 of them on the Keccak path), 1 waived (m09, see Known issues) | `make mutants` |
 | acceptance, 1 to 200 messages of 0 to 4 KiB | pass | not rerun since release 1.0, where 10 of 10 runs passed (2,688 messages) | `make test-top_long` |
 | gate level | one batch passes, controls known after reset from X | pass on the flat netlist of `make synth` (not a laid-out one): a row-major BabyBear batch of two messages in Verilator (23,584 cycles), and 11 control outputs known for 200 cycles after reset from X in Icarus | `make gate` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | missed: not run to the end on this design (Known issues) | `make pnr` |
