@@ -98,16 +98,19 @@ make lint elab ready-paths test coverage mutants formal
   every ready port passes combinationally through at most one unit boundary
   and reaches no macro pin, in both builds. It fails on any ready that does,
   and when it finds fewer readies than the build has (35 in each).
-- `make test` runs the 126 unit and top-level tests, the top-level ones
+- `make test` runs the 186 unit and top-level tests, the top-level ones
   under the C++ Verilator harness (reference model, constraint checker,
   OpenSSL digests, AXI memory models with random delays and error
-  injection), and ends with the line `N passed, N failed`. Tests listed in
+  injection) on the default build and, for the 44 `top_kec_*` tests, on the
+  Keccak build, and ends with the line `N passed, N failed`. Tests listed in
   `dv/known_failures.txt` still run and are reported on their own line. The
   list is empty.
-- `make coverage` rebuilds the top-level harness with line, branch and cover
-  point coverage and fails below 90% or on a cover point never hit.
+- `make coverage` rebuilds the top-level harness of both builds with line,
+  branch and cover point coverage, runs the top-level tests of both, and
+  fails below 90%, on a cover point never hit, or on an RTL file with no
+  coverage data.
   Exclusions and their reasons are in `dv/coverage/exclusions.txt`.
-- `make mutants` applies each of the 30 deliberate faults of
+- `make mutants` applies each of the 42 deliberate faults of
   `dv/mutants/mutants.tsv` to a copy of the tree and runs the unit test named
   for it. Waived survivors and their reasons are in `dv/mutants/waivers.txt`.
 - `make formal` runs the SymbiYosys proofs in `formal/`: no lost or duplicated
