@@ -67,6 +67,10 @@ else ifeq ($(DESIGN_NAME),gw_result)
 # 935 port bits, more than the edge of a 40% utilization core holds
 export DIE_AREA  = 0 0 40 40
 export CORE_AREA = 2 2 38 38
+else ifeq ($(DESIGN_NAME),gw_desc)
+# 1,898 port bits, the same case
+export DIE_AREA  = 0 0 60 60
+export CORE_AREA = 2 2 58 58
 else
 export CORE_UTILIZATION = 40
 endif
