@@ -561,6 +561,8 @@ module tb_gw_mult #(
     return op < 68 && op % 4 >= 2 ? KecXor : KecNone;
   endfunction
 
+  // Round list: 40 parities, 30 for D, 50 theta XORs, then splits and chi
+  // plane by plane, and 2 for iota
   function automatic kec_op_e keccak_round_op(int unsigned op);
     int unsigned splits[5] = '{3, 3, 4, 3, 5};
     int unsigned base = 120;
@@ -641,8 +643,8 @@ module tb_gw_mult #(
     check_table(name);
     wait_for_empty(name);
     rate = real'(rows * RowGroups) / real'(last_cycle - first_cycle);
-    $display("%-28s %6d events, %5d groups in %6d cycles, %.4f groups a cycle", name, events_sent,
-             lookup_groups, last_cycle - first_cycle, rate);
+    $display("%-28s %6d events, %5d groups in %6d cycles, %.4f groups a cycle, %0d with lookups",
+             name, events_sent, rows * RowGroups, last_cycle - first_cycle, rate, lookup_groups);
     if (LANE_DEPTH != 0 && rate < MinKeccakRate) begin
       fail($sformatf("%s: %.4f groups a cycle, below %.2f", name, rate, MinKeccakRate));
     end
