@@ -1,19 +1,24 @@
 # gw_mult: no lookup increment is lost or duplicated. One task per counter
-# bank, each proving every entry of that bank by 1-induction.
+# bank, each proving every entry of that bank by 1-induction. The lanes tasks
+# prove banks 0 and 7 again with one-entry lane buffers. They take about a
+# quarter of an hour each, and two entries take the solver past half an hour.
 [tasks]
-bank0
-bank1
-bank2
-bank3
-bank4
-bank5
-bank6
-bank7
+bank0 direct
+bank1 direct
+bank2 direct
+bank3 direct
+bank4 direct
+bank5 direct
+bank6 direct
+bank7 direct
+lanes0 lanes
+lanes7 lanes
 
 [options]
 mode prove
 depth 1
-timeout 900
+direct: timeout 900
+lanes: timeout 1800
 
 [engines]
 smtbmc bitwuzla
@@ -27,6 +32,8 @@ bank4: read_slang -D FORMAL -G TrackBank=4 -f files.f --top gw_mult_formal
 bank5: read_slang -D FORMAL -G TrackBank=5 -f files.f --top gw_mult_formal
 bank6: read_slang -D FORMAL -G TrackBank=6 -f files.f --top gw_mult_formal
 bank7: read_slang -D FORMAL -G TrackBank=7 -f files.f --top gw_mult_formal
+lanes0: read_slang -D FORMAL -G TrackBank=0 -G LaneDepth=1 -f files.f --top gw_mult_formal
+lanes7: read_slang -D FORMAL -G TrackBank=7 -G LaneDepth=1 -f files.f --top gw_mult_formal
 prep -top gw_mult_formal
 
 [file files.f]
