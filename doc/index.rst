@@ -102,7 +102,8 @@ gw_decomp     The row record being emitted and the next one, or the group
               operations of a Keccak batch. It builds one group of 8 cells a
               cycle and the lookups that group makes.
 gw_mult       The 824 lookup counters in eight banks, the end-of-batch count
-              encoding pass, the table flush and the clearing pass.
+              encoding pass, the table flush and the clearing pass. With
+              ``KECCAK`` it gets lane buffers (Keccak core, Lookup rate).
 gw_tile       The padding rows, the row order, and for column-major layout
               the double-buffered 16-row tile transposer.
 gw_fenc       Eight closed-form encoding lanes for trace cells and one
@@ -465,6 +466,21 @@ still holds waits only on rows written long before.
 Batch stop clears the control state, takes and drops every word offered and
 withholds ``gop.valid`` and ``digest.valid``. ``empty`` is high when no block
 runs, no message word is held and no digest lane or group is waiting.
+
+Lookup rate
+~~~~~~~~~~~
+
+A Keccak row makes lookups in up to 42 of its 49 groups, and in about 35 on
+average, where a SHA-256 row makes them in 24. Without help gw_mult takes
+such rows at about 0.78 groups a cycle, because the next group waits until
+every lane of the buffered one has found room in its one-entry queue at its
+bank. In the Keccak build gw_mult therefore gives each lane a buffer of four
+entries (its ``LANE_DEPTH`` parameter, which gw_top sets from ``KECCAK``). A
+lane leaves the group buffer as soon as its own buffer has room, and from
+the buffer whichever entry's bank queue is free goes next, oldest first.
+That lets one lane's busy bank stop only that lane, and the unit test
+measures 0.994 groups a cycle on Keccak rows. The default build has no lane
+buffers and is the same logic as before.
 
 Memories
 --------
