@@ -288,7 +288,32 @@ None of the issues below loses or corrupts data or hangs the block.
   run. Unit layouts of gw_tile and gw_wdma from the new configuration,
   with gw_wdma's die sized for its 2,146 port bits, placed and passed the
   clock tree on the release 1.0 design and were not run to the end.
-- Unit targets: the flat total is under the limit by 821 cells, but
+- The build with the Keccak path is over the area limit: 58,652 cells in
+  the flat synthesis against under 50,000, and its Keccak share of 9,470
+  cells is over the budget of 5,000 (`make synth`). The path ships off by
+  default, and the default build is the one judged. The share is gw_keccak
+  (about 4,600 cells in a rough generic count, against a guide of 3,500,
+  most of it the five 64-bit lane slots, the rho rotator and the operand
+  selects), gw_mult's lane buffers (about 1,500), and the Keccak sides of
+  gw_decomp, gw_pad, gw_result and gw_desc (about 1,700 together).
+- The Keccak latency tests pass with little room: 66 cycles under the
+  row-major bound and 83 under the Montgomery one. gw_mult's lane buffers
+  are four entries deep, the least that passes. Three entries miss the
+  row-major bound by 49 cycles.
+- The proof of gw_mult covers the Keccak build's lane buffers only at one
+  entry and on banks 0 and 7 (`make formal`, tasks `lanes0` and `lanes7`,
+  about 17 minutes each). The four-entry buffers the build ships, and their
+  oldest-first pick, are checked by the assertions of the bound checker in
+  simulation only. A proof with two entries ran past 20 minutes without a
+  result.
+- The mutant waiver of m09 gives its reason but no eqy or mcy proof, which
+  the mutant rule asks for.
+- Two cover properties of the bound checkers are never hit in `make
+  coverage`: a digest lane of gw_keccak waiting for gw_result, and a message
+  word with its error flag taken by gw_pad. No test removes the lane
+  buffers' term from gw_mult's drain condition either, because the
+  end-of-batch flag takes two cycles to reach the drain, which hides it.
+- Unit targets: the flat total is under the limit by 818 cells, but
   several units are over their guides (breakdown above). gw_desc stays at
   about 5,500 cells against 4,000. gw_round and gw_result together take
   about 6,600 against gw_round's guide of 4,000, because the hash core state
