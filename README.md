@@ -157,18 +157,19 @@ Make variables select a part of a run:
 | `GATE_ARGS` | a row-major BabyBear batch of two messages | harness arguments of the gate-level test |
 
 `make pnr` on gw_top lays out the netlist of `make synth`. The macros stand
-in abutted columns along the left and right core edges, placed by
+in columns along the left and right core edges, 1 µm apart, placed by
 `syn/macro_place.tcl`, which finds them by type rather than by instance name.
 gw_top has two columns on each edge in a 248 x 350 µm die, with a channel of
-standard-cell rows in front of each outer column. The whole instance has not
-been laid out to the end (see Known issues). The requirements allow layout unit by unit past 40,000 cells,
-and `PNR_TOPS=units` synthesizes and lays out each unit on its own from the
-same configuration and SDC. slang accepts a unit with interface ports as the
-top (`--allow-toplevel-iface-ports`) and gives it one port per interface
-member, named for example `cfg.start`. A unit taken as the top has no
-`u_rdma` instance, so the SDC counts its port delays from the clock pin of
-the unit's first flop by name and budgets 30% of the period outside the unit
-on each of those ports.
+standard-cell rows in front of each outer column. The requirements allow
+layout unit by unit past 40,000 cells, and `PNR_TOPS=units` synthesizes and
+lays out each unit on its own from the same configuration and SDC. The whole
+instance has not been laid out to the end, and the units have (see below and
+Known issues). slang accepts a unit with interface ports as the top
+(`--allow-toplevel-iface-ports`) and gives it one port per interface member,
+named for example `cfg.start`. A unit taken as the top has no `u_rdma`
+instance, so the SDC counts its port delays from the clock pin of the unit's
+first flop by name and budgets 30% of the period outside the unit on each of
+those ports.
 
 The gate-level runs take the platform's cell models (`*RVT*.v` and `empty.v`
 in `platforms/asap7/verilog/stdcell`) and the macro models in `dv/macros`.
@@ -214,9 +215,9 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | RTL line and branch coverage, both builds' top-level tests | at least 90% | 100.0% lines, 99.6% branches, 79 of 79 cover points | `make coverage` |
 | formal proofs | pass | 2 of 2, by k-induction (gw_mult all eight banks, gw_wdma) | `make formal` |
 | mutants killed | every one, at most two waived | 41 of 42 killed (12 of them on the Keccak path), 1 waived (m09, see Known issues) | `make mutants` |
-| acceptance, 1 to 200 messages of 0 to 4 KiB | pass | not rerun since release 1.0, where 10 of 10 runs passed (2,688 messages) | `make test-top_long` |
+| acceptance, 1 to 200 messages of 0 to 4 KiB | pass | SHA-256 seeds not rerun since release 1.0, where 10 of 10 runs passed (2,688 messages). Keccak build: seed 7 Keccak-256 row-major BabyBear (3 batches, 224 messages, 156 s) and seed 8 SHA3-256 column-major BabyBear Montgomery (3 batches, 360 messages, 418 s) pass | `make test-top_long` |
 | gate level | one batch passes, controls known after reset from X | pass on the flat netlist of `make synth` (not a laid-out one): a row-major BabyBear batch of two messages in Verilator (23,584 cycles), and 11 control outputs known for 200 cycles after reset from X in Icarus | `make gate` |
-| layout | every net routed, no DRC, no negative slack at WC and BC | missed: not run to the end on this design (Known issues) | `make pnr` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | missed: the whole instance stops in detailed route for memory; unit by unit, every unit routes with no DRC and all but gw_fenc (-279.9 ps) and gw_desc (-10.0 ps WC setup) meet timing (Known issues) | `make pnr` |
 
 The latency tests use the fixed-latency memory model (64 cycles from AR to R
 and from AW to B, no stalls) and run the batch first after reset with the
@@ -245,49 +246,53 @@ the breakdown below. It is a guide only, and the same RTL moves by 100 to
 | gw_wdma | 5,694 | 940 | 4,000 |
 | total | 52,898 | 6,457 | 47,300 |
 
-Unit layouts of the release 1.0 design, each unit as its own top from the
-same configuration and SDC (`make pnr PNR_TOPS=<unit>`), at a time when the
-SDC counted a unit's port delays from the `clk` port and the configuration
-had no macro placement script. They have not been run on this design. Slack
-is the worst at the corner, in ps. Every passing unit has every net routed
-and no router DRC violation.
+Unit layouts of this design, each unit of the default build as its own top
+from the same configuration and SDC (`make pnr PNR_TOPS=<unit>`), and
+gw_keccak of the Keccak build. Slack is the worst at the corner, in ps. Every
+unit in the table has every net routed, no router DRC violation, and a
+minimum and a maximum delay on every port. Run time is on 2 or 3 cores of a
+machine shared with other work.
 
-| unit | WC setup | WC hold | BC setup | BC hold | result |
-|---|---|---|---|---|---|
-| gw_regs | 495.1 | 29.8 | 671.8 | 52.4 | pass |
-| gw_desc | 18.2 | 38.0 | 455.7 | 33.2 | pass |
-| gw_rdma | 464.7 | 23.3 | 676.4 | 31.2 | pass |
-| gw_pad | 621.7 | 29.6 | 737.2 | 51.5 | pass |
-| gw_sched | 655.8 | 27.5 | 753.3 | 15.7 | pass |
-| gw_round | 481.2 | 53.9 | 707.4 | 22.0 | pass |
-| gw_decomp | 742.2 | 28.0 | 789.8 | 51.0 | pass |
-| gw_mult | 86.5 | 32.3 | 495.5 | 23.3 | pass |
-| gw_fenc | 270.0 | 36.0 | 570.2 | 32.9 | pass |
-| gw_tile | - | - | - | - | fails in detailed placement after the clock tree |
-| gw_wdma | - | - | - | - | fails in pin placement |
+| unit | WC setup | WC hold | BC setup | BC hold | run time | peak memory | result |
+|---|---|---|---|---|---|---|---|
+| gw_regs | 507.4 | 105.9 | 684.6 | 52.0 | 268 s | 1.7 GB | pass |
+| gw_desc | -10.0 | 73.0 | 437.3 | 35.0 | 582 s | 3.2 GB | fails setup at WC |
+| gw_rdma | 551.9 | 102.5 | 707.4 | 41.9 | 427 s | 3.2 GB | pass |
+| gw_pad | 743.7 | 105.1 | 792.5 | 51.6 | 163 s | 1.3 GB | pass |
+| gw_sched | 625.8 | 87.9 | 741.4 | 16.7 | 192 s | 2.5 GB | pass |
+| gw_round | 406.7 | 97.6 | 753.1 | 47.4 | 695 s | 2.8 GB | pass |
+| gw_result | 665.0 | 104.0 | 757.6 | 51.5 | 156 s | 1.7 GB | pass |
+| gw_decomp | 743.6 | 100.6 | 792.4 | 49.7 | 709 s | 2.5 GB | pass |
+| gw_mult | 144.3 | 73.4 | 495.1 | 20.5 | 839 s | 5.0 GB | pass |
+| gw_tile | 127.3 | 42.0 | 433.5 | 30.2 | 1,525 s | 9.5 GB | pass |
+| gw_fenc | -279.9 | 72.5 | 301.0 | 35.0 | 967 s | 3.5 GB | fails setup at WC |
+| gw_wdma | 416.6 | 50.9 | 695.7 | 5.7 | 956 s | 5.0 GB | pass |
+| gw_keccak (Keccak build) | 692.8 | 95.1 | 769.5 | 19.6 | 588 s | 2.4 GB | pass |
+
+Both failing paths run from an input port straight to an output port. In
+gw_fenc it is `cfg.field` through the closed-form encoding lanes to
+`beat.data`, and in gw_desc `ctl.cring_log2` through the completion record's
+address to `ctl.err_addr`. As a unit top each gets 40% of the period,
+because each port keeps 30% for the logic outside. In gw_top both ends are
+flops of other units, and the gw_fenc path has +683 ps before placement.
 
 ## Known issues
 
 None of the issues below loses or corrupts data or hangs the block.
 
-- Layout misses its target: the whole instance has not been laid out to
-  the end on this design. Two runs of release 1.0 stopped, the first in
-  hold repair with port delays counted from the `clk` port, the second in
-  detailed placement, where 53 cells found no legal site in 4 µm channels
-  between macros along the core's lower edge. The macros now stand in
-  abutted columns on the left and right core edges (`syn/macro_place.tcl`).
-  On the release 1.0 netlist, a run with one column per edge placed every
-  cell legally, including 1,608 hold buffers, and after global-route repair
-  missed setup at WC by 12.9 ps on a path from a tile macro's read data
-  through gw_tile's read multiplexer to gw_fenc's beat register, 120 ps of
-  it clock skew across the 672 µm tall die. It was stopped in detailed
-  route. The run with two columns per edge in a 248 x 350 µm die had no
-  setup or hold violation after the clock tree (+58.2 ps WC setup, 3,736
-  hold buffers, all placed). The design has since lost gw_round's ten
-  small macros and gained registered outputs, and no layout of it has been
-  run. Unit layouts of gw_tile and gw_wdma from the new configuration,
-  with gw_wdma's die sized for its 2,146 port bits, placed and passed the
-  clock tree on the release 1.0 design and were not run to the end.
+- Layout misses its target. The whole instance has not been laid out to
+  the end: three runs of this design (and one earlier) reached detailed
+  routing and were stopped because the router needed more than the 23 GB
+  of memory the machine has (24 GB peak at 20% of the first pass with
+  abutted macros, 20 GB at 10% with the macros 1 µm apart). After global
+  routing the last run had +215 ps WC setup slack and no hold violation.
+  As the requirements allow past 40,000 cells, every unit was laid out on
+  its own from the same configuration (table above). All of them route with
+  no DRC violation, and all but gw_fenc meet setup and hold at WC and BC.
+  gw_fenc misses WC setup by 279.9 ps and gw_desc by 10.0 ps, each on a
+  path from an input port to an output port, which the unit-level port
+  budgets charge twice. The gate-level test has
+  run on the flat synthesis netlist only, not on a laid-out one.
 - The build with the Keccak path is over the area limit: 58,652 cells in
   the flat synthesis against under 50,000, and its Keccak share of 9,470
   cells is over the budget of 5,000 (`make synth`). The path ships off by
