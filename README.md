@@ -119,8 +119,9 @@ make lint elab ready-paths test coverage mutants formal
   k-induction, not as bounded runs.
 - `make test-top_long` runs the acceptance test over its full range (1 to
   200 messages of 0 to 4 KiB, ten fixed seeds across the encodings,
-  layouts and fields). Its runs take about an hour one after another, and
-  it stays outside CI.
+  layouts and fields, then a Keccak-256 and a SHA3-256 seed on the Keccak
+  build). Its runs take about an hour and ten minutes one after another,
+  and it stays outside CI.
 - `make synth`, `make sta`, `make pnr` and `make gate` run the OpenROAD flow
   on ASAP7 and the gate-level checks. They are not part of CI (see below).
 
