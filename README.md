@@ -116,7 +116,9 @@ make lint elab ready-paths test coverage mutants formal
 - `make formal` runs the SymbiYosys proofs in `formal/`: no lost or duplicated
   lookup count in gw_mult, and in gw_wdma done never before the last B and
   exactly the announced W beats for each accepted AW. Both close by
-  k-induction, not as bounded runs.
+  k-induction, not as bounded runs. The gw_mult proof has one task per bank
+  for the default build and two more (banks 0 and 7) for the Keccak build's
+  lane buffers at one entry; the whole target takes about 14 minutes.
 - `make test-top_long` runs the acceptance test over its full range (1 to
   200 messages of 0 to 4 KiB, ten fixed seeds across the encodings,
   layouts and fields, then a Keccak-256 and a SHA3-256 seed on the Keccak
@@ -214,7 +216,7 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | every output of gw_top driven from a flop | all | all, constant outputs aside, in both builds | `make elab` |
 | readies within one unit boundary and off other units' macro pins | all | 35 of 35 in each build | `make ready-paths` |
 | RTL line and branch coverage, both builds' top-level tests | at least 90% | 100.0% lines, 99.6% branches, 79 of 79 cover points | `make coverage` |
-| formal proofs | pass | 2 of 2, by k-induction (gw_mult all eight banks, gw_wdma) | `make formal` |
+| formal proofs | pass | 2 of 2, by k-induction: gw_mult all eight banks (about 1 minute) and banks 0 and 7 with one-entry lane buffers (about 13 minutes, Known issues), gw_wdma | `make formal` |
 | mutants killed | every one, at most two waived | 41 of 42 killed (12 of them on the Keccak path), 1 waived (m09, see Known issues) | `make mutants` |
 | acceptance, 1 to 200 messages of 0 to 4 KiB | pass | SHA-256 seeds not rerun since release 1.0, where 10 of 10 runs passed (2,688 messages). Keccak build: seed 7 Keccak-256 row-major BabyBear (3 batches, 224 messages, 156 s) and seed 8 SHA3-256 column-major BabyBear Montgomery (3 batches, 360 messages, 418 s) pass | `make test-top_long` |
 | gate level | one batch passes, controls known after reset from X | pass on the flat netlist of `make synth` (not a laid-out one): a row-major BabyBear batch of two messages in Verilator (23,584 cycles), and 11 control outputs known for 200 cycles after reset from X in Icarus | `make gate` |
