@@ -145,8 +145,8 @@ changes to the configuration.
 
 | target | what it runs | fails on |
 |---|---|---|
-| `make synth` | flat synthesis of gw_top, which is the netlist that layout takes and the figure that counts, and in parallel a run with every unit kept and no pass-through buffers for the per-unit breakdown | a missing report or section, an unparsed line, 50,000 standard cells or more in the flat run, over 64 KiB of SRAM macros |
-| `make sta` | setup timing of the flat netlist before placement at the slow corner, data pins only because resets are not yet buffered | an unconstrained endpoint, negative slack |
+| `make synth` | flat synthesis of gw_top, which is the netlist that layout takes and the figure that counts, and in parallel a run with every unit kept and no pass-through buffers for the per-unit breakdown and a flat run of the Keccak build, reported with its Keccak share | a missing report or section, an unparsed line, 50,000 standard cells or more in the flat run of the default build, over 64 KiB of SRAM macros in either build |
+| `make sta` | setup timing of the flat netlists of both builds before placement at the slow corner, data pins only because resets are not yet buffered | an unconstrained endpoint, negative slack |
 | `make pnr` | floorplan, placement, clock tree, global and detailed route and the flow's final report, with the WC and BC corners | a missing report or section, an unrouted net, a router DRC violation, negative setup or hold slack at WC or BC, a port without both a minimum and a maximum delay |
 | `make gate` | one top-level test of the C++ harness on the flat netlist in Verilator, then a reset from unknown state in Icarus Verilog | a failed test, a VALID, READY or `irq` output that is unknown after reset |
 
@@ -154,7 +154,7 @@ Make variables select a part of a run:
 
 | variable | default | meaning |
 |---|---|---|
-| `SYNTH_RUNS` | `flat units` | `flat` or `units` alone for a quick look; without the flat run the limits are not judged, so the report fails |
+| `SYNTH_RUNS` | `flat units keccak` | any of them alone for a quick look; without the flat run the limits are not judged, so the report fails |
 | `PNR_TOPS` | `gw_top` | the tops to lay out: `gw_top`, `units` for every unit of gw_top as its own top, or unit names such as `gw_pad` |
 | `NUM_CORES` | 2 | cores given to the flow |
 | `GATE_ARGS` | a row-major BabyBear batch of two messages | harness arguments of the gate-level test |
