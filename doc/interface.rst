@@ -230,7 +230,7 @@ ID (0x000)
 bits     field        access  reset          meaning
 =======  ===========  ======  =============  ===========================
 31:16    MAGIC        RO      0x6757         fixed
-15:8     VERSION      RO      0x10           fixed
+15:8     VERSION      RO      0x11           fixed
 7:5      reserved     RO      0
 4        KECCAK       RO      KECCAK         1 when the build has Keccak-256
                                              and SHA3-256

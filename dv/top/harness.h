@@ -28,7 +28,7 @@ constexpr bool kKeccakBuild = GW_KECCAK_BUILD;
 
 // ID register value of an instance of this build
 constexpr uint32_t expected_id(int instance) {
-  return 0x67571008u | uint32_t{kKeccakBuild} << 4 | static_cast<uint32_t>(instance);
+  return 0x67571108u | uint32_t{kKeccakBuild} << 4 | static_cast<uint32_t>(instance);
 }
 
 std::string hash_name(int hash);
