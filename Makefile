@@ -122,29 +122,53 @@ $(COV_DIR)/data/%.dat:
 	  || { echo "coverage run $* failed, see $(COV_DIR)/data/$*.log"; exit 1; }
 	@echo "ran $*"
 
-# SymbiYosys proofs, one run per file in formal/. sby exits non-zero for a
-# proof that fails, errors, times out or stays undecided, and so does the
-# target. Its summary line differs from the test target's closing line, which
-# stays the one CI reads.
+# SymbiYosys proofs. Every task of every file in formal/ is a job of its own
+# (a file without tasks is one job), at most $(JOBS) at once, each in its own
+# folder under build/formal. A job passes only when sby reports PASS. A bmc
+# task reaches its depth and no further, so it is reported as bounded and
+# never counted as a proof. The summary line differs from the test target's
+# closing line, which stays the one CI reads.
 SBY         ?= sby
-FORMAL_RUNS := $(basename $(notdir $(wildcard formal/*.sby)))
+FORMAL_RUNS ?= $(basename $(notdir $(wildcard formal/*.sby)))
+FORMAL_DIR  := $(BUILD)/formal
 
-.PHONY: formal
+# One job: run, task (or -), work folder, result line
+FORMAL_JOB := run=$$1; task=$$2; [ $$task != - ] || task=; \
+  work=$$run$${task:+_$$task}; start=$$(date +%s); \
+  (cd formal && $(SBY) -f -d ../$(FORMAL_DIR)/$$work $$run.sby $$task) > $(FORMAL_DIR)/$$work.log 2>&1; \
+  seconds=$$(( $$(date +%s) - start )); \
+  status=$$(awk "{ print \$$1; exit }" $(FORMAL_DIR)/$$work/status 2>/dev/null); \
+  mode=$$(awk "\$$1 == \"mode\" { print \$$2 }" $(FORMAL_DIR)/$$work/config.sby 2>/dev/null); \
+  depth=$$(awk "\$$1 == \"depth\" { print \$$2 }" $(FORMAL_DIR)/$$work/config.sby 2>/dev/null); \
+  if [ "$$status" = PASS ] && [ "$$mode" = bmc ]; then \
+    line="BOUNDED $$work $$seconds s (sby PASS to depth $${depth:-20})"; \
+  elif [ "$$status" = PASS ]; then \
+    line="PASS $$work $$seconds s (sby PASS, $$mode)"; \
+  else \
+    line="FAIL $$work $$seconds s (sby $${status:-gave no status}, see $(FORMAL_DIR)/$$work.log)"; \
+  fi; \
+  echo "$$line" > $(FORMAL_DIR)/$$work.result; echo "$$line"
+
+.PHONY: formal formal-bugs
 formal:
-	@mkdir -p $(BUILD)/formal
-	@passed=0; failed=0; \
-	for run in $(FORMAL_RUNS); do \
-	  rm -rf $(BUILD)/formal/$$run $(BUILD)/formal/$${run}_*; \
-	  if (cd formal && $(SBY) -f --prefix ../$(BUILD)/formal/$$run $$run.sby) \
-	      > $(BUILD)/formal/$$run.log 2>&1; then \
-	    passed=$$((passed + 1)); echo "PASS $$run"; \
-	  else \
-	    failed=$$((failed + 1)); echo "FAIL $$run (see $(BUILD)/formal/$$run.log)"; \
-	  fi; \
-	  grep -h "DONE (" $(BUILD)/formal/$$run.log | sed 's/^SBY [0-9:]* //'; \
-	done; \
-	echo "proofs: $$passed of $$((passed + failed)) passed"; \
-	[ $$failed = 0 ] && [ $$passed -gt 0 ]
+	@rm -rf $(FORMAL_DIR)
+	@mkdir -p $(FORMAL_DIR)
+	@for run in $(FORMAL_RUNS); do \
+	  tasks=$$(cd formal && $(SBY) --dumptasks $$run.sby) || exit 1; \
+	  for task in $${tasks:--}; do echo "$$run $$task"; done; \
+	done > $(FORMAL_DIR)/jobs
+	@xargs -P $(JOBS) -L 1 sh -c '$(FORMAL_JOB)' job < $(FORMAL_DIR)/jobs
+	@cat $(FORMAL_DIR)/*.result 2>/dev/null | awk ' \
+	  $$1 == "BOUNDED" { bounded++ } $$1 == "PASS" { passed++ } \
+	  END { \
+	    printf "proofs: %d of %d passed\n", passed, jobs - bounded; \
+	    if (bounded) printf "bounded runs: %d passed to their depth\n", bounded; \
+	    exit (jobs == 0 || passed + bounded != jobs) }' \
+	  jobs=$$(wc -l < $(FORMAL_DIR)/jobs)
+
+# Deliberate test bugs of formal/bugs/bugs.tsv, each on a copy of the tree
+formal-bugs:
+	@JOBS=$(JOBS) SBY=$(SBY) BUILD=$(BUILD) bash formal/bugs/run.sh
 
 # Planted faults, each run on its own copy of the tree against its unit test
 .PHONY: mutants

@@ -413,6 +413,10 @@ module gw_wdma_formal
     end
   end
 
+  // A bounded run from reset leaves the invariants out, so a fault is
+  // reported against the property it breaks
+`ifndef TARGETS_ONLY
+
   // Inductive invariants on the W and B bookkeeping, so the proof needs no
   // run from reset
   localparam int unsigned QueueW = $clog2(MaxWriteOutstanding);
@@ -605,5 +609,7 @@ module gw_wdma_formal
           && b_newest == {u_dut.aw_source, u_dut.aw_last, u_dut.aw_addr}));
     end
   end
+
+`endif
 
 endmodule
