@@ -169,6 +169,60 @@ module gw_wdma_chk
     end
   end
 
+  // Commands whose bursts are not all accepted yet, oldest first, with the
+  // beats already sent as AWs against the oldest. The cutter holds one
+  // command and the AW register the last burst of another, so a source
+  // never has more than two of them.
+  localparam int unsigned OpenCmds = 2;
+
+  logic [Sources-1:0][CmdIdxW-1:0] cut_head;
+  logic [Sources-1:0][  CmdIdxW:0] cut_count;
+  logic [Sources-1:0][       31:0] cut_sent;
+  logic [       32:0]              aw_span;
+  logic [Sources-1:0]              aw_here;
+  logic [Sources-1:0]              aw_in_cmd;
+  logic [Sources-1:0]              aw_ends_cmd;
+  logic [Sources-1:0]              open_ok;
+
+  assign aw_span = 33'(m_axi_awlen) + 33'd1;
+
+  always_comb begin
+    for (int s = 0; s < Sources; s++) begin
+      aw_here[s]     = aw_taken && aw_source == 2'(s);
+      aw_in_cmd[s]   = cut_count[s] != '0
+          && 33'(cut_sent[s]) + aw_span <= 33'(cmd_queue[s][cut_head[s]]);
+      aw_ends_cmd[s] = aw_here[s] && cut_count[s] != '0
+          && 33'(cut_sent[s]) + aw_span == 33'(cmd_queue[s][cut_head[s]]);
+      open_ok[s]     = !cmd_push[s] || forget[s] || cut_count[s] < (CmdIdxW + 1)'(OpenCmds)
+          || aw_ends_cmd[s];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cut_head  <= '0;
+      cut_count <= '0;
+      cut_sent  <= '0;
+    end else begin
+      for (int s = 0; s < Sources; s++) begin
+        if (forget[s]) begin
+          cut_head[s]  <= '0;
+          cut_count[s] <= (CmdIdxW + 1)'(cmd_push[s]);
+          cut_sent[s]  <= '0;
+        end else begin
+          cut_count[s] <= cut_count[s] + (CmdIdxW + 1)'(cmd_push[s])
+              - (CmdIdxW + 1)'(aw_ends_cmd[s]);
+          if (aw_ends_cmd[s]) begin
+            cut_head[s] <= cut_head[s] + 1'b1;
+            cut_sent[s] <= '0;
+          end else if (aw_here[s]) begin
+            cut_sent[s] <= cut_sent[s] + 32'(aw_span);
+          end
+        end
+      end
+    end
+  end
+
   // Handshake and status history
   logic aw_waiting;
   addr_t waiting_awaddr;
@@ -224,6 +278,12 @@ module gw_wdma_chk
 
   a_outstanding_limit :
   assert property (@(posedge clk) !rst_n || outstanding <= (AwIdxW + 1)'(MaxWriteOutstanding));
+
+  a_aw_in_cmd :
+  assert property (@(posedge clk) !rst_n || (aw_here & ~aw_in_cmd) == '0);
+
+  a_open_bound :
+  assert property (@(posedge clk) !rst_n || open_ok == '1);
 
   // AXI write channel rules. A presented AW or W beat holds until taken,
   // through batch stop too.
