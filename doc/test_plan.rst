@@ -499,11 +499,22 @@ batch-start, as the Abort section of the specification gives it.
 Formal proofs
 -------------
 
-``make formal`` runs two SymbiYosys proofs from ``formal/``. Both close by
-k-induction, so neither is bounded. Each property is also written as a
-concurrent assertion in the unit's checker module and runs in every
-simulation. The gw_mult proof runs one task per counter bank with a register
-file model that stores only the tracked line.
+``make formal`` runs the SymbiYosys proofs in ``formal/``. Every task of every
+``.sby`` file is a job of its own (a file without tasks is one job), the tasks
+are found with ``sby --dumptasks``, and at most ``JOBS`` jobs run at once,
+which is the number of cores unless set. Each job works in
+``build/formal/<run>_<task>`` and prints one line with its result, its run
+time and the status sby gave it. A job passes only when sby reports PASS, and
+a fail, an error, a time-out or an undecided proof fails it. A passing bounded
+run (a ``bmc`` task) is printed as ``BOUNDED`` with its depth and never counts
+as a proof. The target ends with ``proofs: N of M passed`` and fails when any
+job did not pass or none ran. Every proof task must finish within five
+minutes while the rest of ``make formal`` runs beside it.
+
+Each property is also written as a concurrent assertion in the unit's checker
+module and runs in every simulation of both builds. The gw_mult proof runs one
+task per counter bank with a register file model that stores only the tracked
+line.
 
 =================  =========  =================================================
 run                unit       property
@@ -516,6 +527,80 @@ run                unit       property
                               command, and every AW gets exactly ``awlen + 1``
                               W beats.
 =================  =========  =================================================
+
+The gw_wdma proof
+~~~~~~~~~~~~~~~~~
+
+gw_wdma has no size parameters, so we prove it at full size: 32 bursts
+outstanding, bursts of up to 16 beats, 4 KiB pages, four sources and 32-bit
+command lengths. The sources and the AXI slave are free inputs. The solver
+picks one AW freely and the harness checks that AW's W beats and the
+``done`` after its B, so the result holds for every AW. The ``prove`` task
+closes by 1-induction, the ``cover`` task shows that every check is reached,
+and the ``bmc`` task is described under deliberate test bugs below.
+
+====================  ===============================  ===========================================
+proof property        checker assertion                meaning
+====================  ===============================  ===========================================
+a_w_after_aw          a_w_after_aw                     W beats only for accepted AWs
+a_wlast_exact         a_wlast_exact                    WLAST exactly on beat ``awlen + 1``
+a_outstanding         a_outstanding_limit              at most 32 bursts outstanding
+a_done_after_last_b   a_done_after_last_b              ``done`` only in the cycle after a B
+a_done_exact          a_done_after_last_b,             after each B, exactly the ``done`` its
+                      a_done_on_time                   command calls for
+a_aw_in_cmd           a_aw_in_cmd                      every AW lies inside an open command of its
+                                                       source
+a_open_bound          a_open_bound                     at most two commands per source with bursts
+                                                       not yet accepted
+a_aw_fields           a_aw_fields                      legal AW fields, no burst across a page
+====================  ===============================  ===========================================
+
+The harness holds the sources to what the specification requires of them (a
+result slot and the completion record are one beat, the table at most 206
+beats) and adds one restriction that the checker does not have. Each source
+writes in its own quarter of the 48-bit address space, so the harness can
+tell the sources apart by address alone. gw_wdma sees an address only as a
+page offset and a page number that it steps by one, so the restriction leaves
+out just a command that runs over a quarter boundary, and that is an
+ordinary page step whose carry reaches the top two bits.
+
+The induction needs invariants on the queues, the W skid, the cutters and the
+AW register, written on internal signals. They serve the proof and are not
+properties of the unit, so the checker does not repeat them.
+
+Deliberate test bugs
+~~~~~~~~~~~~~~~~~~~~
+
+To show that each proof can fail, ``make formal-bugs`` applies deliberate
+test bugs to copies of the tree and runs one proof task on each copy
+(``build/formal_bugs/<name>``). These bugs are test inputs only. They exist
+as patches in ``formal/bugs/``, listed in ``formal/bugs/bugs.tsv``, and are
+never part of the product. A bug counts as caught only when sby fails the
+task with a counterexample trace. A patch that does not apply, an error, a
+time-out or a pass is a miss, and the target fails unless every bug is
+caught.
+
+A 1-induction proof of a faulty design fails in its induction step, from a
+state that need not be reachable, and sby reports that as undecided. The
+gw_wdma bugs therefore run the ``bmc`` task, which checks the same targets
+from reset without the invariants, so the trace ends at the property that
+breaks. Its depth of eight cycles reaches both gw_wdma bugs, which fail at
+cycles 5 and 7.
+
+==========================================  =============================  =====================================
+bug                                         patch                          proof task that caught it
+==========================================  =============================  =====================================
+``done`` raised one B early                 ``wdma_done_early.patch``      ``formal_wdma`` ``bmc``
+                                                                           (a_done_exact)
+W burst one beat short of its AW's length   ``wdma_w_short.patch``         ``formal_wdma`` ``bmc``
+                                                                           (a_wlast_exact)
+increment dropped in the coalescing buffer  ``mult_drop_increment.patch``  ``formal_mult``, task to be filled in
+increment counted twice at the flush        ``mult_double_flush.patch``    ``formal_mult``, task to be filled in
+==========================================  =============================  =====================================
+
+The early ``done`` comes from reading the B queue one entry ahead, so the B
+before a command's last burst reports that burst's last flag. The short burst
+comes from ending the beat count one beat before the queued length.
 
 Coverage
 --------
