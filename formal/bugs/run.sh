@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Deliberate test bugs, each applied to its own copy of the tree and run against its proof task
+# Deliberate test bugs, each on its own copy of the tree against its proof task
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
