@@ -335,6 +335,13 @@ test                                   case
                                        beats, in BabyBear canonical and KoalaBear Montgomery, in
                                        row-major and column-major layout. Each run prints the W beats
                                        owed at every abort and how many went out with WSTRB zero.
+``top_kec_result_hold``,               Six short messages and one of two blocks, with WREADY held low
+``top_kec_result_hold_col``            from the AW of every result slot for 3,000 cycles (6,000 in
+                                       ``_col``), so each digest waits in gw_result while the next
+                                       entry's rows queue behind its W beat. Keccak-256 in row-major
+                                       BabyBear and SHA3-256 in column-major Goldilocks. Every slot
+                                       must carry its own digest, and the test fails unless every
+                                       slot's W beat came at least the hold after its AW.
 ``top_layout_switch``                  Sixteen good batches, each on its own doorbell, whose layout
                                        changes every batch, through every field and both encodings.
                                        Four of them are a column-major Goldilocks batch followed by a
@@ -446,6 +453,15 @@ test                                     case
 ``top_errors_random_abort_goldilocks``   the held-back padding rows, the count encoding pass and the
                                          table flush. Row-major Montgomery, column-major KoalaBear
                                          Montgomery and row-major Goldilocks.
+``top_read_error_beats``,                SLVERR and DECERR on one message beat at a time: the first
+``top_kec_read_error_beats``             beat, the last of the first burst, the first of the second and
+                                         the last two, at source offsets 0, 1, 29 and 70 bytes before a
+                                         page end, so that the aligner holds bytes of the faulty beat.
+                                         The record must name that beat and its response, and a good
+                                         batch follows each case. The test fails unless some faulty
+                                         beat opened a burst and some closed one inside the message.
+                                         The Keccak build runs the cases in Keccak-256, SHA3-256 and
+                                         SHA-256 by turns.
 ``top_malformed_rank``                   Descriptors with a count fault from their place and a lower
                                          fault of their own (a batch-start or batch-end inside the batch,
                                          an entry where the batch-end belongs). The lower reason is
@@ -598,6 +614,21 @@ cover point                covers
                            ``top_kec_two_hashes`` run it.
 =========================  =====================================================
 
+The bound checkers have cover properties of their own, which the report does
+not count. Two of them cannot be hit in gw_top. ``c_msg_err`` of gw_rdma
+wants a message word with its error flag taken by gw_pad. A faulty message
+beat raises ``rd_err`` one cycle after its R handshake and batch stop one
+cycle later. The beat reaches the aligner two cycles after its handshake at
+the earliest, and stop clears the aligner's output in that cycle, so the
+word never reaches gw_pad. ``top_read_error_beats`` and
+``top_kec_read_error_beats`` come closest. ``c_digest_stall`` of
+gw_keccak wants a digest lane held back by gw_result. That needs the digest
+before it to wait for its W beat while the core runs a whole block of the
+next entry, 170 rows or 266,560 bytes of trace in BabyBear, and far less than
+that fits between gw_keccak and the W pins. ``top_kec_result_hold`` holds each
+slot's W beat for 3,000 cycles and still leaves gw_result empty long before
+the next digest.
+
 Mutation run
 ------------
 
@@ -606,3 +637,19 @@ in the first draw and 12 more on the Keccak path), are kept in one table with
 the original line, the mutated line and the test that catches each. ``make
 mutants`` applies each to a copy and runs that test. A mutant that survives gets a new test or is shown equivalent, and at
 most two are waived, each with its reason.
+
+A waived mutant is shown equivalent by eqy. ``bash dv/mutants/equiv.sh m09``
+applies the row to a copy of its file and runs ``dv/mutants/m09.eqy``
+against the unchanged unit. m09 changes only the reset value of gw_desc's
+``drain_settled``, so the proof leaves that register unmatched and puts it in
+the partition of the state register, where its reset value meets StIdle and
+is never used.
+
+Removing the lane buffers' term from gw_mult's drain condition is also
+equivalent, so no test can catch it and it has no row. An increment can
+wait in a lane buffer while every bank is idle only in the cycle after it
+was loaded. In any later cycle it waits because its queue at the bank is
+full, or because an older entry of the same lane went to another bank one
+cycle earlier, and either way that bank is busy. The drain looks at the
+buffers two cycles after the last group at the earliest, so the bank term
+already covers them. ``mult_lanes`` passes with the term removed.

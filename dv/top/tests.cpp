@@ -4440,6 +4440,111 @@ void test_kec_read_error(Harness& h) {
   h.pass("SLVERR and DECERR on Keccak message beats");
 }
 
+// SLVERR and DECERR on single message beats: the first beat, the last
+// beat of the first burst, the first beat of the second, the beat before the
+// last and the last, at source offsets that put the held bytes of the
+// aligner across the faulty beat, and across a page. Each faulty batch is
+// followed by a good one. The Keccak build runs the cases in Keccak-256,
+// SHA3-256 and SHA-256 by turns.
+void test_read_error_beats(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  std::vector<int> hashes = {kHashSha256};
+  if (kKeccakBuild) hashes = {kHashKeccak256, kHashSha3_256, kHashSha256};
+  const int64_t offsets[] = {0, 1, 29, 4096 - 70};
+  const uint64_t length = g_args.num("length", 300);
+  unsigned cases = 0, burst_firsts = 0, burst_lasts = 0;
+
+  // Message bursts as AR saw them, to place each faulty beat in its burst
+  std::vector<std::pair<uint64_t, unsigned>> bursts;
+  h.reader(0).watch_ar = [&](const Burst& b, uint64_t) { bursts.push_back({b.addr, b.len + 1}); };
+  for (int64_t offset : offsets) {
+    const uint64_t span = (static_cast<uint64_t>(offset) % 32 + length + 31) / 32;
+    const uint64_t picks[] = {0, 6, 7, span - 2, span - 1};
+    for (uint64_t pick : picks) {
+      const int hash = hashes[cases % hashes.size()];
+      const uint8_t resp = cases % 2 ? 3 : 2;
+      std::vector<Desc> bad = s.build(hash_spec({message(20), message(length, offset)}, hash));
+      const uint64_t beat = (entry_source(bad[2]) & ~uint64_t{31}) + 32 * pick;
+      h.memory.read_faults[beat] = {resp, -1};
+      bursts.clear();
+      const Expected& x = run_one(h, s, bad);
+      for (const auto& [addr, beats] : bursts) {
+        if (pick > 0 && beat == addr) burst_firsts++;
+        if (pick + 1 < span && beat == addr + 32 * (beats - 1)) burst_lasts++;
+      }
+      expect_status(x, kStatusReadError);
+      if ((x.batch.record[5] | uint64_t{x.batch.record[6]} << 32) != beat) {
+        fail("test setup: the model blames another beat", x.stimulus, hex(beat), x.batch.describe());
+      }
+      h.memory.read_faults.erase(beat);
+      expect_status(run_one(h, s, s.build(hash_spec({message(100), message(64)}, hash))), kStatusOk);
+      cases++;
+    }
+  }
+  h.reader(0).watch_ar = nullptr;
+  std::printf("%u faulty beats opened a burst and %u closed one, inside the message\n", burst_firsts, burst_lasts);
+  if (burst_firsts == 0 || burst_lasts == 0) {
+    fail("test setup: no faulty beat at a burst boundary inside the message", "", "at least 1 of each",
+         std::to_string(burst_firsts) + " first, " + std::to_string(burst_lasts) + " last");
+  }
+  check_counters(h);
+  h.pass(std::to_string(cases) + " faulty message beats");
+}
+
+// Short messages whose result slot waits in gw_result: WREADY is held low
+// from the AW of each slot for +hold cycles, so the digest stays in the
+// buffer while the next entry's rows queue up behind it. Every slot must
+// still carry its own digest.
+void test_result_hold(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  WriteSlave& writer = h.writer(0);
+  const uint64_t hold = g_args.num("hold", 3000);
+  const int hash = hash_arg(kKeccakBuild ? kHashKeccak256 : kHashSha256);
+  const uint64_t short_max = keccak_hash(hash) ? kKecRateBytes - 1 : 55;
+
+  BatchConfig config;
+  std::vector<EntrySpec> entries;
+  for (unsigned k = 0; k < g_args.num("entries", 6); k++) entries.push_back(message(s.random(0, short_max)));
+  entries.push_back(message(short_max + 1));
+  host.post(s.build(hash_spec(entries, hash, kRowMajor, field_arg(kBabyBear), mont_arg()), &config));
+  const uint64_t slots_end = config.result_base + 32 * entries.size();
+
+  // Hold W from each slot's AW, and time the slot's W beat
+  uint64_t hold_end = 0;
+  std::map<uint64_t, uint64_t> aw_cycle, w_cycle;
+  writer.watch_aw = [&](const Burst& b, uint64_t cycle) {
+    if (b.addr >= config.result_base && b.addr < slots_end) {
+      aw_cycle[b.addr] = cycle;
+      hold_end = cycle + hold;
+    }
+  };
+  writer.watch_w = [&](uint64_t addr, const uint32_t*, uint32_t, uint64_t cycle) {
+    if (addr >= config.result_base && addr < slots_end) w_cycle[addr] = cycle;
+  };
+  writer.hold_w = [&] { return h.cycle < hold_end; };
+  h.watchdog = h.cycle + budget(host) + hold * entries.size() + 20000;
+  host.doorbell();
+  host.drain(budget(host) + hold * entries.size());
+  writer.watch_aw = nullptr;
+  writer.watch_w = nullptr;
+  writer.hold_w = nullptr;
+
+  expect_ok(host, 0);
+  if (aw_cycle.size() != entries.size() || w_cycle.size() != entries.size()) {
+    fail("test setup: not every slot seen on AW and W", "", std::to_string(entries.size()),
+         std::to_string(aw_cycle.size()) + " AWs, " + std::to_string(w_cycle.size()) + " W beats");
+  }
+  uint64_t least = ~uint64_t{0};
+  for (const auto& [addr, cycle] : aw_cycle) least = std::min(least, w_cycle[addr] - cycle);
+  if (least < hold) fail("test setup: a slot's W beat went inside the hold", "", std::to_string(hold), std::to_string(least));
+  std::printf("every slot waited at least %llu cycles from AW to W\n", static_cast<unsigned long long>(least));
+  check_counters(h);
+  h.pass(std::to_string(entries.size()) + " slots held " + std::to_string(hold) + " cycles, " + hash_name(hash));
+}
+
 // Abort while the permutation of a block is running: the abort is written
 // when the first W beat of a chosen real row lands, in an absorb row, in the
 // middle of a round and in the last round of a block. Row-major, so the row
@@ -4801,6 +4906,8 @@ const std::map<std::string, Test> kTests = {
     {"kec_exact_fill", {test_kec_exact_fill, 1}},
     {"kec_switch", {test_kec_switch, 1}},
     {"kec_read_error", {test_kec_read_error, 1}},
+    {"read_error_beats", {test_read_error_beats, 1}},
+    {"result_hold", {test_result_hold, 1}},
     {"kec_abort", {test_kec_abort, 1}},
     {"kec_malformed", {test_kec_malformed, 1}},
     {"kec_not_built", {test_kec_not_built, 1}},

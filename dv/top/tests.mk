@@ -51,7 +51,7 @@ TOP_TESTS := accept accept_mont lengths page_cross exact_fill exact_fill_col one
              hold_channels hold_channels_col_goldilocks hold_channels_mont \
              latency_col_mont latency_col_goldilocks \
              dr21_abort_wready dr21_abort_wready_col dr21_abort_wready_wvalid dr21_abort_wready_berror \
-             dr21_abort_wready_sweep dr21_abort_wready_sweep_col reset_pins layout_switch
+             dr21_abort_wready_sweep dr21_abort_wready_sweep_col reset_pins layout_switch read_error_beats
 
 top_accept_ARGS             := +test=accept +seed=101 +batch=1:200:96 +batch=1:6:4096 +batch=1:3:1024
 top_accept_mont_ARGS        := +test=accept +seed=102 +mont +batch=1:200:96 +batch=1:6:4096 +tag=_mont
@@ -167,6 +167,7 @@ top_dr21_abort_wready_sweep_col_ARGS := +test=dr21_abort_wready +seed=210 +sweep
                                         +tag=_sweep_col
 top_reset_pins_ARGS              := +test=reset_pins +seed=199
 top_layout_switch_ARGS           := +test=layout_switch +seed=212
+top_read_error_beats_ARGS        := +test=read_error_beats +seed=213 +r_delay=1:40
 
 # Keccak-256 and SHA3-256 batches run on the Keccak build. A few SHA-256
 # tests run there too, and the default build must reject Keccak batch-starts.
@@ -180,7 +181,7 @@ TOP_KEC_TESTS := kec_accept kec_accept_koalabear kec_accept_goldilocks kec_accep
                  kec_latency_col kec_latency_col_mont kec_latency_col_goldilocks \
                  kec_sha_accept kec_sha_accept_col kec_sha_continuation kec_sha_malformed kec_sha_errors_random \
                  kec_sha_latency kec_sha_latency_col \
-                 kec_not_built kec_id_default
+                 kec_not_built kec_id_default kec_read_error_beats kec_result_hold kec_result_hold_col
 
 top_kec_accept_ARGS         := +test=accept +seed=301 +hash=both +batch=1:200:96 +batch=1:6:4096 +batch=1:3:1024 \
                                +tag=_kec
@@ -242,6 +243,10 @@ top_kec_sha_latency_ARGS    := +test=latency +seed=341 +fixed +tag=_kec_sha
 top_kec_sha_latency_col_ARGS := +test=latency +seed=342 +fixed +layout=col +tag=_kec_sha_col
 top_kec_not_built_ARGS      := +test=kec_not_built +seed=343
 top_kec_id_default_ARGS     := +test=id +seed=344 +instances=2 +tag=_default
+top_kec_read_error_beats_ARGS := +test=read_error_beats +seed=345 +fixed +tag=_kec
+top_kec_result_hold_ARGS    := +test=result_hold +seed=346 +hash=keccak +hold=3000 +tag=_kec
+top_kec_result_hold_col_ARGS := +test=result_hold +seed=347 +hash=sha3 +layout=col +field=goldilocks +hold=6000 \
+                                +tag=_kec_col
 
 $(foreach t,$(filter-out kec_not_built kec_id_default kec_two_hashes kec_id,$(TOP_KEC_TESTS)),\
   $(eval top_$t_BUILD := k1))
