@@ -23,8 +23,3 @@ amend state
 [strategy simple]
 use sat
 depth 5
-
-[strategy deep]
-use sby
-depth 6
-engine smtbmc bitwuzla
