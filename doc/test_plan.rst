@@ -236,6 +236,67 @@ or a failed batch, is compared with the model's in all eight words, so the
 entry count, the offset of a malformed or overflowing descriptor and of a
 descriptor read error, the response and the error address are all checked.
 
+Keccak path at the top level
+----------------------------
+
+The ``top_kec_*`` tests run on the Keccak build (``KECCAK`` set) under the
+same harness, with the model's Keccak rows, group operations and digests and
+the constraint checker's Keccak rules. Every digest is also compared with
+OpenSSL's SHA3-256, or with the Keccak-256 known answers. The rows below
+give what each group adds to the SHA-256 tests it mirrors.
+
+==================================  ===========================================================
+test                                what it checks
+==================================  ===========================================================
+``top_kec_accept`` and its          Random batches of both Keccak hashes, 1 to 200 messages, in
+layout and field variants           every layout, field and encoding, checked like
+                                    ``top_accept``.
+``top_kec_lengths``                 Lengths around the 136-byte rate (0, 1, 55, 135, 136, 137,
+                                    271, 272 and 4,096 bytes), one batch per hash, so the two
+                                    padding bytes share one byte (0x81 or 0x86) or stand apart.
+``top_kec_page_cross``              Sources that cross a 4 KiB page at odd addresses.
+``top_kec_known_answers``           Keccak-256 known answers and SHA3-256 digests of the same
+                                    messages in both layouts. The empty message's slot must
+                                    start c5 d2 46 01, which a digest written word by word in
+                                    SHA-256 order gets wrong.
+``top_kec_exact_fill``,             Batches whose real rows equal their height (multiples of
+``top_kec_exact_fill_col``          170 rows) and batches one row over it (overflow).
+``top_kec_switch``                  SHA-256, Keccak-256 and SHA3-256 batches back to back in
+                                    every order, under one doorbell and one each, with field,
+                                    encoding and layout changing too.
+``top_kec_read_error``,             Read errors on message beats of Keccak batches, write
+``top_kec_write_error``,            errors, random errors with aborts, and the DR-21 abort
+``top_kec_errors_random``,          while W waits, each followed by good batches.
+``top_kec_errors_random_col``,
+``top_kec_dr21_abort_wready``,
+``top_kec_dr21_abort_wready_col``
+``top_kec_abort``,                  Abort in an absorb row, in the middle of a round and in the
+``top_kec_abort_outstanding``       last round of a block, and with bursts outstanding.
+``top_kec_malformed``               Reasons 10 (hash code 3) and 12 (continuation in a Keccak
+                                    batch), ranked against lower reasons of the same
+                                    descriptor.
+``top_kec_reset_mid``               Reset in mid-batch, then good batches.
+``top_kec_two_hashes``              Two Keccak-build instances on one memory running different
+                                    hashes at once, one aborted while the other runs.
+``top_kec_id``,                     ``ID.KECCAK`` is 1 on the Keccak build and 0 on the default
+``top_kec_id_default``              one, with ``ID.SHA256`` set on both.
+``top_kec_not_built``               The default build rejects Keccak-256 and SHA3-256
+                                    batch-starts with reason 11 and runs the SHA-256 batch
+                                    behind each.
+``top_kec_digest_wait``,            Digests that wait in gw_result behind slow B responses or a
+``top_kec_result_hold``,            held WREADY. Every slot still carries its own digest.
+``top_kec_result_hold_col``
+``top_kec_hold_channels``           AR, AW and W beats stay unchanged until their handshakes.
+``top_kec_sha_*``                   The SHA-256 acceptance, continuation, malformed, random
+                                    error and latency tests on the Keccak build, so adding the
+                                    path changes nothing for SHA-256.
+``top_kec_latency`` and its         Latency and W occupancy of Keccak-256 batches against the
+variants, ``top_kec_occupancy_*``   Keccak targets of Performance.
+``make test-top_long``              One Keccak-256 seed (row-major BabyBear) and one SHA3-256
+                                    seed (column-major BabyBear Montgomery), three batches of 1
+                                    to 200 messages of 0 to 4 KiB each.
+==================================  ===========================================================
+
 Corner cases
 ------------
 
