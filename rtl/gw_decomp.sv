@@ -288,9 +288,6 @@ module gw_decomp
     word_t      q;
   } operation_t;
 
-  localparam int unsigned OperandsW = 2 * WordW;
-  localparam int unsigned CtlHighW = $bits(kec_ctl_t) - WordW;
-
   logic       keccak;
   logic       operation_valid;
   operation_t operation;
@@ -302,18 +299,13 @@ module gw_decomp
     operation_t operation_in;
     logic       operation_room;
 
-    // A control group has no operands, so its control fields travel in q and
-    // the low bits of p, which keeps the skid 70 bits wide.
-    always_comb begin
-      operation_in.kind  = gop.kind;
-      operation_in.shift = gop.shift;
-      operation_in.last  = gop.last;
-      operation_in.p     = gop.p;
-      operation_in.q     = gop.q;
-      if (gop.kind == GopControl) begin
-        {operation_in.p, operation_in.q} = OperandsW'(gop.ctl);
-      end
-    end
+    assign operation_in = '{
+        kind: gop.kind,
+        shift: gop.shift,
+        last: gop.last,
+        p: gop.p,
+        q: gop.q
+    };
 
     gw_skid #(
         .Width($bits(operation_t))
@@ -332,7 +324,7 @@ module gw_decomp
     // The ready comes from the skid's own flop, so gw_tile's and gw_mult's
     // readies never reach gw_keccak's register file.
     assign gop.ready     = rst_n && (cfg.stop || operation_room);
-    assign operation_ctl = kec_ctl_t'({operation.p[CtlHighW-1:0], operation.q});
+    assign operation_ctl = gop.control(operation.p, operation.q);
   end else begin : g_no_operation
     assign gop.ready       = 1'b0;
     assign operation_valid = 1'b0;

@@ -1,9 +1,10 @@
 // Keccak-f[1600] witness core. The state lives in a 128 x 64 register file,
 // a lane an entry, with two banks that swap every round, spare entries for
 // theta's C and D lanes, the next block's message lanes as gw_pad delivers
-// them, and the last digest. The sequencer emits one trace group a cycle into
-// an output register, and the register file's ports depend on the sequencer
-// state only, so gop.ready reaches flops and never the macro.
+// them, and the last digest. The sequencer offers one trace group a cycle
+// straight to gw_decomp's skid, whose ready is a flop, and the register
+// file's ports depend on the sequencer state only, so gop.ready reaches flops
+// and never the macro.
 module gw_keccak
   import gw_pkg::*;
 (
@@ -19,7 +20,6 @@ module gw_keccak
 
   localparam int unsigned RamDepth = 128;
   localparam int unsigned RamAddrW = $clog2(RamDepth);
-  localparam int unsigned CtlW = $bits(kec_ctl_t);
   localparam logic [4:0] LastRateLane = 5'(KecRateLanes - 1);
   localparam logic [1:0] MapMessage = 2'b10;
   localparam logic [1:0] MapDigest = 2'b11;
@@ -30,14 +30,6 @@ module gw_keccak
     MsgReady,
     MsgBusy
   } msg_e;
-
-  typedef struct packed {
-    gop_kind_e kind;
-    logic [1:0] shift;
-    logic [31:0] p;
-    logic [31:0] q;
-    logic last;
-  } gop_word_t;
 
   logic live_q;
 
@@ -58,16 +50,14 @@ module gw_keccak
   logic digest_busy_q;
   logic [1:0] digest_next_q;
   logic digest_load_q;
-  logic digest_valid_q;
-  logic [1:0] digest_lane_q;
-  logic [63:0] digest_data_q;
+  logic digest_ready_q;
   logic digest_read;
   logic digest_start;
 
   // Sequencer and path
   logic block_take;
   logic block_release;
-  logic room;
+  logic step_valid;
   logic step_go;
   logic step_op;
   gop_kind_e step_kind;
@@ -98,11 +88,6 @@ module gw_keccak
   logic ram_re;
   logic [RamAddrW-1:0] ram_raddr;
   logic [63:0] ram_rdata;
-
-  // Output register
-  gop_word_t out_next;
-  gop_word_t out_q;
-  logic out_valid_q;
 
   always_ff @(posedge clk) begin
     live_q <= rst_n;
@@ -163,8 +148,9 @@ module gw_keccak
     .block_slot      (pend_slot_q),
     .block_take      (block_take),
     .block_release   (block_release),
-    .room            (room),
+    .room            (gop.ready),
     .digest_busy     (digest_busy_q),
+    .step_valid      (step_valid),
     .step_go         (step_go),
     .step_op         (step_op),
     .step_kind       (step_kind),
@@ -229,84 +215,46 @@ module gw_keccak
     .rdata(ram_rdata)
   );
 
-  // Digest handover, one lane at a time from the digest entries
-  assign digest_read = digest_busy_q && !digest_load_q && !digest_valid_q && !read_en;
+  // Digest handover, one lane at a time from the digest entries. gw_result
+  // drops its ready only after our last lane, so a lane read while the ready
+  // was high a cycle before is taken as it lands and needs no register.
+  assign digest_read = digest_busy_q && digest_ready_q && !digest_load_q && !read_en;
 
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.stop) begin
       digest_busy_q <= 1'b0;
       digest_next_q <= '0;
       digest_load_q <= 1'b0;
-      digest_valid_q <= 1'b0;
+      digest_ready_q <= 1'b0;
     end else begin
       digest_load_q <= digest_read;
+      digest_ready_q <= digest.ready && !(digest_load_q && digest.last);
       if (digest_start) begin
         digest_busy_q <= 1'b1;
         digest_next_q <= '0;
       end
       if (digest_load_q) begin
-        digest_valid_q <= 1'b1;
         digest_next_q <= digest_next_q + 2'd1;
         if (digest_next_q == LastDigestLane) begin
           digest_busy_q <= 1'b0;
         end
-      end else if (digest.ready) begin
-        digest_valid_q <= 1'b0;
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (digest_load_q) begin
-      digest_data_q <= ram_rdata;
-      digest_lane_q <= digest_next_q;
-    end
-  end
+  assign digest.valid = digest_load_q && !cfg.stop;
+  assign digest.lane = digest_next_q;
+  assign digest.data = ram_rdata;
+  assign digest.last = (digest_next_q == LastDigestLane);
 
-  assign digest.valid = digest_valid_q && !cfg.stop;
-  assign digest.lane = digest_lane_q;
-  assign digest.data = digest_data_q;
-  assign digest.last = (digest_lane_q == LastDigestLane);
-
-  // Group output. A control group carries its fields in p and q.
-  always_comb begin
-    out_next.kind = step_kind;
-    out_next.shift = step_shift;
-    out_next.p = p;
-    out_next.q = q;
-    out_next.last = step_last;
-    if (step_kind == GopControl) begin
-      {out_next.p, out_next.q} = 64'(ctl);
-    end
-  end
-
-  assign room = !out_valid_q || gop.ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || cfg.stop) begin
-      out_valid_q <= 1'b0;
-    end else if (step_go) begin
-      out_valid_q <= 1'b1;
-    end else if (gop.ready) begin
-      out_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (step_go) begin
-      out_q <= out_next;
-    end
-  end
-
-  assign gop.valid = out_valid_q && !cfg.stop;
-  assign gop.kind = out_q.kind;
-  assign gop.shift = out_q.shift;
-  assign gop.p = out_q.p;
-  assign gop.q = out_q.q;
-  assign gop.ctl = kec_ctl_t'(CtlW'({out_q.p, out_q.q}));
-  assign gop.last = out_q.last;
+  // Group output
+  assign gop.valid = step_valid && !cfg.stop;
+  assign gop.kind = step_kind;
+  assign gop.shift = step_shift;
+  assign {gop.p, gop.q} = (step_kind == GopControl) ? gop.operands(ctl) : {p, q};
+  assign gop.last = step_last;
 
   assign empty = idle && (msg_q == MsgFill) && (msg_lane_q == '0) && !msg_hi_q &&
-      !digest_busy_q && !digest_load_q && !digest_valid_q && !out_valid_q;
+      !digest_busy_q && !digest_load_q;
 
 endmodule

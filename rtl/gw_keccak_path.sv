@@ -2,7 +2,9 @@
 // register file lands, rotated, in one of five 64-bit slots in the cycle
 // after its read. Each operation picks its two 32-bit operands from the slot
 // halves, the result of the operation two before it, or the round constant,
-// and the result pair of a lane goes back to the register file.
+// and the result pair of a lane goes back to the register file. A rotation
+// by 32 or more is not applied to the data. The slot keeps a flag instead and
+// hands out its halves the other way round.
 module gw_keccak_path
   import gw_pkg::*;
 (
@@ -28,9 +30,10 @@ module gw_keccak_path
 );
 
   localparam int unsigned Slots = 5;
-  localparam int unsigned RotateStages = 6;
+  localparam int unsigned RotateStages = 5;
 
   logic [63:0] slot_q[Slots];
+  logic [Slots-1:0] swap_q;
   logic load_q;
   logic [2:0] load_slot_q;
   logic [5:0] load_rot_q;
@@ -58,7 +61,7 @@ module gw_keccak_path
     load_zero_q <= load_zero;
   end
 
-  // Rho rotator, left by load_rot
+  // Rho rotator, left by load_rot modulo 32
   assign rotate[0] = read_data;
   for (genvar i = 0; i < RotateStages; i++) begin : g_rotate
     localparam int unsigned Step = 1 << i;
@@ -70,6 +73,7 @@ module gw_keccak_path
     for (int i = 0; i < Slots; i++) begin
       if (load_q && load_slot_q == 3'(i)) begin
         slot_q[i] <= load_zero_q ? '0 : rotate[RotateStages];
+        swap_q[i] <= load_rot_q[RotateStages];
       end
     end
   end
@@ -77,7 +81,7 @@ module gw_keccak_path
   // Operands
   always_comb begin
     for (int i = 0; i < Slots; i++) begin
-      slot_half[i] = hi ? slot_q[i][63:32] : slot_q[i][31:0];
+      slot_half[i] = (hi ^ swap_q[i]) ? slot_q[i][63:32] : slot_q[i][31:0];
     end
   end
 

@@ -22,6 +22,7 @@ module gw_keccak_seq
 
   input  logic            room,
   input  logic            digest_busy,
+  output logic            step_valid,
   output logic            step_go,
   output logic            step_op,
   output gop_kind_e       step_kind,
@@ -218,6 +219,7 @@ module gw_keccak_seq
   logic prefetch;
   logic op_step;
   logic digest_hold;
+  logic offer;
   logic go;
   logic op_go;
 
@@ -634,7 +636,8 @@ module gw_keccak_seq
   assign prefetch = (run_q == RunPrefetch);
   assign op_step = (run_q == RunBlock) && !zero_group && !control_group;
   assign digest_hold = op_step && wr && (wr_addr[6:5] == MapDigest) && digest_busy;
-  assign go = (run_q == RunBlock) && room && !digest_hold;
+  assign offer = (run_q == RunBlock) && !digest_hold;
+  assign go = offer && room;
   assign op_go = go && op_step;
 
   // Block count from a flop, so gop.ready stops at our own registers
@@ -727,6 +730,7 @@ module gw_keccak_seq
   end
 
   // Outputs
+  assign step_valid = offer;
   assign step_go = go;
   assign step_op = !zero_group && !control_group;
   assign step_kind = control_group ? GopControl : (zero_group ? GopZero : kind);

@@ -280,7 +280,6 @@ module gw_top
     assign gop.shift = '0;
     assign gop.p     = '0;
     assign gop.q     = '0;
-    assign gop.ctl   = '0;
     assign gop.last  = 1'b0;
 
     assign kec_digest.valid = 1'b0;

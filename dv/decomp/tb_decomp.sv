@@ -83,9 +83,8 @@ module tb_decomp
   assign gop_ready                   = gop_bus.ready;
   assign gop_bus.kind                = gop_kind_e'(gop_kind);
   assign gop_bus.shift               = gop_shift;
-  assign gop_bus.p                   = gop_p;
-  assign gop_bus.q                   = gop_q;
-  assign gop_bus.ctl                 = gop_ctl;
+  assign {gop_bus.p, gop_bus.q}      = (gop_bus.kind == GopControl) ? gop_bus.operands(gop_ctl)
+                                                                    : {gop_p, gop_q};
   assign gop_bus.last                = gop_last;
 
   // Cell groups and lookups

@@ -169,7 +169,9 @@ size_t total_words(const Batch& batch) { return batch.blocks.size() * kBlockWord
 
 // Per-cycle probabilities of valid or ready. After every digest, ready is
 // held low for up to digest_hold cycles, as gw_result's buffer waits for
-// its W beat. A gop stall holds ready low for up to gop_stall cycles.
+// its W beat. Digest ready then rises with its probability and, as in
+// gw_result, stays high until the last lane is taken. A gop stall holds
+// ready low for up to gop_stall cycles.
 struct Knobs {
   double blk = 1.0;
   double gop = 1.0;
@@ -331,6 +333,7 @@ class Harness {
     digest_entry_ = 0;
     lanes_seen_ = 0;
     block_done_ = 0;
+    digest_up_ = false;
     gop_held_ = false;
     digest_held_ = false;
     top_->blk_valid = 0;
@@ -457,6 +460,7 @@ class Harness {
       digest_entry_++;
       lanes_seen_ = 0;
       digest_wait_ = knobs_.digest_hold ? rng_() % (knobs_.digest_hold + 1) : 0;
+      digest_up_ = false;
     }
   }
 
@@ -569,7 +573,8 @@ class Harness {
       digest_wait_--;
       top_->digest_ready = 0;
     } else {
-      top_->digest_ready = uniform() < knobs_.digest;
+      digest_up_ = digest_up_ || uniform() < knobs_.digest;
+      top_->digest_ready = digest_up_;
     }
   }
 
@@ -612,6 +617,7 @@ class Harness {
 
   unsigned gop_stall_left_ = 0;
   unsigned digest_wait_ = 0;
+  bool digest_up_ = false;
   bool gop_held_ = false;
   gw::GroupOp gop_offer_;
   bool gop_offer_last_ = false;

@@ -87,14 +87,9 @@ module tb_keccak
   assign gop_shift = gop.shift;
   assign gop_p = gop.p;
   assign gop_q = gop.q;
-  assign gop_ctl_slot = gop.ctl.slot;
-  assign gop_ctl_row = gop.ctl.row;
-  assign gop_ctl_round = gop.ctl.round;
-  assign gop_ctl_step = gop.ctl.step;
-  assign gop_ctl_absorb = gop.ctl.absorb;
-  assign gop_ctl_first = gop.ctl.first;
-  assign gop_ctl_last = gop.ctl.last;
   assign gop_last = gop.last;
+  assign {gop_ctl_slot, gop_ctl_row, gop_ctl_round, gop_ctl_step, gop_ctl_absorb, gop_ctl_first,
+          gop_ctl_last} = gop.control(gop.p, gop.q);
 
   // Digest lanes
   assign digest_valid = digest.valid;

@@ -67,7 +67,7 @@ module gw_cover
     input logic            gop_valid,
     input logic            gop_ready,
     input gop_kind_e       gop_kind,
-    input logic      [7:0] gop_row,
+    input kec_ctl_t        gop_ctl,
 
     input logic        msg_req_valid,
     input logic        msg_req_ready,
@@ -363,7 +363,7 @@ module gw_cover
     if (!rst_n || cfg_stop) begin
       kec_rounds <= 1'b0;
     end else if (gop_fire && gop_kind == GopControl) begin
-      kec_rounds <= gop_row != '0 && gop_row != KecLastRow;
+      kec_rounds <= gop_ctl.row != '0 && gop_ctl.row != KecLastRow;
     end
   end
 
@@ -732,7 +732,7 @@ bind gw_top gw_cover u_gw_cover (
     .gop_valid       (gop.valid),
     .gop_ready       (gop.ready),
     .gop_kind        (gop.kind),
-    .gop_row         (gop.ctl.row),
+    .gop_ctl         (gop.control(gop.p, gop.q)),
     .msg_req_valid   (msg_req.valid),
     .msg_req_ready   (msg_req.ready),
     .msg_req_offset  (msg_req.addr[11:0]),

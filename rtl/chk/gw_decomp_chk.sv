@@ -306,7 +306,7 @@ bind gw_decomp gw_decomp_chk u_gw_decomp_chk (
     .gop_shift     (gop.shift),
     .gop_p         (gop.p),
     .gop_q         (gop.q),
-    .gop_ctl       (gop.ctl),
+    .gop_ctl       (gop.control(gop.p, gop.q)),
     .gop_last      (gop.last),
     .cell_valid    (cells.valid),
     .cell_ready    (cells.ready),

@@ -28,7 +28,6 @@ module gw_keccak_chk
   input logic        digest_valid,
   input logic        digest_ready,
   input logic [1:0]  digest_lane,
-  input logic [63:0] digest_data,
   input logic        digest_last,
 
   input logic        ram_we,
@@ -36,6 +35,7 @@ module gw_keccak_chk
   input logic        ram_re,
   input logic [6:0]  ram_raddr,
   input logic        digest_start,
+  input logic        digest_wait,
   input logic        block_done,
   input logic        empty
 );
@@ -143,16 +143,19 @@ module gw_keccak_chk
   else $error("gw_keccak empty while it holds batch data");
 
   // Handshakes
+  // Only the operands that the kind reads must hold, because a slot that no
+  // waiting operation reads may be loaded under it.
   a_gop_hold :
   assert property (gop_valid && !gop_ready ##1 !stop |-> gop_valid && $stable(gop_kind) &&
-      $stable(gop_shift) && $stable(gop_p) && $stable(gop_q) && $stable(gop_ctl) &&
-      $stable(gop_last))
+      $stable(gop_shift) && $stable(gop_last) &&
+      (!(gop_kind inside {GopXor, GopAndNot}) || $stable(gop_p)) &&
+      (gop_kind inside {GopZero, GopControl} || $stable(gop_q)) &&
+      (gop_kind != GopControl || $stable(gop_ctl)))
   else $error("group operation changed before it was taken");
 
-  a_digest_hold :
-  assert property (digest_valid && !digest_ready ##1 !stop |-> digest_valid &&
-      $stable(digest_lane) && $stable(digest_data) && $stable(digest_last))
-  else $error("digest lane changed before it was taken");
+  a_digest_taken :
+  assert property (digest_valid |-> digest_ready)
+  else $error("digest lane offered while gw_result is not ready");
 
   a_blk_hold :
   assert property (blk_valid && !blk_ready ##1 !stop |-> blk_valid && $stable(blk_word) &&
@@ -222,8 +225,8 @@ module gw_keccak_chk
 
   c_gop_stall :
   cover property (gop_valid && !gop_ready);
-  c_digest_stall :
-  cover property (digest_valid && !digest_ready);
+  c_digest_wait :
+  cover property (digest_wait);
   c_blk_held :
   cover property (blk_valid && !blk_ready && !stop);
   c_back_to_back :
@@ -250,18 +253,18 @@ bind gw_keccak gw_keccak_chk u_gw_keccak_chk (
   .gop_shift     (gop.shift),
   .gop_p         (gop.p),
   .gop_q         (gop.q),
-  .gop_ctl       (gop.ctl),
+  .gop_ctl       (gop.control(gop.p, gop.q)),
   .gop_last      (gop.last),
   .digest_valid  (digest.valid),
   .digest_ready  (digest.ready),
   .digest_lane   (digest.lane),
-  .digest_data   (digest.data),
   .digest_last   (digest.last),
   .ram_we        (ram_we),
   .ram_waddr     (ram_waddr),
   .ram_re        (ram_re),
   .ram_raddr     (ram_raddr),
   .digest_start  (digest_start),
+  .digest_wait   (digest_busy_q && !digest_ready_q),
   .block_done    (block_done),
   .empty         (empty)
 );

@@ -119,6 +119,13 @@ module gw_result_chk
       res_valid && $stable(res_data) && $stable(res_strb))
   else $error("result beat changed before it was taken");
 
+  // gw_keccak hands a lane over as it lands from its register file, so the
+  // ready must not fall between the lanes of a digest
+  a_lane_ready_held :
+  assert property (keccak && kec_ready && !(lane_fire && kec_last) ##1 !stop && keccak |->
+      kec_ready)
+  else $error("Keccak lane ready fell inside a digest");
+
   a_lane_stable :
   assert property (kec_valid && !kec_ready ##1 !stop |->
       kec_valid && $stable(kec_lane) && $stable(kec_data) && $stable(kec_last))
