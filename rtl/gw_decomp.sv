@@ -6,7 +6,7 @@
 // Groups 0 to 20 read the record in place on the row interface, and we take
 // the record at group 21 after keeping only the words, carries and control
 // fields that the later groups use. In a Keccak batch each group arrives
-// instead as a group operation from gw_keccak, through a two-entry skid, and
+// instead as a group operation from gw_keccak, through a one-entry skid, and
 // names its own table entry and operands.
 module gw_decomp
   import gw_pkg::*;
@@ -290,6 +290,7 @@ module gw_decomp
 
   logic       keccak;
   logic       operation_valid;
+  logic       operation_held;
   operation_t operation;
   kec_ctl_t   operation_ctl;
 
@@ -297,7 +298,8 @@ module gw_decomp
 
   if (KECCAK) begin : g_operation
     operation_t operation_in;
-    logic       operation_room;
+    operation_t spare_q;
+    logic       spare_valid_q;
 
     assign operation_in = '{
         kind: gop.kind,
@@ -307,27 +309,36 @@ module gw_decomp
         q: gop.q
     };
 
-    gw_skid #(
-        .Width($bits(operation_t))
-    ) u_operation (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .flush    (cfg.stop),
-        .in_valid (gop.valid),
-        .in_ready (operation_room),
-        .in_data  (operation_in),
-        .out_valid(operation_valid),
-        .out_ready(keccak && load),
-        .out_data (operation)
-    );
+    // One spare entry. gw_keccak holds its offer steady, so we work on it in
+    // place and keep a copy only when it is taken in a cycle we cannot load.
+    always_ff @(posedge clk) begin
+      if (!rst_n || cfg.stop) begin
+        spare_valid_q <= 1'b0;
+      end else if (spare_valid_q) begin
+        spare_valid_q <= !(keccak && load);
+      end else begin
+        spare_valid_q <= gop.valid && !(keccak && load);
+      end
+    end
 
-    // The ready comes from the skid's own flop, so gw_tile's and gw_mult's
-    // readies never reach gw_keccak's register file.
-    assign gop.ready     = rst_n && (cfg.stop || operation_room);
+    always_ff @(posedge clk) begin
+      if (!spare_valid_q) begin
+        spare_q <= operation_in;
+      end
+    end
+
+    assign operation_valid = spare_valid_q || gop.valid;
+    assign operation_held  = spare_valid_q;
+    assign operation       = spare_valid_q ? spare_q : operation_in;
+
+    // The ready comes from our own flop, so gw_tile's and gw_mult's readies
+    // never reach gw_keccak's register file.
+    assign gop.ready     = rst_n && (cfg.stop || !spare_valid_q);
     assign operation_ctl = gop.control(operation.p, operation.q);
   end else begin : g_no_operation
     assign gop.ready       = 1'b0;
     assign operation_valid = 1'b0;
+    assign operation_held  = 1'b0;
     assign operation       = '0;
     assign operation_ctl   = '0;
   end
@@ -611,6 +622,6 @@ module gw_decomp
   assign cells.mask = '1;
   assign lkp.valid = lkp_valid;
 
-  assign empty = !(taken_q || group_idx != '0 || cell_valid || lkp_valid || operation_valid);
+  assign empty = !(taken_q || group_idx != '0 || cell_valid || lkp_valid || operation_held);
 
 endmodule

@@ -270,16 +270,17 @@ module gw_decomp_chk
   end
 
   // Batch stop and empty
+  // A Keccak operation may be on offer straight from gw_keccak, but none is held
   a_stop_drops :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stop |=> !cell_valid && !lkp_valid && !taken && group_idx == '0 && !op_valid);
+    stop |=> !cell_valid && !lkp_valid && !taken && group_idx == '0 && (!op_valid || gop_valid));
 
   a_stop_takes :
   assert property (@(posedge clk) disable iff (!rst_n) stop |-> row_ready && (!keccak || gop_ready));
 
   a_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-    empty |-> !cell_valid && !lkp_valid && !taken && group_idx == '0 && !op_valid);
+    empty |-> !cell_valid && !lkp_valid && !taken && group_idx == '0 && (!op_valid || gop_valid));
 
   // Rounds 0 to 15 carry no schedule words
   a_early_schedule :
