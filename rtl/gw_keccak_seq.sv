@@ -252,6 +252,10 @@ module gw_keccak_seq
   logic [6:0] iota_addr;
   logic [5:0] rho_here;
   logic [2:0] plane_next_first;
+  logic [2:0] pick_plane;
+  logic [2:0] pick_pos;
+  logic [4:0] pick_lane;
+  logic [5:0] pick_rho;
 
   assign bank = round_q[0];
   assign final_round = last_q && (round_q == LastRound);
@@ -269,6 +273,26 @@ module gw_keccak_seq
   assign rho_here = plane_rho(outer_q, inner_q[2:0]);
   assign plane_next_first = next_split(outer_next, 3'd0, 1'b1).pos;
   assign iota_addr = final_round ? {MapDigest, 5'd0} : state_addr(!bank, 5'd0);
+
+  // One table read serves every plane read. Chi reads the next plane's first
+  // split lane, and a split group reads a plain lane, the next split lane or
+  // its own lane by sub.
+  always_comb begin
+    pick_plane = outer_q;
+    case (sub_q)
+      3'd0: pick_pos = plain0.pos;
+      3'd1: pick_pos = plain1.pos;
+      3'd2: pick_pos = split_next.pos;
+      default: pick_pos = inner;
+    endcase
+    if (phase_q == PhChi) begin
+      pick_plane = outer_next;
+      pick_pos = plane_next_first;
+    end
+  end
+
+  assign pick_lane = plane_lane(pick_plane, pick_pos);
+  assign pick_rho = plane_rho(pick_plane, pick_pos);
 
   // Group position in the row
   assign zero_group = (group_col_q == LastGroupCol) && (group_row_q != LastGroupCol);
@@ -452,30 +476,17 @@ module gw_keccak_seq
         kind = sub_q[1] ? GopSplitHi : GopSplitLo;
         shift = 2'd0 - rho_here[1:0];
         q_src = inner;
+        rd_addr = state_addr(bank, pick_lane);
+        rd_slot = pick_pos;
+        rd_rot = pick_rho;
         case (sub_q)
-          3'd0: begin
-            rd = plain0.found && (inner == split_first);
-            rd_addr = state_addr(bank, plane_lane(outer, plain0.pos));
-            rd_slot = plain0.pos;
-            rd_rot = plane_rho(outer, plain0.pos);
-          end
-          3'd1: begin
-            rd = plain1.found && (inner == split_first);
-            rd_addr = state_addr(bank, plane_lane(outer, plain1.pos));
-            rd_slot = plain1.pos;
-            rd_rot = plane_rho(outer, plain1.pos);
-          end
+          3'd0: rd = plain0.found && (inner == split_first);
+          3'd1: rd = plain1.found && (inner == split_first);
           3'd2: begin
             rd = split_next.found;
-            rd_addr = state_addr(bank, plane_lane(outer, split_next.pos));
-            rd_slot = split_next.pos;
+            rd_rot = '0;
           end
-          default: begin
-            rd = 1'b1;
-            rd_addr = state_addr(bank, plane_lane(outer, inner));
-            rd_slot = inner;
-            rd_rot = rho_here;
-          end
+          default: rd = 1'b1;
         endcase
       end
 
@@ -502,7 +513,7 @@ module gw_keccak_seq
             rd_addr = iota_addr;
             rd_slot = 3'd2;
           end else begin
-            rd_addr = state_addr(bank, plane_lane(outer_next, plane_next_first));
+            rd_addr = state_addr(bank, pick_lane);
             rd_slot = plane_next_first;
           end
         end
