@@ -68,18 +68,20 @@ module gw_result
   end
 
   // A Keccak lane goes to bits 64 * lane up, so byte 0 of lane 0 is byte 0
-  // of the slot.
+  // of the slot. The three choices are one-hot, so every bit is one AND-OR
+  // gate in front of its flop.
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    logic lane_load;
+    logic take_lane;
+    logic take_digest;
+    logic keep;
 
-    assign lane_load = lane_fire && kec.lane == 2'(lane);
+    assign take_lane = lane_fire && kec.lane == 2'(lane);
+    assign take_digest = write_fire && !keccak;
+    assign keep = !take_lane && !take_digest;
 
     always_ff @(posedge clk) begin
-      if (lane_load) begin
-        buffer_q[lane] <= kec.data;
-      end else if (write_fire && !keccak) begin
-        buffer_q[lane] <= sha.data[LaneW*lane+:LaneW];
-      end
+      buffer_q[lane] <= ({LaneW{take_lane}} & kec.data) |
+          ({LaneW{take_digest}} & sha.data[LaneW*lane+:LaneW]) | ({LaneW{keep}} & buffer_q[lane]);
     end
   end
 
