@@ -250,7 +250,7 @@ module gw_keccak_seq
   pick_t plain0;
   pick_t plain1;
   logic [6:0] iota_addr;
-  logic [5:0] rho_here;
+  logic [1:0] rho_here;
   logic [2:0] plane_next_first;
   logic [2:0] pick_plane;
   logic [2:0] pick_pos;
@@ -270,7 +270,7 @@ module gw_keccak_seq
   assign split_first = next_split(outer_q, 3'd0, 1'b1).pos;
   assign plain0 = plain_lane(outer_q, 1'b0);
   assign plain1 = plain_lane(outer_q, 1'b1);
-  assign rho_here = plane_rho(outer_q, inner_q[2:0]);
+  assign rho_here = 2'(plane_rho(outer_q, inner_q[2:0]));
   assign plane_next_first = next_split(outer_next, 3'd0, 1'b1).pos;
   assign iota_addr = final_round ? {MapDigest, 5'd0} : state_addr(!bank, 5'd0);
 
@@ -474,7 +474,7 @@ module gw_keccak_seq
       // Plane Y in outer, output lane X in inner
       PhSplit: begin
         kind = sub_q[1] ? GopSplitHi : GopSplitLo;
-        shift = 2'd0 - rho_here[1:0];
+        shift = 2'd0 - rho_here;
         q_src = inner;
         rd_addr = state_addr(bank, pick_lane);
         rd_slot = pick_pos;
