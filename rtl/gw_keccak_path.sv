@@ -69,10 +69,17 @@ module gw_keccak_path
         rotate[i];
   end
 
+  // A zero load is a load with neither choice taken, so every slot bit is one
+  // AND-OR gate in front of its flop.
   always_ff @(posedge clk) begin
     for (int i = 0; i < Slots; i++) begin
-      if (load_q && load_slot_q == 3'(i)) begin
-        slot_q[i] <= load_zero_q ? '0 : rotate[RotateStages];
+      logic hit;
+      logic take;
+
+      hit = load_q && load_slot_q == 3'(i);
+      take = hit && !load_zero_q;
+      slot_q[i] <= ({64{take}} & rotate[RotateStages]) | ({64{!hit}} & slot_q[i]);
+      if (hit) begin
         swap_q[i] <= load_rot_q[RotateStages];
       end
     end
