@@ -321,10 +321,9 @@ module gw_decomp
       end
     end
 
+    // The selected operation is the spare itself while the spare is held
     always_ff @(posedge clk) begin
-      if (!spare_valid_q) begin
-        spare_q <= operation_in;
-      end
+      spare_q <= operation;
     end
 
     assign operation_valid = spare_valid_q || gop.valid;
