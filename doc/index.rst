@@ -167,6 +167,9 @@ block ready into gw_pad    gw_sched's state and its copy of the chaining
 message ready into         gw_pad's output skid. It has two entries, and the
 gw_rdma                    ready is high while the second is free and gw_pad
                            is reading message bytes.
+group operation ready      gw_decomp's spare entry for Keccak operations
+into gw_keccak             (Keccak core, Stalls). It stops at gw_keccak's
+                           step state.
 =========================  ====================================================
 
 The copy of the chaining ready works because gw_round, once it is ready for
@@ -368,7 +371,10 @@ groups, so it takes 8,330 cycles while gw_decomp keeps taking. The state
 sits in a 128 x 64 register file (``fakeregfile_128x64``), one lane an entry,
 and the core reads and writes it a whole lane at a time. A lane that is read
 lands in one of five 64-bit lane slots in the cycle after the read, through
-a rotator that applies the rho offset on the way. Every operation takes its
+a rotator that applies the rho offset on the way. The rotator turns by the
+offset modulo 32 only. For an offset of 32 or more the slot keeps a flag and
+hands out its high half where the low half is asked for, and the other way
+round. Every operation takes its
 two 32-bit operands from slot halves, from the result of the operation two
 before it, or from the round constant. The two results of a lane go back to
 the register file as one entry when the high half is formed.
@@ -439,12 +445,21 @@ there is no read bypass, and the checker asserts that the case never occurs.
 Stalls
 ~~~~~~
 
-A group goes into a one-entry output register when the register is empty or
-gw_decomp takes its content in that cycle. The register file's address,
-enable and data follow the current step alone. While a step waits it repeats
-its read and rewrites the same result, and the read is loaded into its slot
-only after the step goes. ``gop.ready`` therefore reaches our flops and no
-macro pin.
+The current step is offered to gw_decomp as it stands, with no output
+register. The step state and the history change only when the step goes,
+and a slot that is loaded while the step waits is one that the step does not
+read, so every operand that the group's kind reads holds until the
+handshake. gw_decomp works on the offered group in place and copies it into
+its one spare entry only when it takes the group in a cycle in which it
+cannot load it. ``gop.ready`` is high while that spare is free, so it comes
+from a flop. The register file's address, enable and data follow the
+current step alone. While a step waits it repeats its read and rewrites the
+same result, and the read is loaded into its slot only after the step goes.
+``gop.ready`` therefore reaches our flops and no macro pin.
+
+A control group carries the row's control fields in its operands, packed as
+``gw_gop_if`` defines them, so the operation is 70 bits wide whatever its
+kind.
 
 Message words are taken one a cycle. The low word of a lane waits in a
 register, and the high word is taken only in a cycle whose step writes
@@ -455,8 +470,11 @@ its ``M_0`` is read there and its rows follow with no gap. A block that
 completes later costs two idle cycles to read ``M_0`` before its row 0.
 
 After an entry's last block the four digest lanes are read one at a time, in
-cycles whose step reads nothing, into a 64-bit register that offers them to
-gw_result in lane order. Before the first digest write of the next last
+cycles whose step reads nothing, and each is offered to gw_result in the
+cycle it lands, straight from the register file's read port, in lane order.
+A lane is read only when gw_result's ready was high in the cycle before.
+gw_result lowers that ready only after a digest's last lane, so the lane is
+always taken as it lands and needs no register. Before the first digest write of the next last
 block, the core waits until every lane of the previous digest has left the
 digest entries. Digests are at least 170 rows apart and gw_result frees its
 buffer within a few rows, so this wait does not happen in practice. It never
@@ -465,7 +483,7 @@ still holds waits only on rows written long before.
 
 Batch stop clears the control state, takes and drops every word offered and
 withholds ``gop.valid`` and ``digest.valid``. ``empty`` is high when no block
-runs, no message word is held and no digest lane or group is waiting.
+runs, no message word is held and no digest lane is being read.
 
 Lookup rate
 ~~~~~~~~~~~

@@ -175,8 +175,9 @@ test                       what it checks
                            multi-block entries of both hashes, digest lanes
                            against the model and OpenSSL.
 ``keccak_batches``         Batches of several entries with random gaps on the
-                           block input and stalls on the operation and digest
-                           outputs, including a digest held longer than a block.
+                           block input, stalls on the operation output and a
+                           digest ready that rises late, including a digest
+                           held longer than a block.
 ``keccak_stop_round``,     Batch stop in the rounds, in the absorb rows and while
 ``keccak_stop_absorb``     a digest waits, each followed by a good batch.
 ``keccak_reset``           Reset in mid-block and with a digest waiting, then a
