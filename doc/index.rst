@@ -368,16 +368,16 @@ gw_keccak absorbs each 136-byte block from gw_pad, runs the 24 rounds of
 Keccak-f[1600] and hands gw_decomp the block's trace groups in order, one a
 cycle, as Trace layout (Keccak rows) lists them. A block is 170 rows of 49
 groups, so it takes 8,330 cycles while gw_decomp keeps taking. The state
-sits in a 128 x 64 register file (``fakeregfile_128x64``), one lane an entry,
-and the core reads and writes it a whole lane at a time. A lane that is read
-lands in one of five 64-bit lane slots in the cycle after the read, through
-a rotator that applies the rho offset on the way. The rotator turns by the
-offset modulo 32 only. For an offset of 32 or more the slot keeps a flag and
-hands out its high half where the low half is asked for, and the other way
-round. Every operation takes its
-two 32-bit operands from slot halves, from the result of the operation two
-before it, or from the round constant. The two results of a lane go back to
-the register file as one entry when the high half is formed.
+sits in a 128 x 64 register file (``fakeregfile_128x64``), one lane an
+entry, and the core reads and writes it a whole lane at a time. A lane that
+is read lands in one of five 64-bit lane slots in the cycle after the read,
+through a rotator that applies the rho offset on the way. The rotator turns
+by the offset modulo 32 only. For an offset of 32 or more the slot keeps a
+flag and hands out its high half where the low half is asked for, and the
+other way round. Every operation takes its two 32-bit operands from slot
+halves, from the result of the operation two before it, or from the round
+constant. The two results of a lane go back to the register file as one
+entry when the high half is formed.
 
 =============  ==============================================================
 entries        contents
@@ -474,12 +474,13 @@ cycles whose step reads nothing, and each is offered to gw_result in the
 cycle it lands, straight from the register file's read port, in lane order.
 A lane is read only when gw_result's ready was high in the cycle before.
 gw_result lowers that ready only after a digest's last lane, so the lane is
-always taken as it lands and needs no register. Before the first digest write of the next last
-block, the core waits until every lane of the previous digest has left the
-digest entries. Digests are at least 170 rows apart and gw_result frees its
-buffer within a few rows, so this wait does not happen in practice. It never
-needs a row that the core is holding back, because the digest that gw_result
-still holds waits only on rows written long before.
+always taken as it lands and needs no register. Before the first digest
+write of the next last block, the core waits until every lane of the
+previous digest has left the digest entries. Digests are at least 170 rows
+apart and gw_result frees its buffer within a few rows, so this wait does
+not happen in practice. It never needs a row that the core is holding back,
+because the digest that gw_result still holds waits only on rows written
+long before.
 
 Batch stop clears the control state, takes and drops every word offered and
 withholds ``gop.valid`` and ``digest.valid``. ``empty`` is high when no block
