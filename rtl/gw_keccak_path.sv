@@ -30,7 +30,9 @@ module gw_keccak_path
 );
 
   localparam int unsigned Slots = 5;
-  localparam int unsigned RotateStages = 5;
+  localparam int unsigned RotateStages = 4;
+  localparam int unsigned SlotTurn = 1 << RotateStages;
+  localparam int unsigned SwapBit = RotateStages + 1;
 
   logic [63:0] slot_q[Slots];
   logic [Slots-1:0] swap_q;
@@ -42,6 +44,7 @@ module gw_keccak_path
   logic [31:0] before_previous_q;
 
   logic [RotateStages:0][63:0] rotate;
+  logic [63:0] turned;
   logic [31:0] slot_half[Slots];
   logic [31:0] constant;
   logic [31:0] value;
@@ -61,7 +64,8 @@ module gw_keccak_path
     load_zero_q <= load_zero;
   end
 
-  // Rho rotator, left by load_rot modulo 32
+  // Rho rotator, left by load_rot modulo 16. The turn by 16 is left to the
+  // slot gates, and a turn by 32 to the swap flag.
   assign rotate[0] = read_data;
   for (genvar i = 0; i < RotateStages; i++) begin : g_rotate
     localparam int unsigned Step = 1 << i;
@@ -69,18 +73,24 @@ module gw_keccak_path
         rotate[i];
   end
 
-  // A zero load is a load with neither choice taken, so every slot bit is one
-  // AND-OR gate in front of its flop.
+  assign turned = {rotate[RotateStages][63-SlotTurn:0], rotate[RotateStages][63:64-SlotTurn]};
+
+  // A slot takes the rotator output, the same turned by 16 or its own value,
+  // one-hot, so every slot bit is one AND-OR gate in front of its flop. A zero
+  // load takes none of them.
   always_ff @(posedge clk) begin
     for (int i = 0; i < Slots; i++) begin
       logic hit;
       logic take;
+      logic take_turned;
 
       hit = load_q && load_slot_q == 3'(i);
-      take = hit && !load_zero_q;
-      slot_q[i] <= ({64{take}} & rotate[RotateStages]) | ({64{!hit}} & slot_q[i]);
+      take = hit && !load_zero_q && !load_rot_q[RotateStages];
+      take_turned = hit && !load_zero_q && load_rot_q[RotateStages];
+      slot_q[i] <= ({64{take}} & rotate[RotateStages]) | ({64{take_turned}} & turned) |
+          ({64{!hit}} & slot_q[i]);
       if (hit) begin
-        swap_q[i] <= load_rot_q[RotateStages];
+        swap_q[i] <= load_rot_q[SwapBit];
       end
     end
   end
