@@ -33,6 +33,8 @@ module gw_keccak_path
   localparam int unsigned RotateStages = 4;
   localparam int unsigned SlotTurn = 1 << RotateStages;
   localparam int unsigned SwapBit = RotateStages + 1;
+  localparam logic [2:0] SrcHistory = 3'd5;
+  localparam logic [2:0] SrcConstant = 3'd6;
 
   logic [63:0] slot_q[Slots];
   logic [Slots-1:0] swap_q;
@@ -45,7 +47,6 @@ module gw_keccak_path
 
   logic [RotateStages:0][63:0] rotate;
   logic [63:0] turned;
-  logic [31:0] slot_half[Slots];
   logic [31:0] constant;
   logic [31:0] value;
 
@@ -95,13 +96,6 @@ module gw_keccak_path
     end
   end
 
-  // Operands
-  always_comb begin
-    for (int i = 0; i < Slots; i++) begin
-      slot_half[i] = (hi ^ swap_q[i]) ? slot_q[i][63:32] : slot_q[i][31:0];
-    end
-  end
-
   // Round constant, read against constant indices so that no round number
   // selects an undefined entry
   always_comb begin
@@ -113,26 +107,32 @@ module gw_keccak_path
     end
   end
 
+  // Operands, one-hot over every slot half, the history and the constant, so
+  // the choice of half costs no mux of its own. Sources 6 and 7 of p and
+  // source 7 of q read slot 0.
   always_comb begin
-    p = slot_half[0];
-    q = slot_half[0];
-    case (p_source)
-      3'd1: p = slot_half[1];
-      3'd2: p = slot_half[2];
-      3'd3: p = slot_half[3];
-      3'd4: p = slot_half[4];
-      3'd5: p = before_previous_q;
-      default: ;
-    endcase
-    case (q_source)
-      3'd1: q = slot_half[1];
-      3'd2: q = slot_half[2];
-      3'd3: q = slot_half[3];
-      3'd4: q = slot_half[4];
-      3'd5: q = before_previous_q;
-      3'd6: q = constant;
-      default: ;
-    endcase
+    logic [Slots-1:0] p_pick;
+    logic [Slots-1:0] q_pick;
+
+    for (int i = 0; i < Slots; i++) begin
+      p_pick[i] = (p_source == 3'(i));
+      q_pick[i] = (q_source == 3'(i));
+    end
+    p_pick[0] = p_pick[0] || p_source > SrcHistory;
+    q_pick[0] = q_pick[0] || q_source > SrcConstant;
+
+    p = {32{p_source == SrcHistory}} & before_previous_q;
+    q = ({32{q_source == SrcHistory}} & before_previous_q) |
+        ({32{q_source == SrcConstant}} & constant);
+    for (int i = 0; i < Slots; i++) begin
+      logic high;
+
+      high = hi ^ swap_q[i];
+      p |= ({32{p_pick[i] && high}} & slot_q[i][63:32]) |
+          ({32{p_pick[i] && !high}} & slot_q[i][31:0]);
+      q |= ({32{q_pick[i] && high}} & slot_q[i][63:32]) |
+          ({32{q_pick[i] && !high}} & slot_q[i][31:0]);
+    end
   end
 
   // Result and history
