@@ -372,12 +372,14 @@ sits in a 128 x 64 register file (``fakeregfile_128x64``), one lane an
 entry, and the core reads and writes it a whole lane at a time. A lane that
 is read lands in one of five 64-bit lane slots in the cycle after the read,
 through a rotator that applies the rho offset on the way. The rotator turns
-by the offset modulo 32 only. For an offset of 32 or more the slot keeps a
-flag and hands out its high half where the low half is asked for, and the
-other way round. Every operation takes its two 32-bit operands from slot
-halves, from the result of the operation two before it, or from the round
-constant. The two results of a lane go back to the register file as one
-entry when the high half is formed.
+by the offset modulo 16, and the slot's input gates choose between its
+output and the same turned by 16. For an offset of 32 or more the slot keeps
+a flag and hands out its high half where the low half is asked for, and the
+other way round. The operand select picks slot and half together. Every
+operation takes its two 32-bit operands from slot halves, from the result of
+the operation two before it, or from the round constant. The two results of
+a lane go back to the register file as one entry when the high half is
+formed.
 
 =============  ==============================================================
 entries        contents
