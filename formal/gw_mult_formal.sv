@@ -3,7 +3,6 @@
 module gw_mult_formal
   import gw_pkg::*;
 #(
-    parameter int unsigned TrackBank = 0,
     parameter int unsigned LaneDepth = 0
 ) (
     input logic clk,
@@ -40,12 +39,25 @@ module gw_mult_formal
   typedef logic [LaneW-1:0] bank_t;
   typedef logic [PendW-1:0] pend_t;
 
-  // Reset in the first cycle only
-  logic rst_n = 1'b0;
+  // A run starts with reset in its first cycle, or warm in one of two states
+  // that a run from reset reaches: idle after the clearing pass, or at the
+  // end of a batch's drain with the tracked count in its bank. The warm starts
+  // let a short base case reach the counting and the flush, which lie more
+  // than 103 cycles after reset. The induction step does not depend on them.
+  localparam logic [1:0] StartReset = 2'd0;
+  localparam logic [1:0] StartIdle = 2'd1;
+  localparam logic [1:0] StartDrained = 2'd2;
+
+  logic       first = 1'b1;
+  logic [1:0] start_point;
+  logic       rst_n;
 
   always_ff @(posedge clk) begin
-    rst_n <= 1'b1;
+    first       <= 1'b0;
+    start_point <= start_point;
   end
+
+  assign rst_n = !first || start_point != StartReset;
 
   // The tracked entry holds its value and has no reset, so the solver picks
   // it freely in the first cycle
@@ -168,8 +180,7 @@ module gw_mult_formal
     end
   end
 
-  // The tracked entry lives in one bank, which is fixed for the run, at the
-  // line given by its upper index bits
+  // Bank and line of the tracked entry
   function automatic bank_t bank_of(lkp_idx_t index);
     line_t line;
     line = index[LkpIdxW-1:LaneW];
@@ -196,7 +207,6 @@ module gw_mult_formal
     if (rst_n) begin
       assume (field != FieldReserved);
       assume (track < lkp_idx_t'(LkpEntries));
-      assume (track_bank == bank_t'(TrackBank));
 
       // A batch starts once the last one has left the unit, or while the
       // banks are cleared after reset, and only then may its field and
@@ -313,35 +323,57 @@ module gw_mult_formal
   line_t                           add_line;
   logic   [IncW-1:0]               add_count;
   logic   [LkpLanes-1:0]           bank_queued;
+  logic   [LkpLanes-1:0]           bank_grant;
   line_t  [LkpLanes-1:0]           bank_queue_line;
   logic   [LkpLanes-1:0][IncW-1:0] bank_queue_count;
 
-  assign track_word       = u_dut.g_bank[TrackBank].u_bank.u_ram.g_macro.g_128x64.u_macro.word[CountW-1:0];
-  assign bank_rdata       = u_dut.g_bank[TrackBank].u_bank.u_ram.g_macro.g_128x64.u_macro.rdata_out[CountW-1:0];
-  assign bank_queued      = u_dut.g_bank[TrackBank].u_bank.queued;
-  assign bank_queue_line  = u_dut.g_bank[TrackBank].u_bank.queue_line;
-  assign bank_queue_count = u_dut.g_bank[TrackBank].u_bank.queue_count;
-  assign read_valid       = u_dut.g_bank[TrackBank].u_bank.read_valid;
-  assign read_line        = u_dut.g_bank[TrackBank].u_bank.read_line;
-  assign read_count       = u_dut.g_bank[TrackBank].u_bank.read_count;
-  assign add_valid        = u_dut.g_bank[TrackBank].u_bank.add_valid;
-  assign add_line         = u_dut.g_bank[TrackBank].u_bank.add_line;
-  assign add_count        = u_dut.g_bank[TrackBank].u_bank.add_count;
+  // Every bank is probed, and the tracked entry's bank is picked
+  count_t                         track_word_of[MultBanks];
+  count_t                         bank_rdata_of[MultBanks];
+  logic [LkpLanes-1:0]            bank_queued_of[MultBanks];
+  logic [LkpLanes-1:0]            bank_grant_of[MultBanks];
+  line_t [LkpLanes-1:0]           bank_queue_line_of[MultBanks];
+  logic [LkpLanes-1:0][IncW-1:0]  bank_queue_count_of[MultBanks];
+  logic                           read_valid_of[MultBanks];
+  line_t                          read_line_of[MultBanks];
+  logic [IncW-1:0]                read_count_of[MultBanks];
+  logic                           add_valid_of[MultBanks];
+  line_t                          add_line_of[MultBanks];
+  logic [IncW-1:0]                add_count_of[MultBanks];
+
+  for (genvar bank = 0; bank < MultBanks; bank++) begin : g_probe
+    assign track_word_of[bank]       = u_dut.g_bank[bank].u_bank.u_ram.g_macro.g_128x64.u_macro.word[CountW-1:0];
+    assign bank_rdata_of[bank]       = u_dut.g_bank[bank].u_bank.u_ram.g_macro.g_128x64.u_macro.rdata_out[CountW-1:0];
+    assign bank_queued_of[bank]      = u_dut.g_bank[bank].u_bank.queued;
+    assign bank_grant_of[bank]       = u_dut.g_bank[bank].u_bank.grant;
+    assign bank_queue_line_of[bank]  = u_dut.g_bank[bank].u_bank.queue_line;
+    assign bank_queue_count_of[bank] = u_dut.g_bank[bank].u_bank.queue_count;
+    assign read_valid_of[bank]       = u_dut.g_bank[bank].u_bank.read_valid;
+    assign read_line_of[bank]        = u_dut.g_bank[bank].u_bank.read_line;
+    assign read_count_of[bank]       = u_dut.g_bank[bank].u_bank.read_count;
+    assign add_valid_of[bank]        = u_dut.g_bank[bank].u_bank.add_valid;
+    assign add_line_of[bank]         = u_dut.g_bank[bank].u_bank.add_line;
+    assign add_count_of[bank]        = u_dut.g_bank[bank].u_bank.add_count;
+  end
+
+  assign track_word       = track_word_of[track_bank];
+  assign bank_rdata       = bank_rdata_of[track_bank];
+  assign bank_queued      = bank_queued_of[track_bank];
+  assign bank_grant       = bank_grant_of[track_bank];
+  assign bank_queue_line  = bank_queue_line_of[track_bank];
+  assign bank_queue_count = bank_queue_count_of[track_bank];
+  assign read_valid       = read_valid_of[track_bank];
+  assign read_line        = read_line_of[track_bank];
+  assign read_count       = read_count_of[track_bank];
+  assign add_valid        = add_valid_of[track_bank];
+  assign add_line         = add_line_of[track_bank];
+  assign add_count        = add_count_of[track_bank];
   assign bank_idle        = bank_queued == '0 && !read_valid && !add_valid;
 
-  // Increments of the tracked entry in its bank: in the lane queues, and in
-  // the read and add stages
-  pend_t queue_pending;
+  // Increments of the tracked entry in the read and add stages of its bank
   pend_t pipe_pending;
-  pend_t granted;
 
   always_comb begin
-    queue_pending = '0;
-    for (int lane = 0; lane < LkpLanes; lane++) begin
-      if (bank_queued[lane] && bank_queue_line[lane] == track_line) begin
-        queue_pending = queue_pending + PendW'(bank_queue_count[lane]) + 1'b1;
-      end
-    end
     pipe_pending = '0;
     if (read_valid && read_line == track_line) begin
       pipe_pending = pipe_pending + PendW'(read_count) + 1'b1;
@@ -349,16 +381,11 @@ module gw_mult_formal
     if (add_valid && add_line == track_line) begin
       pipe_pending = pipe_pending + PendW'(add_count) + 1'b1;
     end
-    granted = '0;
-    if (bank_queued != '0 && u_dut.g_bank[TrackBank].u_bank.grant_line == track_line) begin
-      granted = PendW'(u_dut.g_bank[TrackBank].u_bank.grant_count) + 1'b1;
-    end
   end
 
   // Increments of the tracked entry in the offered group as it is merged,
   // and in the buffered group. The merge leaves at most one lane with the
-  // entry, so its amount, and the amounts already queued and queued now,
-  // are picked rather than added up.
+  // entry.
   localparam int unsigned HitW = LaneW + 1;
 
   typedef logic [HitW:0] hit_t;
@@ -367,33 +394,17 @@ module gw_mult_formal
   hit_t                merge_amount;
   hit_t                merge_hits;
   logic [LkpLanes-1:0] kept_hit;
-  hit_t                kept_amount;
-  hit_t                sent_amount;
-  hit_t                pushed_amount;
 
   always_comb begin
-    merge_amount  = '0;
-    merge_hits    = '0;
-    kept_amount   = '0;
-    sent_amount   = '0;
-    pushed_amount = '0;
+    merge_amount = '0;
+    merge_hits   = '0;
     for (int lane = 0; lane < LkpLanes; lane++) begin
       merge_hit[lane] = u_dut.merge_keep[lane] && lkp_idx[lane] == track;
       if (merge_hit[lane]) begin
         merge_amount = merge_amount | (hit_t'(u_dut.merge_count[lane]) + 1'b1);
       end
       merge_hits = merge_hits + hit_t'(lane_valid[lane] && lkp_idx[lane] == track);
-
       kept_hit[lane] = u_dut.pend_valid && u_dut.pend_keep[lane] && u_dut.pend_idx[lane] == track;
-      if (kept_hit[lane]) begin
-        kept_amount = kept_amount | (hit_t'(u_dut.pend_count[lane]) + 1'b1);
-      end
-      if (kept_hit[lane] && u_dut.lane_sent[lane]) begin
-        sent_amount = sent_amount | (hit_t'(u_dut.pend_count[lane]) + 1'b1);
-      end
-      if (kept_hit[lane] && u_dut.lane_go[lane]) begin
-        pushed_amount = pushed_amount | (hit_t'(u_dut.pend_count[lane]) + 1'b1);
-      end
     end
   end
 
@@ -409,65 +420,58 @@ module gw_mult_formal
     end
   end
 
-  // Increments of the tracked entry that have left the group buffer, and
-  // those that have entered the bank's queues and its read stage, in this
-  // batch. Without lane buffers the first two are the same.
-  count_t front_in;
-  count_t bank_in;
-  count_t read_in;
-  count_t bank_step;
-  count_t held_amount;
-  logic   held_counts_ok;
-  logic   lanes_empty;
+  // Increments of the tracked entry lane by lane: waiting in the group
+  // buffer, leaving it, in flight in the lane buffer and the lane's queue at
+  // the tracked bank, and granted from that queue. A sum over all lanes of
+  // what is in flight would change in several lanes at once and is slow to
+  // step, so we keep a chain of running counts instead, from the bank's
+  // grants (link 0) to the group buffer's output (link 8). Link k + 1 leads
+  // link k by the flight of lane k, and each link moves by the grants and
+  // loads of the lanes below it, so every link steps on one lane's terms.
+  localparam int unsigned FlightW = 8;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || start || stop) begin
-      bank_in <= '0;
-      read_in <= '0;
-    end else begin
-      bank_in <= bank_in + bank_step;
-      read_in <= read_in + CountW'(granted);
-    end
-  end
+  typedef logic [FlightW-1:0] flight_t;
 
-  if (LaneDepth == 0) begin : g_direct
-    assign front_in       = bank_in;
-    assign bank_step      = CountW'(pushed_amount);
-    assign held_amount    = '0;
-    assign held_counts_ok = 1'b1;
-    assign lanes_empty    = 1'b1;
+  count_t [LkpLanes-1:0] lane_waiting;
+  count_t [LkpLanes-1:0] lane_load;
+  count_t [LkpLanes-1:0] lane_grant;
+  count_t [LkpLanes-1:0] lane_flight;
+  flight_t [LkpLanes-1:0] lane_held_amount;
+  flight_t [LkpLanes-1:0] lane_queued;
+  logic   [LkpLanes-1:0] lane_counts_ok;
+  count_t [LkpLanes:0]   link;
+  count_t [LkpLanes:0]   link_step;
+  count_t                waiting_total;
+  count_t                front_in;
+  count_t                read_in;
 
-  end else begin : g_buffer
-    // Increments of the tracked entry held in each lane buffer, and those
-    // each lane sends to the bank now. Several entries may hold it, and at
-    // most one of them goes at a time.
-    localparam int unsigned HeldSumW = $clog2(LkpLanes * LkpLanes * LaneDepth + 1);
+  for (genvar lane = 0; lane < LkpLanes; lane++) begin : g_account
+    count_t amount;
 
-    typedef logic [HeldSumW-1:0] held_sum_t;
+    assign amount             = CountW'(u_dut.pend_count[lane]) + 1'b1;
+    assign lane_waiting[lane] = kept_hit[lane] && !u_dut.lane_sent[lane] ? amount : '0;
+    assign lane_load[lane]    = kept_hit[lane] && u_dut.lane_go[lane] ? amount : '0;
+    assign lane_queued[lane]  = bank_queued[lane] && bank_queue_line[lane] == track_line
+        ? FlightW'(bank_queue_count[lane]) + 1'b1 : '0;
+    assign lane_grant[lane]   = bank_grant[lane] && bank_queue_line[lane] == track_line
+        ? CountW'(bank_queue_count[lane]) + 1'b1 : '0;
+    assign lane_flight[lane]  = CountW'(lane_held_amount[lane] + lane_queued[lane]);
 
-    held_sum_t [LkpLanes-1:0] lane_amount;
-    held_sum_t [LkpLanes-1:0] lane_step;
-    logic      [LkpLanes-1:0] lane_counts_ok;
-    held_sum_t                held_total;
-    held_sum_t                step_total;
-    count_t                   front_total;
+    if (LaneDepth == 0) begin : g_direct
+      assign lane_held_amount[lane] = '0;
+      assign lane_counts_ok[lane]   = 1'b1;
 
-    for (genvar lane = 0; lane < LkpLanes; lane++) begin : g_lane
+    end else begin : g_buffer
+      // Several entries may hold the tracked entry
       always_comb begin
-        lane_amount[lane]    = '0;
-        lane_step[lane]      = '0;
-        lane_counts_ok[lane] = 1'b1;
+        lane_held_amount[lane] = '0;
+        lane_counts_ok[lane]   = 1'b1;
         for (int entry = 0; entry < LaneDepth; entry++) begin
-          logic      hit;
-          held_sum_t amount;
-          hit = u_dut.g_buffer.g_lane[lane].held_line[entry] == track_line
-              && u_dut.g_buffer.g_lane[lane].held_bank[entry] == track_bank;
-          amount = HeldSumW'(u_dut.g_buffer.g_lane[lane].held_count[entry]) + 1'b1;
-          if (u_dut.held_valid[lane][entry] && hit) begin
-            lane_amount[lane] = lane_amount[lane] + amount;
-          end
-          if (u_dut.held_pick[lane][entry] && hit) begin
-            lane_step[lane] = lane_step[lane] | amount;
+          if (u_dut.held_valid[lane][entry]
+              && u_dut.g_buffer.g_lane[lane].held_line[entry] == track_line
+              && u_dut.g_buffer.g_lane[lane].held_bank[entry] == track_bank) begin
+            lane_held_amount[lane] = lane_held_amount[lane]
+                + FlightW'(u_dut.g_buffer.g_lane[lane].held_count[entry]) + 1'b1;
           end
           if (u_dut.held_valid[lane][entry]
               && 32'(u_dut.g_buffer.g_lane[lane].held_count[entry]) >= LkpLanes - lane) begin
@@ -476,31 +480,32 @@ module gw_mult_formal
         end
       end
     end
-
-    always_comb begin
-      held_total = '0;
-      step_total = '0;
-      for (int lane = 0; lane < LkpLanes; lane++) begin
-        held_total = held_total + lane_amount[lane];
-        step_total = step_total + lane_step[lane];
-      end
-    end
-
-    assign held_amount = CountW'(held_total);
-    assign bank_step   = CountW'(step_total);
-
-    always_ff @(posedge clk) begin
-      if (!rst_n || start || stop) begin
-        front_total <= '0;
-      end else begin
-        front_total <= front_total + CountW'(pushed_amount);
-      end
-    end
-
-    assign front_in       = front_total;
-    assign held_counts_ok = lane_counts_ok == '1;
-    assign lanes_empty    = u_dut.held_valid == '0;
   end
+
+  always_comb begin
+    waiting_total = '0;
+    link_step[0] = '0;
+    for (int lane = 0; lane < LkpLanes; lane++) begin
+      waiting_total = waiting_total + lane_waiting[lane];
+      link_step[0] = link_step[0] + lane_grant[lane];
+    end
+    for (int lane = 0; lane < LkpLanes; lane++) begin
+      link_step[lane+1] = link_step[lane] + lane_load[lane] - lane_grant[lane];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int step = 0; step <= LkpLanes; step++) begin
+      if (!rst_n || start || stop) begin
+        link[step] <= '0;
+      end else begin
+        link[step] <= link[step] + link_step[step];
+      end
+    end
+  end
+
+  assign read_in  = link[0];
+  assign front_in = link[LkpLanes];
 
   // The tracked entry in the encoding pass. Entries are read in index order,
   // so one has been sent once the read position has passed it, and the
@@ -582,7 +587,8 @@ module gw_mult_formal
       // Event path empty outside counting, a buffered group only while
       // counting, and lanes sent only from a buffered group
       i_idle : assert (state == StCount && running && !released || state == StDrain
-          || (!u_dut.pend_valid && u_dut.lane_sent == '0 && bank_idle && lanes_empty));
+          || (!u_dut.pend_valid && u_dut.lane_sent == '0 && bank_idle
+          && u_dut.held_valid == '0));
       i_pend : assert (!u_dut.pend_valid || (state == StCount && running && !released
           && !stop_prev && !u_dut.end_pending && (events_open || u_dut.pend_last)));
       i_pend_last : assert (!(u_dut.pend_valid && u_dut.pend_last) || !events_open);
@@ -614,10 +620,8 @@ module gw_mult_formal
       i_merge : assert ((merge_hit & (merge_hit - 1'b1)) == '0 && merge_amount == merge_hits);
       i_kept : assert ((kept_hit & (kept_hit - 1'b1)) == '0);
       i_pend_count : assert (!u_dut.pend_valid || pend_counts_ok);
-      i_front : assert (front_in + CountW'(kept_amount) == total + CountW'(sent_amount));
-      i_held : assert (front_in == bank_in + held_amount);
-      i_held_counts : assert (held_counts_ok);
-      i_queue : assert (bank_in == read_in + CountW'(queue_pending));
+      i_front : assert (total == front_in + waiting_total);
+      i_held_counts : assert (lane_counts_ok == '1);
       i_count : assert (!(state == StCount || state == StDrain)
           || (released ? '0 : read_in) == track_word + CountW'(pipe_pending));
       i_encode_before : assert (state != StEncode || stop_prev || track_sent
@@ -635,6 +639,55 @@ module gw_mult_formal
           || track_word == expected);
       i_flush_read : assert (!(state == StFlush && u_dut.scan_valid
           && u_dut.scan_pos[LkpIdxW-1:LaneW] == track_line) || bank_rdata == track_word);
+    end
+  end
+
+  // Chain links
+  for (genvar lane = 0; lane < LkpLanes; lane++) begin : g_balance
+    always_comb begin
+      if (rst_n) begin
+        i_link : assert (link[lane+1] == link[lane] + lane_flight[lane]);
+      end
+    end
+  end
+
+  // Warm starts
+  logic [MultBanks-1:0] banks_idle;
+  logic [MultBanks-1:0] banks_clear;
+  logic [LkpLanes:0]    links_equal;
+
+  for (genvar bank = 0; bank < MultBanks; bank++) begin : g_warm
+    assign banks_idle[bank] = u_dut.g_bank[bank].u_bank.queued == '0
+        && !u_dut.g_bank[bank].u_bank.read_valid && !u_dut.g_bank[bank].u_bank.add_valid;
+    assign banks_clear[bank] = u_dut.g_bank[bank].u_bank.last_lane == '0
+        && u_dut.g_bank[bank].u_bank.u_ram.g_macro.g_128x64.u_macro.word == '0;
+  end
+
+  for (genvar step = 0; step <= LkpLanes; step++) begin : g_links
+    assign links_equal[step] = link[step] == total;
+  end
+
+  always_comb begin
+    if (first) begin
+      assume (start_point <= StartDrained);
+    end
+    if (first && start_point != StartReset) begin
+      assume (!u_dut.stop_q && !u_dut.first_clear && !u_dut.end_pending && !u_dut.table_done
+          && u_dut.clear_line == 7'(MultTableLines));
+      assume (!u_dut.pend_valid && u_dut.lane_sent == '0 && u_dut.held_valid == '0
+          && banks_idle == '1);
+      assume (!u_dut.scan_valid && !u_dut.beat_half && u_dut.scan_pos == '0
+          && !u_dut.zero_valid && !table_src.cmd_valid && !u_dut.cmd_accepted);
+      assume (redc_valid == '0 && !stop_prev && !events_open && !lkp_held && beat_count == '0
+          && !released);
+    end
+    if (first && start_point == StartIdle) begin
+      assume (state == StCount && !u_dut.dirty && !running && total == '0 && link == '0
+          && banks_clear == '1);
+    end
+    if (first && start_point == StartDrained) begin
+      assume (state == StDrain && running && (u_dut.dirty || total == '0) && links_equal == '1
+          && track_word == total);
     end
   end
 

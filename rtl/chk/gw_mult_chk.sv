@@ -22,6 +22,8 @@ module gw_mult_chk
     input logic      [         31:0]               req_value,
     input lkp_idx_t                                req_tag,
     input logic                                    rsp_valid,
+    input lkp_idx_t                                rsp_tag,
+    input logic      [         31:0]               rsp_value,
     input logic                                    cmd_valid,
     input logic                                    cmd_ready,
     input addr_t                                   cmd_addr,
@@ -81,6 +83,8 @@ module gw_mult_chk
   total_t                  watch_total;
   logic                    watch_beat;
   total_t                  watch_cell;
+  total_t                  watch_encoded;
+  lkp_idx_t                req_next;
 
   // Payloads held from the previous cycle
   addr_t                   cmd_addr_prev;
@@ -235,6 +239,24 @@ module gw_mult_chk
     end
   end
 
+  // The watched entry's encoded count, as written back
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || stop) begin
+      watch_encoded <= '0;
+    end else if (rsp_valid && rsp_tag == watch_index) begin
+      watch_encoded <= TotalW'(rsp_value);
+    end
+  end
+
+  // Encoding requests go in index order
+  always_ff @(posedge clk) begin
+    if (!rst_n || start || stop) begin
+      req_next <= '0;
+    end else if (req_fire) begin
+      req_next <= req_tag + 1'b1;
+    end
+  end
+
   assign watch_beat = wide ? beat_count == 32'(watch_index[LkpIdxW-1:2])
                            : beat_count == 32'(watch_index[LkpIdxW-1:3]);
   assign watch_cell = wide ? TotalW'(beat_data[watch_index[1:0]*64+:64])
@@ -248,6 +270,14 @@ module gw_mult_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     !(req_fire && req_tag == watch_index && montgomery && !stop
       && TotalW'(req_value) != watch_total));
+
+  // Each count is encoded exactly once, and the flush carries the result
+  a_encode_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !(req_fire && !stop && req_tag != req_next));
+
+  a_watch_encoded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(beat_fire && watch_beat && montgomery && !stop && watch_cell != watch_encoded));
 
   // Conservation: every event taken in a batch is in exactly one count
   a_conserve_table :
@@ -459,6 +489,8 @@ bind gw_mult gw_mult_chk #(
     .req_value     (redc.req_value),
     .req_tag       (redc.req_tag),
     .rsp_valid     (redc.rsp_valid),
+    .rsp_tag       (redc.rsp_tag),
+    .rsp_value     (redc.rsp_value),
     .cmd_valid     (table_src.cmd_valid),
     .cmd_ready     (table_src.cmd_ready),
     .cmd_addr      (table_src.cmd_addr),
