@@ -502,8 +502,8 @@ Formal proofs
 ``make formal`` runs two SymbiYosys proofs from ``formal/``. Both close by
 k-induction, so neither is bounded. Each property is also written as a
 concurrent assertion in the unit's checker module and runs in every
-simulation. The gw_mult proof runs one task per counter bank with a register
-file model that stores only the tracked line.
+simulation. The gw_mult proof runs one task per build with a register file
+model that stores only the tracked line.
 
 =================  =========  =================================================
 run                unit       property
@@ -516,6 +516,50 @@ run                unit       property
                               command, and every AW gets exactly ``awlen + 1``
                               W beats.
 =================  =========  =================================================
+
+The gw_mult proof
+~~~~~~~~~~~~~~~~~
+
+The proof follows one entry of the table, which the solver picks freely
+among all 824, so one task covers every entry of every bank. The harness
+counts the entry's events as they are taken, and at the flush the entry's
+cell must equal that count, plus one in Montgomery mode because a stand-in
+for the multiply-reduce adds one. Events, field, encoding, batch stop and
+every ready are free inputs. The register file model stores only the
+tracked line of each bank and returns free data for any other line, which
+is safe because the counters never act on the data they hold.
+
+============  ===========  ====================================================
+task          lane depth   build
+============  ===========  ====================================================
+``default``   0            Default build, in which lanes go straight to the
+                           bank queues.
+``lanes``     4            Keccak build, as gw_top sets ``LANE_DEPTH``.
+============  ===========  ====================================================
+
+Both tasks run at full size. gw_mult is written for eight lanes, eight banks
+and 32-bit counts from the package, and shrinking any of them would change
+the logic under proof, so we keep the sizes and close the proof with
+invariants instead. The lanes task proves the shipped depth of four, which
+includes every age relation between entries and the full lane buffer that
+holds the group buffer back.
+
+The invariants are 1-inductive. Most tie the batch state to the flush and
+encoding positions. The count is kept as a chain of running totals, one link
+per lane, from the increments granted to the tracked bank's read stage up to
+those that left the group buffer. Link k + 1 exceeds link k by what lane k
+has in flight (in its lane buffer and in its queue at the tracked bank), so
+each induction step adds up the terms of one lane only. A single sum over
+all lanes changes in several lanes in the same cycle, and the solver takes
+many minutes to step it.
+
+The base case runs four cycles. Besides reset, the harness may start warm in
+two states that a run from reset reaches: idle after the clearing pass, and
+at the end of a drain with the tracked count in its bank. The warm starts do
+not weaken the proof, because a run from reset is still one of the starts.
+They let a short base case reach the counting and the flush, which lie more
+than 103 cycles after reset, so a fault there fails the task with a trace
+rather than only breaking the induction.
 
 Coverage
 --------

@@ -48,7 +48,10 @@ module gw_mult_formal
   localparam logic [1:0] StartIdle = 2'd1;
   localparam logic [1:0] StartDrained = 2'd2;
 
+  // Only the formal tools give the initial value a meaning
+  /* verilator lint_off PROCASSINIT */
   logic       first = 1'b1;
+  /* verilator lint_on PROCASSINIT */
   logic [1:0] start_point;
   logic       rst_n;
 
@@ -489,9 +492,10 @@ module gw_mult_formal
       waiting_total = waiting_total + lane_waiting[lane];
       link_step[0] = link_step[0] + lane_grant[lane];
     end
-    for (int lane = 0; lane < LkpLanes; lane++) begin
-      link_step[lane+1] = link_step[lane] + lane_load[lane] - lane_grant[lane];
-    end
+  end
+
+  for (genvar lane = 0; lane < LkpLanes; lane++) begin : g_link_step
+    assign link_step[lane+1] = link_step[lane] + lane_load[lane] - lane_grant[lane];
   end
 
   always_ff @(posedge clk) begin
