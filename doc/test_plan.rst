@@ -545,13 +545,13 @@ includes every age relation between entries and the full lane buffer that
 holds the group buffer back.
 
 The invariants are 1-inductive. Most tie the batch state to the flush and
-encoding positions. The count is kept as a chain of running totals, one link
-per lane, from the increments granted to the tracked bank's read stage up to
-those that left the group buffer. Link k + 1 exceeds link k by what lane k
-has in flight (in its lane buffer and in its queue at the tracked bank), so
-each induction step adds up the terms of one lane only. A single sum over
-all lanes changes in several lanes in the same cycle, and the solver takes
-many minutes to step it.
+encoding positions. The count is kept as a chain of running totals, two
+links per lane, from the increments granted to the tracked bank's read stage
+up to those that left the group buffer. For each lane one link exceeds the
+one below it by what the lane holds in its queue at the tracked bank, and
+the next by what it holds in its lane buffer, so each induction step adds up
+the terms of one stage only. A single sum over all lanes changes in several
+lanes in the same cycle, and the solver takes many minutes to step it.
 
 The base case runs four cycles. Besides reset, the harness may start warm in
 two states that a run from reset reaches: idle after the clearing pass, and

@@ -428,9 +428,10 @@ module gw_mult_formal
   // the tracked bank, and granted from that queue. A sum over all lanes of
   // what is in flight would change in several lanes at once and is slow to
   // step, so we keep a chain of running counts instead, from the bank's
-  // grants (link 0) to the group buffer's output (link 8). Link k + 1 leads
-  // link k by the flight of lane k, and each link moves by the grants and
-  // loads of the lanes below it, so every link steps on one lane's terms.
+  // grants (link 0) to the group buffer's output (link 16). For lane k, link
+  // 2k + 1 leads link 2k by the lane's queue, and link 2k + 2 leads link
+  // 2k + 1 by the lane buffer. Each link moves by the moves of the stages
+  // below it, so every link steps on the terms of one stage.
   localparam int unsigned FlightW = 8;
 
   typedef logic [FlightW-1:0] flight_t;
@@ -438,12 +439,12 @@ module gw_mult_formal
   count_t [LkpLanes-1:0] lane_waiting;
   count_t [LkpLanes-1:0] lane_load;
   count_t [LkpLanes-1:0] lane_grant;
-  count_t [LkpLanes-1:0] lane_flight;
   flight_t [LkpLanes-1:0] lane_held_amount;
   flight_t [LkpLanes-1:0] lane_queued;
   logic   [LkpLanes-1:0] lane_counts_ok;
-  count_t [LkpLanes:0]   link;
-  count_t [LkpLanes:0]   link_step;
+  count_t [2*LkpLanes:0] link;
+  count_t [2*LkpLanes:0] link_step;
+  count_t [LkpLanes-1:0] lane_push;
   count_t                waiting_total;
   count_t                front_in;
   count_t                read_in;
@@ -456,9 +457,10 @@ module gw_mult_formal
     assign lane_load[lane]    = kept_hit[lane] && u_dut.lane_go[lane] ? amount : '0;
     assign lane_queued[lane]  = bank_queued[lane] && bank_queue_line[lane] == track_line
         ? FlightW'(bank_queue_count[lane]) + 1'b1 : '0;
+    assign lane_push[lane]    = u_dut.push[track_bank][lane] && u_dut.push_line[lane] == track_line
+        ? CountW'(u_dut.push_count[lane]) + 1'b1 : '0;
     assign lane_grant[lane]   = bank_grant[lane] && bank_queue_line[lane] == track_line
         ? CountW'(bank_queue_count[lane]) + 1'b1 : '0;
-    assign lane_flight[lane]  = CountW'(lane_held_amount[lane] + lane_queued[lane]);
 
     if (LaneDepth == 0) begin : g_direct
       assign lane_held_amount[lane] = '0;
@@ -495,11 +497,12 @@ module gw_mult_formal
   end
 
   for (genvar lane = 0; lane < LkpLanes; lane++) begin : g_link_step
-    assign link_step[lane+1] = link_step[lane] + lane_load[lane] - lane_grant[lane];
+    assign link_step[2*lane+1] = link_step[2*lane] + lane_push[lane] - lane_grant[lane];
+    assign link_step[2*lane+2] = link_step[2*lane+1] + lane_load[lane] - lane_push[lane];
   end
 
   always_ff @(posedge clk) begin
-    for (int step = 0; step <= LkpLanes; step++) begin
+    for (int step = 0; step <= 2 * LkpLanes; step++) begin
       if (!rst_n || start || stop) begin
         link[step] <= '0;
       end else begin
@@ -509,7 +512,7 @@ module gw_mult_formal
   end
 
   assign read_in  = link[0];
-  assign front_in = link[LkpLanes];
+  assign front_in = link[2*LkpLanes];
 
   // The tracked entry in the encoding pass. Entries are read in index order,
   // so one has been sent once the read position has passed it, and the
@@ -650,7 +653,8 @@ module gw_mult_formal
   for (genvar lane = 0; lane < LkpLanes; lane++) begin : g_balance
     always_comb begin
       if (rst_n) begin
-        i_link : assert (link[lane+1] == link[lane] + lane_flight[lane]);
+        i_link_queue : assert (link[2*lane+1] == link[2*lane] + CountW'(lane_queued[lane]));
+        i_link_held : assert (link[2*lane+2] == link[2*lane+1] + CountW'(lane_held_amount[lane]));
       end
     end
   end
@@ -658,7 +662,7 @@ module gw_mult_formal
   // Warm starts
   logic [MultBanks-1:0] banks_idle;
   logic [MultBanks-1:0] banks_clear;
-  logic [LkpLanes:0]    links_equal;
+  logic [2*LkpLanes:0]  links_equal;
 
   for (genvar bank = 0; bank < MultBanks; bank++) begin : g_warm
     assign banks_idle[bank] = u_dut.g_bank[bank].u_bank.queued == '0
@@ -667,7 +671,7 @@ module gw_mult_formal
         && u_dut.g_bank[bank].u_bank.u_ram.g_macro.g_128x64.u_macro.word == '0;
   end
 
-  for (genvar step = 0; step <= LkpLanes; step++) begin : g_links
+  for (genvar step = 0; step <= 2 * LkpLanes; step++) begin : g_links
     assign links_equal[step] = link[step] == total;
   end
 
