@@ -430,24 +430,24 @@ module gw_mult_formal
   // step, so we keep a chain of running counts instead, from the bank's
   // grants (link 0) to the group buffer's output (link 16). For lane k, link
   // 2k + 1 leads link 2k by the lane's queue, and link 2k + 2 leads link
-  // 2k + 1 by the lane buffer. Each link moves by the moves of the stages
-  // below it, so every link steps on the terms of one stage.
+  // 2k + 1 by the lane buffer. Each link moves by what enters and leaves the
+  // stages below it, so every link steps on the terms of one stage.
   localparam int unsigned FlightW = 8;
 
   typedef logic [FlightW-1:0] flight_t;
 
-  count_t [LkpLanes-1:0] lane_waiting;
-  count_t [LkpLanes-1:0] lane_load;
-  count_t [LkpLanes-1:0] lane_grant;
-  flight_t [LkpLanes-1:0] lane_held_amount;
-  flight_t [LkpLanes-1:0] lane_queued;
-  logic   [LkpLanes-1:0] lane_counts_ok;
-  count_t [2*LkpLanes:0] link;
-  count_t [2*LkpLanes:0] link_step;
-  count_t [LkpLanes-1:0] lane_push;
-  count_t                waiting_total;
-  count_t                front_in;
-  count_t                read_in;
+  count_t  [  LkpLanes-1:0] lane_waiting;
+  count_t  [  LkpLanes-1:0] lane_load;
+  count_t  [  LkpLanes-1:0] lane_push;
+  count_t  [  LkpLanes-1:0] lane_grant;
+  flight_t [  LkpLanes-1:0] lane_held_amount;
+  flight_t [  LkpLanes-1:0] lane_queued;
+  logic    [  LkpLanes-1:0] lane_counts_ok;
+  count_t  [2*LkpLanes:0]   link;
+  count_t  [2*LkpLanes:0]   link_step;
+  count_t                   waiting_total;
+  count_t                   front_in;
+  count_t                   read_in;
 
   for (genvar lane = 0; lane < LkpLanes; lane++) begin : g_account
     count_t amount;
@@ -489,10 +489,10 @@ module gw_mult_formal
 
   always_comb begin
     waiting_total = '0;
-    link_step[0] = '0;
+    link_step[0]  = '0;
     for (int lane = 0; lane < LkpLanes; lane++) begin
       waiting_total = waiting_total + lane_waiting[lane];
-      link_step[0] = link_step[0] + lane_grant[lane];
+      link_step[0]  = link_step[0] + lane_grant[lane];
     end
   end
 
