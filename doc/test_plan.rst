@@ -590,9 +590,8 @@ job did not pass or none ran. Every proof task must finish within five
 minutes while the rest of ``make formal`` runs beside it.
 
 Each property is also written as a concurrent assertion in the unit's checker
-module and runs in every simulation of both builds. The gw_mult proof runs one
-task per counter bank with a register file model that stores only the tracked
-line.
+module and runs in every simulation of both builds. Both proofs close by
+k-induction, and the gw_mult proof runs one task per build.
 
 =================  =========  =================================================
 run                unit       property
@@ -605,6 +604,50 @@ run                unit       property
                               command, and every AW gets exactly ``awlen + 1``
                               W beats.
 =================  =========  =================================================
+
+The gw_mult proof
+~~~~~~~~~~~~~~~~~
+
+The proof follows one entry of the table, which the solver picks freely
+among all 824, so one task covers every entry of every bank. The harness
+counts the entry's events as they are taken, and at the flush the entry's
+cell must equal that count, plus one in Montgomery mode because a stand-in
+for the multiply-reduce adds one. Events, field, encoding, batch stop and
+every ready are free inputs. The register file model stores only the
+tracked line of each bank and returns free data for any other line, which
+is safe because the counters never act on the data they hold.
+
+============  ===========  ====================================================
+task          lane depth   build
+============  ===========  ====================================================
+``default``   0            Default build, in which lanes go straight to the
+                           bank queues.
+``lanes``     4            Keccak build, as gw_top sets ``LANE_DEPTH``.
+============  ===========  ====================================================
+
+Both tasks run at full size. gw_mult is written for eight lanes, eight banks
+and 32-bit counts from the package, and shrinking any of them would change
+the logic under proof, so we keep the sizes and close the proof with
+invariants instead. The lanes task proves the shipped depth of four, which
+includes every age relation between entries and the full lane buffer that
+holds the group buffer back.
+
+The invariants are 1-inductive. Most tie the batch state to the flush and
+encoding positions. The count is kept as a chain of running totals, two
+links per lane, from the increments granted to the tracked bank's read stage
+up to those that left the group buffer. For each lane one link exceeds the
+one below it by what the lane holds in its queue at the tracked bank, and
+the next by what it holds in its lane buffer, so each induction step adds up
+the terms of one stage only. A single sum over all lanes changes in several
+lanes in the same cycle, and the solver takes many minutes to step it.
+
+The base case runs four cycles. Besides reset, the harness may start warm in
+two states that a run from reset reaches: idle after the clearing pass, and
+at the end of a drain with the tracked count in its bank. The warm starts do
+not weaken the proof, because a run from reset is still one of the starts.
+They let a short base case reach the counting and the flush, which lie more
+than 103 cycles after reset, so a fault there fails the task with a trace
+rather than only breaking the induction.
 
 The gw_wdma proof
 ~~~~~~~~~~~~~~~~~
@@ -663,7 +706,9 @@ state that need not be reachable, and sby reports that as undecided. The
 gw_wdma bugs therefore run the ``bmc`` task, which checks the same targets
 from reset without the invariants, so the trace ends at the property that
 breaks. Its depth of eight cycles reaches both gw_wdma bugs, which fail at
-cycles 5 and 7.
+cycles 5 and 7. The gw_mult tasks need no such companion, because
+their warm starts bring the base case to the counting and the flush, where
+both gw_mult bugs fail a proof property with a trace.
 
 ==========================================  =============================  =====================================
 bug                                         patch                          proof task that caught it
@@ -672,8 +717,10 @@ bug                                         patch                          proof
                                                                            (a_done_exact)
 W burst one beat short of its AW's length   ``wdma_w_short.patch``         ``formal_wdma`` ``bmc``
                                                                            (a_wlast_exact)
-increment dropped in the coalescing buffer  ``mult_drop_increment.patch``  ``formal_mult``, task to be filled in
-increment counted twice at the flush        ``mult_double_flush.patch``    ``formal_mult``, task to be filled in
+increment dropped in the coalescing buffer  ``mult_drop_increment.patch``  ``formal_mult`` ``lanes``
+                                                                           (i_merge)
+increment counted twice at the flush        ``mult_double_flush.patch``    ``formal_mult`` ``default``
+                                                                           (i_flush_before)
 ==========================================  =============================  =====================================
 
 The early ``done`` comes from reading the B queue one entry ahead, so the B
