@@ -157,6 +157,8 @@ mutants:
 #   SYNTH_RUNS  flat (the figure that counts), units (per-unit breakdown), or both
 #   PNR_TOPS    gw_top, or units for every unit of gw_top as its own top, or
 #               a list of tops
+#   GW_KECCAK   1 lays the tops out as the Keccak build elaborates them, in
+#               folders of their own under build/flow/keccak
 FLOW_HOME  ?= /opt/orfs/flow
 PYTHON     ?= python3
 STA        ?= sta
@@ -164,6 +166,9 @@ NUM_CORES  ?= 2
 SYNTH_RUNS ?= flat units keccak
 PNR_TOPS   ?= gw_top
 GW_UNITS   := gw_regs gw_desc gw_rdma gw_pad gw_sched gw_round gw_result gw_decomp gw_mult gw_tile gw_fenc gw_wdma
+GW_KECCAK  ?= 0
+# Units that elaborate differently in the Keccak build, and gw_keccak itself
+GW_KECCAK_UNITS := gw_regs gw_desc gw_pad gw_result gw_decomp gw_mult gw_keccak
 FLOW_DIR   := $(abspath $(BUILD)/flow)
 FLOW        = env TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
               DESIGN_CONFIG=$(abspath syn/config.mk) NUM_CORES=$(NUM_CORES)
@@ -217,12 +222,14 @@ sta:
 # final report for each top in turn. gw_top
 # lays out the netlist of make synth when it is up to date, and every other
 # top is synthesized flat in its own folder.
-PNR_LIST := $(if $(filter units,$(PNR_TOPS)),$(GW_UNITS) $(filter-out units,$(PNR_TOPS)),$(PNR_TOPS))
+PNR_UNITS := $(if $(filter 1,$(GW_KECCAK)),$(GW_KECCAK_UNITS),$(GW_UNITS))
+PNR_LIST  := $(if $(filter units,$(PNR_TOPS)),$(PNR_UNITS) $(filter-out units,$(PNR_TOPS)),$(PNR_TOPS))
+PNR_DIR   := $(if $(filter 1,$(GW_KECCAK)),$(FLOW_DIR)/keccak,$(FLOW_DIR))
 
 pnr:
 	@for top in $(PNR_LIST); do \
-	  home=$(FLOW_DIR)/$$top; mkdir -p $$home; \
-	  flow="$(FLOW) WORK_HOME=$$home DESIGN_NAME=$$top"; \
+	  home=$(PNR_DIR)/$$top; mkdir -p $$home; \
+	  flow="$(FLOW) WORK_HOME=$$home DESIGN_NAME=$$top GW_KECCAK=$(GW_KECCAK)"; \
 	  echo "layout of $$top started, log in $$home/pnr.log"; \
 	  start=$$(date +%s); \
 	  clean="clean_floorplan clean_place clean_cts clean_route clean_finish"; \
@@ -236,42 +243,53 @@ pnr:
 
 # Gate level on the flat netlist of make synth, with the platform's cell
 # models and the macro models: one top-level test on the C++ harness, and a
-# reset from unknown state in Icarus with every control output checked
+# reset from unknown state in Icarus with every control output checked.
+# GW_KECCAK=1 takes the Keccak build's netlist and harness instead.
 ICARUS     ?= iverilog
 VVP        ?= vvp
-GATE_DIR   := $(abspath $(BUILD)/gate)
 GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_LIBS   = $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v
 # Verilator updates a flop built from the platform's sequential UDP tables in
 # the same edge as the flop that feeds it, so the Verilator run takes the
 # flops from the platform's dff.v and our own model of DFFHQx4 instead
 GATE_VLT_LIBS = $(filter-out $(wildcard $(GATE_CELLS)/*SEQ*.v),$(GATE_LIBS)) $(GATE_CELLS)/dff.v dv/gate/gw_gate_dff.v
-GATE_ARGS  ?= +test=accept +seed=101 +batch=2:2:200 +tag=_gate
+ifeq ($(GW_KECCAK),1)
+GATE_NETLIST := $(KECCAK_HOME)/results/asap7/gw_top/base/1_2_yosys.v
+GATE_DIR     := $(abspath $(BUILD)/gate/keccak)
+GATE_HARNESS := topk1
+GATE_ARGS    ?= +test=accept +seed=301 +hash=both +batch=1:1:100 +batch=1:1:100 +tag=_gate_kec
+else
+GATE_NETLIST := $(NETLIST)
+GATE_DIR     := $(abspath $(BUILD)/gate)
+GATE_HARNESS := top1
+GATE_ARGS    ?= +test=accept +seed=101 +batch=2:2:200 +tag=_gate
+endif
+GATE_BIN := $(GATE_DIR)/verif/$(GATE_HARNESS)/Vgw_harness
 
 .PHONY: gate-harness gate-reset
 
 # Both halves run even when one fails
 gate:
-	@test -f $(NETLIST) || { echo "gate: no netlist, run make synth first"; exit 1; }
+	@test -f $(GATE_NETLIST) || { echo "gate: no netlist $(GATE_NETLIST), run make synth first"; exit 1; }
 	@mkdir -p $(GATE_DIR)
 	@$(MAKE) --no-print-directory -k gate-harness gate-reset
 
 gate-harness:
-	@rm -f $(GATE_DIR)/verif/top1/Vgw_harness
+	@rm -f $(GATE_BIN)
 	@echo "gate: building the harness on the netlist, log in $(GATE_DIR)/harness_build.log"
 	@$(MAKE) --no-print-directory VERIF_BUILD=$(GATE_DIR)/verif VERIF_JOBS=$(JOBS) VLT= \
 	  VERILATOR="$(VERILATOR) -Wno-SPECIFYIGN -Wno-PINNOTFOUND" \
-	  TOP_SOURCES="rtl/gw_pkg.sv $(NETLIST) $(GATE_VLT_LIBS) -f $(MACRO_F)" \
-	  $(GATE_DIR)/verif/top1/Vgw_harness > $(GATE_DIR)/harness_build.log 2>&1 \
+	  TOP_SOURCES="rtl/gw_pkg.sv $(GATE_NETLIST) $(GATE_VLT_LIBS) -f $(MACRO_F)" \
+	  $(GATE_BIN) > $(GATE_DIR)/harness_build.log 2>&1 \
 	  || { tail -n 30 $(GATE_DIR)/harness_build.log; exit 1; }
-	@$(GATE_DIR)/verif/top1/Vgw_harness +verilator+rand+reset+2 $(GATE_ARGS) > $(GATE_DIR)/harness.log 2>&1; \
+	@$(GATE_BIN) +verilator+rand+reset+2 $(GATE_ARGS) > $(GATE_DIR)/harness.log 2>&1; \
 	  status=$$?; tail -n 5 $(GATE_DIR)/harness.log; \
 	  [ $$status = 0 ] && grep -q '^PASS' $(GATE_DIR)/harness.log \
 	  || { echo "gate: harness test failed, see $(GATE_DIR)/harness.log"; exit 1; }
 
 gate-reset:
 	@$(ICARUS) -g2012 -o $(GATE_DIR)/reset.vvp -s tb_gate_reset dv/gate/tb_gate_reset.sv \
-	  $(NETLIST) $(GATE_LIBS) $(shell cat $(MACRO_F)) > $(GATE_DIR)/reset_build.log 2>&1 \
+	  $(GATE_NETLIST) $(GATE_LIBS) $(shell cat $(MACRO_F)) > $(GATE_DIR)/reset_build.log 2>&1 \
 	  || { tail -n 30 $(GATE_DIR)/reset_build.log; exit 1; }
 	@$(VVP) -n $(GATE_DIR)/reset.vvp > $(GATE_DIR)/reset.log 2>&1; \
 	  status=$$?; cat $(GATE_DIR)/reset.log; \

@@ -589,13 +589,30 @@ module gw_desc
   // faulting descriptor in StAddr and the record from StPost on
   logic      [AddrW-1:5] slot_base;
   ring_ptr_t             slot_index;
+  logic      [      4:0] slot_dring_log2;
+  logic      [      4:0] slot_cring_log2;
+
+  // The adder takes the ring sizes from flops one cycle behind ctl, because
+  // a size straight through the index mask and the adder to the address
+  // ports does not fit a unit's port budgets. The sizes change only while
+  // the block is idle, which the checker asserts for every cycle the adder's
+  // result is used.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_dring_log2 <= '0;
+      slot_cring_log2 <= '0;
+    end else begin
+      slot_dring_log2 <= ctl.dring_log2;
+      slot_cring_log2 <= ctl.cring_log2;
+    end
+  end
 
   always_comb begin
     slot_base  = ctl.dring_base[AddrW-1:5];
-    slot_index = fetch_ptr & dring_index;
+    slot_index = fetch_ptr & index_mask(slot_dring_log2);
     if (state == StPost) begin
       slot_base  = ctl.cring_base[AddrW-1:5];
-      slot_index = cring_tail & cring_index;
+      slot_index = cring_tail & index_mask(slot_cring_log2);
     end
   end
 

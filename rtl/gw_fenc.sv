@@ -42,9 +42,21 @@ module gw_fenc
   logic     [GroupCells-1:0] lane_strb;
   logic                      redc_idle;
 
-  assign koala      = cfg.field == FieldKoalaBear;
-  assign goldilocks = cfg.field == FieldGoldilocks;
-  assign montgomery = cfg.encoding == EncMontgomery && !goldilocks;
+  // The lanes take the field and encoding from flops one cycle behind cfg,
+  // because cfg.field straight through the lanes to the beat does not fit a
+  // unit's port budgets. cfg holds both while the unit has work, which the
+  // checker asserts.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      koala      <= 1'b0;
+      goldilocks <= 1'b0;
+      montgomery <= 1'b0;
+    end else begin
+      koala      <= cfg.field == FieldKoalaBear;
+      goldilocks <= cfg.field == FieldGoldilocks;
+      montgomery <= cfg.encoding == EncMontgomery && cfg.field != FieldGoldilocks;
+    end
+  end
 
   // Batch stop drops whatever arrives
   assign cells.ready = !spare_valid || cfg.stop;

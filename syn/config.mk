@@ -12,10 +12,19 @@ export SDC_FILE = $(GW_ROOT)/syn/constraint.sdc
 # A unit taken as the top has interface ports, which slang then splits into
 # one port per interface member (cfg.start and so on)
 export SYNTH_HDL_FRONTEND = slang
-# GW_KECCAK=1 builds gw_top with the Keccak-256 and SHA3-256 path
+# GW_KECCAK=1 elaborates the top as the build with the Keccak-256 and SHA3-256
+# path does. gw_top and the units with a KECCAK parameter take KECCAK=1, and
+# gw_mult takes the lane buffer depth that gw_top gives it in that build.
+# Every other unit elaborates the same in both builds.
 GW_KECCAK ?= 0
+GW_KECCAK_PARAMS := KECCAK=1
+ifeq ($(DESIGN_NAME),gw_mult)
+GW_KECCAK_PARAMS := LANE_DEPTH=4
+else ifeq ($(filter gw_top gw_regs gw_desc gw_pad gw_result gw_decomp,$(DESIGN_NAME)),)
+GW_KECCAK_PARAMS :=
+endif
 export SYNTH_SLANG_ARGS = -D SYNTHESIS --allow-toplevel-iface-ports \
-  $(if $(filter 1,$(GW_KECCAK)),-G KECCAK=1)
+  $(if $(filter 1,$(GW_KECCAK)),$(addprefix -G ,$(GW_KECCAK_PARAMS)))
 # Without -noabc the adders map to slow ripple chains
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=

@@ -45,6 +45,10 @@ module gw_desc_chk
     input cpl_rec_t cpl_record,
     input logic     cpl_done,
 
+    input logic       slot_used,
+    input logic [9:0] ring_log2,
+    input logic [9:0] slot_log2,
+
     input logic [NumUnits-1:0] unit_empty,
     input logic                wr_idle,
     input logic [        31:0] entries,
@@ -308,6 +312,10 @@ module gw_desc_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     cpl_valid && cpl_record.status != StatusOk |-> cpl_record.real_rows == '0);
 
+  // The slot adder's ring sizes, one cycle behind the registers, match them
+  // whenever an address is taken from it
+  assert property (@(posedge clk) disable iff (!rst_n) slot_used |-> slot_log2 == ring_log2);
+
   // The check pass takes no beat while a Keccak message's tail waits for the
   // row adder, so the adder never has two entries at once
   assert property (@(posedge clk) disable iff (!rst_n) check_stall |-> !check_beat);
@@ -352,6 +360,9 @@ bind gw_desc gw_desc_chk #(
     .cpl_ready(cpl.ready),
     .cpl_record(record),
     .cpl_done(cpl.done),
+    .slot_used(desc_req.valid || state == StAddr || state == StPost),
+    .ring_log2({ctl.dring_log2, ctl.cring_log2}),
+    .slot_log2({slot_dring_log2, slot_cring_log2}),
     .unit_empty(unit_empty),
     .wr_idle(wr_idle),
     .entries(entries),

@@ -9,6 +9,10 @@ module gw_fenc_chk
     input logic            rst_n,
     input logic            stop,
     input field_e          field,
+    input encoding_e       encoding,
+    input logic            koala,
+    input logic            goldilocks,
+    input logic            montgomery,
     input logic            cell_valid,
     input logic            cell_ready,
     input logic            beat_valid,
@@ -108,6 +112,12 @@ module gw_fenc_chk
   a_empty :
   assert property (@(posedge clk) !rst_n || !empty || (!beat_valid && req_taken == '0));
 
+  // Field and encoding copies, one cycle behind cfg, match it while in use
+  a_cfg_copies :
+  assert property (@(posedge clk) !rst_n || (empty && !req_valid)
+      || (koala == (field == FieldKoalaBear) && goldilocks == (field == FieldGoldilocks)
+          && montgomery == (encoding == EncMontgomery && field != FieldGoldilocks)));
+
   // Count pipeline
   a_redc_ready :
   assert property (@(posedge clk) !rst_n || req_ready);
@@ -129,6 +139,10 @@ bind gw_fenc gw_fenc_chk u_chk (
     .rst_n     (rst_n),
     .stop      (cfg.stop),
     .field     (cfg.field),
+    .encoding  (cfg.encoding),
+    .koala     (koala),
+    .goldilocks(goldilocks),
+    .montgomery(montgomery),
     .cell_valid(cells.valid),
     .cell_ready(cells.ready),
     .beat_valid(beat.valid),
