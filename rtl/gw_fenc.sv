@@ -46,17 +46,22 @@ module gw_fenc
   // because cfg.field straight through the lanes to the beat does not fit a
   // unit's port budgets. cfg holds both while the unit has work, which the
   // checker asserts.
+  field_e    field;
+  encoding_e encoding;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      koala      <= 1'b0;
-      goldilocks <= 1'b0;
-      montgomery <= 1'b0;
+      field    <= FieldBabyBear;
+      encoding <= EncCanonical;
     end else begin
-      koala      <= cfg.field == FieldKoalaBear;
-      goldilocks <= cfg.field == FieldGoldilocks;
-      montgomery <= cfg.encoding == EncMontgomery && cfg.field != FieldGoldilocks;
+      field    <= cfg.field;
+      encoding <= cfg.encoding;
     end
   end
+
+  assign koala      = field == FieldKoalaBear;
+  assign goldilocks = field == FieldGoldilocks;
+  assign montgomery = encoding == EncMontgomery && !goldilocks;
 
   // Batch stop drops whatever arrives
   assign cells.ready = !spare_valid || cfg.stop;

@@ -10,9 +10,8 @@ module gw_fenc_chk
     input logic            stop,
     input field_e          field,
     input encoding_e       encoding,
-    input logic            koala,
-    input logic            goldilocks,
-    input logic            montgomery,
+    input field_e          field_copy,
+    input encoding_e       encoding_copy,
     input logic            cell_valid,
     input logic            cell_ready,
     input logic            beat_valid,
@@ -115,8 +114,7 @@ module gw_fenc_chk
   // Field and encoding copies, one cycle behind cfg, match it while in use
   a_cfg_copies :
   assert property (@(posedge clk) !rst_n || (empty && !req_valid)
-      || (koala == (field == FieldKoalaBear) && goldilocks == (field == FieldGoldilocks)
-          && montgomery == (encoding == EncMontgomery && field != FieldGoldilocks)));
+      || (field_copy == field && encoding_copy == encoding));
 
   // Count pipeline
   a_redc_ready :
@@ -140,9 +138,8 @@ bind gw_fenc gw_fenc_chk u_chk (
     .stop      (cfg.stop),
     .field     (cfg.field),
     .encoding  (cfg.encoding),
-    .koala     (koala),
-    .goldilocks(goldilocks),
-    .montgomery(montgomery),
+    .field_copy(field),
+    .encoding_copy(encoding),
     .cell_valid(cells.valid),
     .cell_ready(cells.ready),
     .beat_valid(beat.valid),
