@@ -175,8 +175,9 @@ test                       what it checks
                            multi-block entries of both hashes, digest lanes
                            against the model and OpenSSL.
 ``keccak_batches``         Batches of several entries with random gaps on the
-                           block input and stalls on the operation and digest
-                           outputs, including a digest held longer than a block.
+                           block input, stalls on the operation output and a
+                           digest ready that rises late, including a digest
+                           held longer than a block.
 ``keccak_stop_round``,     Batch stop in the rounds, in the absorb rows and while
 ``keccak_stop_absorb``     a digest waits, each followed by a good batch.
 ``keccak_reset``           Reset in mid-block and with a digest waiting, then a
@@ -235,6 +236,67 @@ batch must match the model byte for byte. Every completion record, of a good
 or a failed batch, is compared with the model's in all eight words, so the
 entry count, the offset of a malformed or overflowing descriptor and of a
 descriptor read error, the response and the error address are all checked.
+
+Keccak path at the top level
+----------------------------
+
+The ``top_kec_*`` tests run on the Keccak build (``KECCAK`` set) under the
+same harness, with the model's Keccak rows, group operations and digests and
+the constraint checker's Keccak rules. Every digest is also compared with
+OpenSSL's SHA3-256, or with the Keccak-256 known answers. The rows below
+give what each group adds to the SHA-256 tests it mirrors.
+
+==================================  ===========================================================
+test                                what it checks
+==================================  ===========================================================
+``top_kec_accept`` and its          Random batches of both Keccak hashes, 1 to 200 messages, in
+layout and field variants           every layout, field and encoding, checked like
+                                    ``top_accept``.
+``top_kec_lengths``                 Lengths around the 136-byte rate (0, 1, 55, 135, 136, 137,
+                                    271, 272 and 4,096 bytes), one batch per hash, so the two
+                                    padding bytes share one byte (0x81 or 0x86) or stand apart.
+``top_kec_page_cross``              Sources that cross a 4 KiB page at odd addresses.
+``top_kec_known_answers``           Keccak-256 known answers and SHA3-256 digests of the same
+                                    messages in both layouts. The empty message's slot must
+                                    start c5 d2 46 01, which a digest written word by word in
+                                    SHA-256 order gets wrong.
+``top_kec_exact_fill``,             Batches whose real rows equal their height (multiples of
+``top_kec_exact_fill_col``          170 rows) and batches one row over it (overflow).
+``top_kec_switch``                  SHA-256, Keccak-256 and SHA3-256 batches back to back in
+                                    every order, under one doorbell and one each, with field,
+                                    encoding and layout changing too.
+``top_kec_read_error``,             Read errors on message beats of Keccak batches, write
+``top_kec_write_error``,            errors, random errors with aborts, and the DR-21 abort
+``top_kec_errors_random``,          while W waits, each followed by good batches.
+``top_kec_errors_random_col``,
+``top_kec_dr21_abort_wready``,
+``top_kec_dr21_abort_wready_col``
+``top_kec_abort``,                  Abort in an absorb row, in the middle of a round and in the
+``top_kec_abort_outstanding``       last round of a block, and with bursts outstanding.
+``top_kec_malformed``               Reasons 10 (hash code 3) and 12 (continuation in a Keccak
+                                    batch), ranked against lower reasons of the same
+                                    descriptor.
+``top_kec_reset_mid``               Reset in mid-batch, then good batches.
+``top_kec_two_hashes``              Two Keccak-build instances on one memory running different
+                                    hashes at once, one aborted while the other runs.
+``top_kec_id``,                     ``ID.KECCAK`` is 1 on the Keccak build and 0 on the default
+``top_kec_id_default``              one, with ``ID.SHA256`` set on both.
+``top_kec_not_built``               The default build rejects Keccak-256 and SHA3-256
+                                    batch-starts with reason 11 and runs the SHA-256 batch
+                                    behind each.
+``top_kec_digest_wait``,            Digests that wait in gw_result behind slow B responses or a
+``top_kec_result_hold``,            held WREADY. Every slot still carries its own digest.
+``top_kec_result_hold_col``
+``top_kec_hold_channels``           AR, AW and W beats stay unchanged until their handshakes.
+``top_kec_sha_*``                   The SHA-256 acceptance, continuation, malformed, random
+                                    error and latency tests on the Keccak build, so adding the
+                                    path changes nothing for SHA-256.
+``top_kec_latency`` and its         Latency and W occupancy of Keccak-256 batches against the
+variants, ``top_kec_occupancy_*``   Keccak targets of Performance.
+``make test-top_long``              One Keccak-256 seed (row-major BabyBear) and one SHA3-256
+                                    seed (column-major BabyBear Montgomery), three batches of 1
+                                    to 200 messages of 0 to 4 KiB each.
+==================================  ===========================================================
 
 Corner cases
 ------------
@@ -335,6 +397,13 @@ test                                   case
                                        beats, in BabyBear canonical and KoalaBear Montgomery, in
                                        row-major and column-major layout. Each run prints the W beats
                                        owed at every abort and how many went out with WSTRB zero.
+``top_kec_result_hold``,               Six short messages and one of two blocks, with WREADY held low
+``top_kec_result_hold_col``            from the AW of every result slot for 3,000 cycles (6,000 in
+                                       ``_col``), so each digest waits in gw_result while the next
+                                       entry's rows queue behind its W beat. Keccak-256 in row-major
+                                       BabyBear and SHA3-256 in column-major Goldilocks. Every slot
+                                       must carry its own digest, and the test fails unless every
+                                       slot's W beat came at least the hold after its AW.
 ``top_layout_switch``                  Sixteen good batches, each on its own doorbell, whose layout
                                        changes every batch, through every field and both encodings.
                                        Four of them are a column-major Goldilocks batch followed by a
@@ -446,6 +515,15 @@ test                                     case
 ``top_errors_random_abort_goldilocks``   the held-back padding rows, the count encoding pass and the
                                          table flush. Row-major Montgomery, column-major KoalaBear
                                          Montgomery and row-major Goldilocks.
+``top_read_error_beats``,                SLVERR and DECERR on one message beat at a time: the first
+``top_kec_read_error_beats``             beat, the last of the first burst, the first of the second and
+                                         the last two, at source offsets 0, 1, 29 and 70 bytes before a
+                                         page end, so that the aligner holds bytes of the faulty beat.
+                                         The record must name that beat and its response, and a good
+                                         batch follows each case. The test fails unless some faulty
+                                         beat opened a burst and some closed one inside the message.
+                                         The Keccak build runs the cases in Keccak-256, SHA3-256 and
+                                         SHA-256 by turns.
 ``top_malformed_rank``                   Descriptors with a count fault from their place and a lower
                                          fault of their own (a batch-start or batch-end inside the batch,
                                          an entry where the batch-end belongs). The lower reason is
@@ -683,6 +761,21 @@ cover point                covers
                            ``top_kec_two_hashes`` run it.
 =========================  =====================================================
 
+The bound checkers have cover properties of their own, which the report does
+not count. Two of them cannot be hit in gw_top. ``c_msg_err`` of gw_rdma
+wants a message word with its error flag taken by gw_pad. A faulty message
+beat raises ``rd_err`` one cycle after its R handshake and batch stop one
+cycle later. The beat reaches the aligner two cycles after its handshake at
+the earliest, and stop clears the aligner's output in that cycle, so the
+word never reaches gw_pad. ``top_read_error_beats`` and
+``top_kec_read_error_beats`` come closest. ``c_digest_stall`` of
+gw_keccak wants a digest lane held back by gw_result. That needs the digest
+before it to wait for its W beat while the core runs a whole block of the
+next entry, 170 rows or 266,560 bytes of trace in BabyBear, and far less than
+that fits between gw_keccak and the W pins. ``top_kec_result_hold`` holds each
+slot's W beat for 3,000 cycles and still leaves gw_result empty long before
+the next digest.
+
 Mutation run
 ------------
 
@@ -691,3 +784,19 @@ in the first draw and 12 more on the Keccak path), are kept in one table with
 the original line, the mutated line and the test that catches each. ``make
 mutants`` applies each to a copy and runs that test. A mutant that survives gets a new test or is shown equivalent, and at
 most two are waived, each with its reason.
+
+A waived mutant is shown equivalent by eqy. ``bash dv/mutants/equiv.sh m09``
+applies the row to a copy of its file and runs ``dv/mutants/m09.eqy``
+against the unchanged unit. m09 changes only the reset value of gw_desc's
+``drain_settled``, so the proof leaves that register unmatched and puts it in
+the partition of the state register, where its reset value meets StIdle and
+is never used.
+
+Removing the lane buffers' term from gw_mult's drain condition is also
+equivalent, so no test can catch it and it has no row. An increment can
+wait in a lane buffer while every bank is idle only in the cycle after it
+was loaded. In any later cycle it waits because its queue at the bank is
+full, or because an older entry of the same lane went to another bank one
+cycle earlier, and either way that bank is busy. The drain looks at the
+buffers two cycles after the last group at the earliest, so the bank term
+already covers them. ``mult_lanes`` passes with the term removed.
