@@ -42,9 +42,26 @@ module gw_fenc
   logic     [GroupCells-1:0] lane_strb;
   logic                      redc_idle;
 
-  assign koala      = cfg.field == FieldKoalaBear;
-  assign goldilocks = cfg.field == FieldGoldilocks;
-  assign montgomery = cfg.encoding == EncMontgomery && !goldilocks;
+  // The lanes take the field and encoding from flops one cycle behind cfg,
+  // because cfg.field straight through the lanes to the beat does not fit a
+  // unit's port budgets. cfg holds both while the unit has work, which the
+  // checker asserts.
+  field_e    field;
+  encoding_e encoding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      field    <= FieldBabyBear;
+      encoding <= EncCanonical;
+    end else begin
+      field    <= cfg.field;
+      encoding <= cfg.encoding;
+    end
+  end
+
+  assign koala      = field == FieldKoalaBear;
+  assign goldilocks = field == FieldGoldilocks;
+  assign montgomery = encoding == EncMontgomery && !goldilocks;
 
   // Batch stop drops whatever arrives
   assign cells.ready = !spare_valid || cfg.stop;

@@ -9,6 +9,9 @@ module gw_fenc_chk
     input logic            rst_n,
     input logic            stop,
     input field_e          field,
+    input encoding_e       encoding,
+    input field_e          field_copy,
+    input encoding_e       encoding_copy,
     input logic            cell_valid,
     input logic            cell_ready,
     input logic            beat_valid,
@@ -108,6 +111,11 @@ module gw_fenc_chk
   a_empty :
   assert property (@(posedge clk) !rst_n || !empty || (!beat_valid && req_taken == '0));
 
+  // Field and encoding copies, one cycle behind cfg, match it while in use
+  a_cfg_copies :
+  assert property (@(posedge clk) !rst_n || (empty && !req_valid)
+      || (field_copy == field && encoding_copy == encoding));
+
   // Count pipeline
   a_redc_ready :
   assert property (@(posedge clk) !rst_n || req_ready);
@@ -129,6 +137,9 @@ bind gw_fenc gw_fenc_chk u_chk (
     .rst_n     (rst_n),
     .stop      (cfg.stop),
     .field     (cfg.field),
+    .encoding  (cfg.encoding),
+    .field_copy(field),
+    .encoding_copy(encoding),
     .cell_valid(cells.valid),
     .cell_ready(cells.ready),
     .beat_valid(beat.valid),
