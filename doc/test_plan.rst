@@ -276,6 +276,23 @@ layout and field variants           every layout, field and encoding, checked li
 ``top_kec_malformed``               Reasons 10 (hash code 3) and 12 (continuation in a Keccak
                                     batch), ranked against lower reasons of the same
                                     descriptor.
+``top_kec_rank``,                   Two faults in one descriptor, where the lower reason is
+``top_kec_rank_default``            reported: a continuation, one with a reserved bit and one of
+                                    no blocks in place of a Keccak batch-end (6, 2 and 4, not
+                                    12), batch-starts naming another hash or hash code 3 inside
+                                    a batch (6, or 2 with a reserved bit), and hash code 3 with
+                                    a reserved bit, an unaligned base or a count above the ring's
+                                    size. On the default build a Keccak batch-start with a count
+                                    of 1 is reason 6, and one whose count is one short or long is
+                                    reason 11 at offset 0, because the batch-start comes first.
+                                    The head must land where the model puts it.
+``top_kec_rows_large``              Row counts of messages of 136 k - 1 and 136 k bytes against
+                                    heights of 170 k + r up to ``2^22``, found by the check pass
+                                    alone: the first fits and an empty message behind it
+                                    overflows at offset 2, the second overflows at offset 1.
+``top_kec_read_ranges``             ``top_read_ranges`` in Keccak-256 and SHA3-256 batches. Every
+                                    AR beat holds a byte of a posted message or a posted
+                                    descriptor, and an empty message is not read.
 ``top_kec_reset_mid``               Reset in mid-batch, then good batches.
 ``top_kec_two_hashes``              Two Keccak-build instances on one memory running different
                                     hashes at once, one aborted while the other runs.
@@ -296,6 +313,13 @@ variants, ``top_kec_occupancy_*``   Keccak targets of Performance.
 ``make test-top_long``              One Keccak-256 seed (row-major BabyBear) and one SHA3-256
                                     seed (column-major BabyBear Montgomery), three batches of 1
                                     to 200 messages of 0 to 4 KiB each.
+``make test-top_kec_sweep``         A random sweep outside ``make test``: ``+test=accept`` on 44
+                                    seeds of Keccak-256, SHA3-256 or both, two or three batches
+                                    of 1 to 20 messages of 0 to 600 bytes, and on 6 SHA-256
+                                    seeds with continuations, then ``+test=errors_random`` on 12
+                                    seeds with every error kind of Keccak batches once. Each seed
+                                    also draws the layout, field, encoding and one of four
+                                    memory timings, and the line printed for a run repeats it.
 ==================================  ===========================================================
 
 Corner cases

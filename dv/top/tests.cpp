@@ -4073,8 +4073,11 @@ void test_read_ranges(Harness& h) {
   // Every batch, with the empty message added below, must fit in the ring
   const int most = std::min(9, static_cast<int>(host.rings.dring_size()) - 3);
   if (most < 1) fail("test setup: read_ranges needs a ring of at least 4 entries");
+  // +hash=both alternates Keccak-256 and SHA3-256, which take no continuations
+  const bool both = g_args.get("hash") == "both";
   for (unsigned round = 0; round < rounds; round++) {
-    BatchSpec spec = s.random_spec(1, most, 300, kRowMajor, kBabyBear, false, 0.3);
+    const int hash = both ? (round % 2 ? kHashSha3_256 : kHashKeccak256) : hash_arg(kHashSha256);
+    BatchSpec spec = s.random_spec(1, most, 300, kRowMajor, kBabyBear, false, keccak_hash(hash) ? 0.0 : 0.3, hash);
     if (round % 3 == 1) spec.entries.push_back(message(0, s.random(0, 31)));
     std::vector<Desc> descs = s.build(spec);
     if (round % 4 == 2) {
@@ -4844,6 +4847,209 @@ void test_two_hashes(Harness& h) {
   h.pass(std::to_string(rounds) + " rounds of different hashes on two instances");
 }
 
+// Descriptors with two faults around a Keccak batch, one of them a count or
+// hash fault, where the lower reason is the one reported, and faults in a
+// later descriptor that lose to a hash fault at the batch-start. The Keccak
+// build and the default build each have their own cases. Each case is
+// followed by a good batch, and the head must land where the model puts it.
+void test_kec_rank(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  struct Case {
+    const char* name;
+    std::function<std::vector<Desc>()> build;
+    uint8_t reason;
+    uint16_t offset;
+  };
+  auto three = [&s](int hash) { return s.build(hash_spec({message(8), message(9), message(10)}, hash)); };
+  auto edited = [&](int hash, size_t index, std::function<void(Desc&)> edit) {
+    return [=] {
+      std::vector<Desc> d = three(hash);
+      edit(d[index]);
+      return d;
+    };
+  };
+  auto start_edit = [&](int hash, std::function<void(BatchConfig&, Desc&)> edit) {
+    return [=, &s] {
+      BatchConfig c;
+      std::vector<Desc> d = s.build(hash_spec({message(40), message(300)}, hash), &c);
+      Desc w = desc_start(c);
+      edit(c, w);
+      d[0] = w;
+      return d;
+    };
+  };
+  auto inner_start = [](int hash) {
+    return [hash](Desc& w) {
+      w = Desc{};
+      w[0] = kDescStart | static_cast<uint32_t>(hash) << 8 | 3u << 16;
+      w[1] = 256;
+    };
+  };
+  auto count_by = [](int delta) {
+    return [delta](BatchConfig&, Desc& w) { set_count(w, (w[0] >> 16) + delta); };
+  };
+
+  std::vector<Case> cases;
+  if (kKeccakBuild) {
+    cases = {
+        {"continuation in place of the Keccak-256 batch-end", edited(kHashKeccak256, 4, [](Desc& w) {
+           w = desc_continue(0x1000, 1, 0x2000);
+         }), kMalCount, 4},
+        {"continuation with a reserved bit in place of the SHA3-256 batch-end", edited(kHashSha3_256, 4, [](Desc& w) {
+           w = desc_continue(0x1000, 1, 0x2000);
+           w[1] = 1;
+         }), kMalReserved, 4},
+        {"continuation of no blocks in place of the Keccak-256 batch-end", edited(kHashKeccak256, 4, [](Desc& w) {
+           w = desc_continue(0x1000, 0, 0x2000);
+         }), kMalLength, 4},
+        {"continuation at offset 1 of a SHA3-256 batch whose count is one long",
+         [&] {
+           std::vector<Desc> d = s.build(hash_spec({continuation(1), message(9)}, kHashSha3_256));
+           set_count(d[0], static_cast<uint32_t>(d.size() + 1));
+           return d;
+         },
+         kMalKeccakCont, 1},
+        // The search resumes at this batch-start, which runs with the
+        // message and batch-end behind it, so it gets regions of its own
+        {"SHA3-256 batch-start at offset 2 of a Keccak-256 batch", edited(kHashKeccak256, 2,
+         [&](Desc& w) {
+           BatchConfig c;
+           s.build(hash_spec({message(10)}, kHashSha3_256), &c);
+           w = desc_start(c);
+         }), kMalCount, 2},
+        {"batch-start with hash code 3 at offset 2", edited(kHashSha3_256, 2, inner_start(3)), kMalCount, 2},
+        {"batch-start with hash code 3 and a reserved bit at offset 2", edited(kHashKeccak256, 2,
+         [&](Desc& w) {
+           inner_start(3)(w);
+           w[0] |= 1u << 12;
+         }), kMalReserved, 2},
+        {"Keccak-256 batch-start with a reserved bit", start_edit(kHashKeccak256, [](BatchConfig&, Desc& w) {
+           w[0] |= 1u << 10;
+         }), kMalReserved, 0},
+        {"hash code 3 with a reserved bit", start_edit(kHashKeccak256, [](BatchConfig&, Desc& w) {
+           w[0] |= 3u << 8 | 1u << 15;
+         }), kMalReserved, 0},
+        {"hash code 3 with an unaligned trace base", start_edit(kHashSha3_256, [](BatchConfig&, Desc& w) {
+           w[0] |= 3u << 8;
+           w[4] += 32;
+         }), kMalAlign, 0},
+        {"hash code 3 with a count above the ring's size", start_edit(kHashKeccak256, [](BatchConfig&, Desc& w) {
+           w[0] |= 3u << 8;
+           set_count(w, 2000);
+         }), kMalCount, 0},
+        {"SHA3-256 batch with a count one short", start_edit(kHashSha3_256, count_by(-1)), kMalCount, 2},
+    };
+  } else {
+    cases = {
+        {"Keccak-256 batch-start with a count of 1", start_edit(kHashKeccak256, [](BatchConfig&, Desc& w) {
+           set_count(w, 1);
+         }), kMalCount, 0},
+        {"SHA3-256 batch-start with a count one short", start_edit(kHashSha3_256, count_by(-1)), kMalHashBuild, 0},
+        {"Keccak-256 batch-start with a count one long", start_edit(kHashKeccak256, count_by(1)), kMalHashBuild, 0},
+        {"Keccak-256 batch-start with a reserved bit", start_edit(kHashKeccak256, [](BatchConfig&, Desc& w) {
+           w[0] |= 1u << 14;
+         }), kMalReserved, 0},
+        {"SHA3-256 batch-start with an unaligned multiplicity base",
+         start_edit(kHashSha3_256, [](BatchConfig&, Desc& w) { w[6] += 16; }), kMalAlign, 0},
+        {"Keccak-256 batch-start at offset 2 of a SHA-256 batch", edited(kHashSha256, 2, inner_start(kHashKeccak256)),
+         kMalCount, 2},
+        {"SHA3-256 batch-start with a continuation in place of its batch-end",
+         [&] {
+           std::vector<Desc> d = s.build(hash_spec({message(8)}, kHashSha3_256));
+           d[2] = desc_continue(0x1000, 1, 0x2000);
+           return d;
+         },
+         kMalHashBuild, 0},
+    };
+  }
+  const int good_hash = kKeccakBuild ? kHashKeccak256 : kHashSha256;
+  for (const Case& c : cases) {
+    std::printf("case: %s\n", c.name);
+    std::vector<Desc> descs = c.build();
+    const std::vector<Desc> good = s.build(hash_spec({message(30), message(140)}, good_hash));
+    descs.insert(descs.end(), good.begin(), good.end());
+    const size_t done_before = host.done.size();
+    host.post(descs);
+    const Expected bad = host.expected.front();
+    expect_status(bad, kStatusMalformed, c.reason);
+    if (bad.batch.offset != c.offset) {
+      fail("test setup: the model reports another offset", bad.stimulus, std::to_string(c.offset),
+           std::to_string(bad.batch.offset));
+    }
+    run_posted(h);
+    check_err_log(h, 0, host.done[done_before]);
+    if (host.done.back().batch.status != kStatusOk) fail("good batch after the case", host.done.back().stimulus);
+    const uint32_t head = h.read_reg(0, kRegDringHead);
+    if (head != host.model_rings.dring_head) {
+      fail("DRING_HEAD after the case", bad.stimulus, hex(host.model_rings.dring_head), hex(head));
+    }
+  }
+  check_counters(h);
+  h.pass(std::to_string(cases.size()) + " cases");
+}
+
+// Row counts of long Keccak messages near the largest heights, found by the
+// check pass alone. A message of 136 k - 1 bytes makes k blocks and one of
+// 136 k bytes makes k + 1, so a height of 170 k + r (r below 170) holds the
+// first and overflows on the second. The first is followed by an empty
+// message, which overflows at offset 2, so no case writes a trace. The
+// lengths are written into the descriptors after the build and the sources
+// are never read.
+void test_kec_rows_large(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  struct Case {
+    uint64_t blocks, spare, below;  // height 170 blocks + spare, length 136 blocks - below
+  };
+  std::vector<Case> cases = {{24671, 169, 1}, {24671, 169, 0}, {24672, 64, 1}, {24672, 64, 0}, {24672, 64, 136}};
+  for (unsigned k = 0; k < g_args.num("rounds", 8); k++) {
+    const uint64_t blocks = s.random(1000, kMaxHeight / kKecBlockRows - 1);
+    cases.push_back({blocks, s.random(0, kKecBlockRows - 1), k % 2 ? s.random(0, 136) : k % 4 == 0});
+  }
+  unsigned n = 0;
+  for (const Case& c : cases) {
+    const uint64_t height = kKecBlockRows * c.blocks + c.spare;
+    const uint64_t length = kKecRateBytes * c.blocks - c.below;
+    const bool fits = length / kKecRateBytes + 1 == c.blocks;
+    const int hash = n++ % 2 ? kHashSha3_256 : kHashKeccak256;
+    BatchSpec spec = hash_spec({message(8), message(0)}, hash);
+    spec.height = static_cast<int64_t>(height);
+    std::vector<Desc> descs = s.build(spec);
+    descs[1][2] = static_cast<uint32_t>(length);
+    descs[1][3] = static_cast<uint32_t>(length >> 32);
+    std::printf("case: height %llu, message of %llu bytes, %s\n", static_cast<unsigned long long>(height),
+                static_cast<unsigned long long>(length), fits ? "fits" : "overflows");
+    host.post(descs);
+    const Expected& x = host.expected.back();
+    expect_status(x, kStatusOverflow);
+    if (x.batch.offset != (fits ? 2 : 1)) {
+      fail("test setup: the model reports another offset", x.stimulus, fits ? "2" : "1",
+           std::to_string(x.batch.offset));
+    }
+  }
+  {
+    // The longest message, 2^32 bytes less one
+    BatchSpec spec = hash_spec({message(8)}, kHashKeccak256);
+    spec.height = kMaxHeight;
+    std::vector<Desc> descs = s.build(spec);
+    descs[1][2] = ~0u;
+    host.post(descs);
+    expect_status(host.expected.back(), kStatusOverflow);
+  }
+  const size_t first = host.done.size();
+  run_posted(h);
+  for (size_t k = first; k < host.done.size(); k++) {
+    if (host.done[k].batch.status != kStatusOverflow) fail("batch did not overflow", host.done[k].stimulus);
+  }
+  check_err_log(h, 0, host.done[first]);
+  run_one(h, s, s.build(hash_spec({message(135), message(136)}, kHashSha3_256)));
+  check_counters(h);
+  h.pass(std::to_string(cases.size() + 1) + " overflowing batches");
+}
+
 struct Test {
   void (*run)(Harness&);
   int instances;
@@ -4913,6 +5119,8 @@ const std::map<std::string, Test> kTests = {
     {"kec_not_built", {test_kec_not_built, 1}},
     {"id", {test_id, 1}},
     {"two_hashes", {test_two_hashes, 2}},
+    {"kec_rank", {test_kec_rank, 1}},
+    {"kec_rows_large", {test_kec_rows_large, 1}},
 };
 
 }  // namespace

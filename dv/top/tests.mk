@@ -181,7 +181,8 @@ TOP_KEC_TESTS := kec_accept kec_accept_koalabear kec_accept_goldilocks kec_accep
                  kec_latency_col kec_latency_col_mont kec_latency_col_goldilocks \
                  kec_sha_accept kec_sha_accept_col kec_sha_continuation kec_sha_malformed kec_sha_errors_random \
                  kec_sha_latency kec_sha_latency_col \
-                 kec_not_built kec_id_default kec_read_error_beats kec_result_hold kec_result_hold_col
+                 kec_not_built kec_id_default kec_read_error_beats kec_result_hold kec_result_hold_col \
+                 kec_rank kec_rank_default kec_rows_large kec_read_ranges
 
 top_kec_accept_ARGS         := +test=accept +seed=301 +hash=both +batch=1:200:96 +batch=1:6:4096 +batch=1:3:1024 \
                                +tag=_kec
@@ -247,8 +248,12 @@ top_kec_read_error_beats_ARGS := +test=read_error_beats +seed=345 +fixed +tag=_k
 top_kec_result_hold_ARGS    := +test=result_hold +seed=346 +hash=keccak +hold=3000 +tag=_kec
 top_kec_result_hold_col_ARGS := +test=result_hold +seed=347 +hash=sha3 +layout=col +field=goldilocks +hold=6000 \
                                 +tag=_kec_col
+top_kec_rank_ARGS           := +test=kec_rank +seed=348 +tag=_kec
+top_kec_rank_default_ARGS   := +test=kec_rank +seed=349 +tag=_default
+top_kec_rows_large_ARGS     := +test=kec_rows_large +seed=350
+top_kec_read_ranges_ARGS    := +test=read_ranges +seed=351 +hash=both +rounds=12 +r_delay=1:200 +tag=_kec
 
-$(foreach t,$(filter-out kec_not_built kec_id_default kec_two_hashes kec_id,$(TOP_KEC_TESTS)),\
+$(foreach t,$(filter-out kec_not_built kec_id_default kec_two_hashes kec_id kec_rank_default,$(TOP_KEC_TESTS)),\
   $(eval top_$t_BUILD := k1))
 top_kec_two_hashes_BUILD    := k2
 top_kec_id_BUILD            := k2
@@ -288,5 +293,17 @@ test-top_long:
 	  +tag=_long_keccak
 	$(VERIF_BUILD)/topk1/Vgw_harness +test=accept +seed=$(TOP_LONG_SHA3_SEED) +batches=3 +hash=sha3 +mont \
 	  +layout=col +tag=_long_sha3
+
+# Random sweep of the Keccak build, outside make test. Every seed draws its
+# own layout, field, encoding and memory timing (dv/scripts/kec_sweep.sh).
+KEC_SWEEP_SEEDS ?= $(shell seq 5001 5044)
+KEC_SWEEP_SHA_SEEDS ?= $(shell seq 6001 6006)
+KEC_SWEEP_ERROR_SEEDS ?= $(shell seq 7001 7012)
+.PHONY: test-top_kec_sweep
+test-top_kec_sweep:
+	@mkdir -p $(VERIF_BUILD)
+	flock $(VERIF_LOCK) $(VERIF_MAKE) $(VERIF_BUILD)/topk1/Vgw_harness
+	KEC_SEEDS="$(KEC_SWEEP_SEEDS)" SHA_SEEDS="$(KEC_SWEEP_SHA_SEEDS)" ERR_SEEDS="$(KEC_SWEEP_ERROR_SEEDS)" \
+	  SWEEP_DIR=$(BUILD)/kec_sweep JOBS=$(or $(JOBS),2) bash dv/scripts/kec_sweep.sh $(VERIF_BUILD)/topk1/Vgw_harness
 
 endif
