@@ -273,6 +273,9 @@ layout and field variants           every layout, field and encoding, checked li
 ``top_kec_dr21_abort_wready_col``
 ``top_kec_abort``,                  Abort in an absorb row, in the middle of a round and in the
 ``top_kec_abort_outstanding``       last round of a block, and with bursts outstanding.
+``top_kec_abort_sweep``             ``top_abort_sweep`` in Keccak-256 batches of a 55-byte and a
+                                    300-byte message, so the sweep also meets the check pass
+                                    counting the blocks of a long message.
 ``top_kec_malformed``               Reasons 10 (hash code 3) and 12 (continuation in a Keccak
                                     batch), ranked against lower reasons of the same
                                     descriptor.

@@ -3917,10 +3917,13 @@ void test_abort_sweep(Harness& h) {
   const unsigned points = static_cast<unsigned>(g_args.num("points", 360));
   unsigned aborted = 0;
   int64_t first_aborted = -1;
+  // With +hash a Keccak batch takes messages only, and its check pass
+  // counts the blocks of the long one over several cycles
+  const bool keccak = keccak_hash(hash_arg(kHashSha256));
   for (unsigned k = 0; k < points; k++) {
     h.watchdog = h.cycle + 200000;
-    BatchSpec spec = spec_of({message(55), continuation(1)});
-    spec.height = 140;
+    BatchSpec spec = keccak ? spec_of({message(55), message(300)}) : spec_of({message(55), continuation(1)});
+    spec.height = keccak ? 4 * kKecBlockRows + 10 : 140;
     start_slot = host.model_rings.desc_addr(host.model_rings.dring_head);
     host.post(s.build(spec));
     const std::string stimulus_text = host.expected.front().stimulus;

@@ -182,7 +182,7 @@ TOP_KEC_TESTS := kec_accept kec_accept_koalabear kec_accept_goldilocks kec_accep
                  kec_sha_accept kec_sha_accept_col kec_sha_continuation kec_sha_malformed kec_sha_errors_random \
                  kec_sha_latency kec_sha_latency_col \
                  kec_not_built kec_id_default kec_read_error_beats kec_result_hold kec_result_hold_col \
-                 kec_rank kec_rank_default kec_rows_large kec_read_ranges
+                 kec_rank kec_rank_default kec_rows_large kec_read_ranges kec_abort_sweep
 
 top_kec_accept_ARGS         := +test=accept +seed=301 +hash=both +batch=1:200:96 +batch=1:6:4096 +batch=1:3:1024 \
                                +tag=_kec
@@ -252,6 +252,7 @@ top_kec_rank_ARGS           := +test=kec_rank +seed=348 +tag=_kec
 top_kec_rank_default_ARGS   := +test=kec_rank +seed=349 +tag=_default
 top_kec_rows_large_ARGS     := +test=kec_rows_large +seed=350
 top_kec_read_ranges_ARGS    := +test=read_ranges +seed=351 +hash=both +rounds=12 +r_delay=1:200 +tag=_kec
+top_kec_abort_sweep_ARGS    := +test=abort_sweep +seed=352 +fixed +hash=keccak +tag=_kec
 
 $(foreach t,$(filter-out kec_not_built kec_id_default kec_two_hashes kec_id kec_rank_default,$(TOP_KEC_TESTS)),\
   $(eval top_$t_BUILD := k1))
