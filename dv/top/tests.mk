@@ -305,6 +305,6 @@ test-top_kec_sweep:
 	@mkdir -p $(VERIF_BUILD)
 	flock $(VERIF_LOCK) $(VERIF_MAKE) $(VERIF_BUILD)/topk1/Vgw_harness
 	KEC_SEEDS="$(KEC_SWEEP_SEEDS)" SHA_SEEDS="$(KEC_SWEEP_SHA_SEEDS)" ERR_SEEDS="$(KEC_SWEEP_ERROR_SEEDS)" \
-	  SWEEP_DIR=$(BUILD)/kec_sweep JOBS=$(or $(JOBS),2) bash dv/scripts/kec_sweep.sh $(VERIF_BUILD)/topk1/Vgw_harness
+	  SWEEP_DIR=$(BUILD)/kec_sweep JOBS=$(JOBS) bash dv/scripts/kec_sweep.sh $(VERIF_BUILD)/topk1/Vgw_harness
 
 endif
