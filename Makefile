@@ -130,12 +130,12 @@ $(COV_DIR)/data/%.dat:
 # closing line, which stays the one CI reads.
 SBY         ?= sby
 FORMAL_RUNS ?= $(basename $(notdir $(wildcard formal/*.sby)))
-FORMAL_DIR  := $(BUILD)/formal
+FORMAL_DIR  := $(abspath $(BUILD)/formal)
 
 # One job: run, task (or -), work folder, result line
 FORMAL_JOB := run=$$1; task=$$2; [ $$task != - ] || task=; \
   work=$$run$${task:+_$$task}; start=$$(date +%s); \
-  (cd formal && $(SBY) -f -d ../$(FORMAL_DIR)/$$work $$run.sby $$task) > $(FORMAL_DIR)/$$work.log 2>&1; \
+  (cd formal && $(SBY) -f -d $(FORMAL_DIR)/$$work $$run.sby $$task) > $(FORMAL_DIR)/$$work.log 2>&1; \
   seconds=$$(( $$(date +%s) - start )); \
   status=$$(awk "{ print \$$1; exit }" $(FORMAL_DIR)/$$work/status 2>/dev/null); \
   mode=$$(awk "\$$1 == \"mode\" { print \$$2 }" $(FORMAL_DIR)/$$work/config.sby 2>/dev/null); \

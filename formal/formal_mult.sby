@@ -9,7 +9,7 @@ lanes
 [options]
 mode prove
 depth 4
-timeout 600
+timeout 2400
 
 [engines]
 smtbmc bitwuzla

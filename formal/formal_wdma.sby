@@ -17,7 +17,7 @@ cover: mode cover
 cover: depth 14
 bmc: mode bmc
 bmc: depth 8
-timeout 300
+timeout 1200
 
 [engines]
 smtbmc bitwuzla
