@@ -56,6 +56,17 @@ one's, both included. The batch holds one message of 65,536 bytes, which is
 1,025 blocks and 66,625 rows, in a batch of that height. The row-major case
 is BabyBear canonical.
 
+Area is the standard-cell count of the flat synthesis of the default build.
+Yosys and ABC run with no time limit and no step that depends on threads, so
+a source tree gives the same netlist every time it is synthesized. From a
+clone at another path the netlist differs only in the source paths of its
+attributes. The count does depend on the order of the source text, though.
+Moving one ``always_ff`` block of gw_desc to the end of its module, with the
+logic unchanged, took it from 49,061 to 49,190 cells (``make synth``),
+because the netlist that Yosys hands to ABC changes with it. Two trees whose
+logic barely differs can therefore be a few hundred cells apart, and the
+margin under the limit must allow for that.
+
 Write beats in the latency case
 -------------------------------
 
