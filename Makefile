@@ -194,10 +194,12 @@ GW_KECCAK  ?= 0
 # Units that elaborate differently in the Keccak build, and gw_keccak itself
 GW_KECCAK_UNITS := gw_regs gw_desc gw_pad gw_result gw_decomp gw_mult gw_keccak
 FLOW_DIR   := $(abspath $(BUILD)/flow)
-# The flow runs with -j1. Its rule for 1_2_yosys.v names the .sdc as a second
-# target, so with job slots free (make synth runs under -j3) it starts two
-# identical Yosys runs at once, which write the same netlist and reports.
-FLOW        = env TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) \
+# The flow runs one step at a time. Its rule for 1_2_yosys.v names the .sdc as
+# a second target, so with job slots free (make synth runs under -j3) it would
+# start two identical Yosys runs that write the same netlist and reports.
+# .NOTPARALLEL comes in through --eval because -j1 in a submake prints a
+# jobserver warning.
+FLOW        = env TMPDIR=/tmp $(MAKE) --eval=.NOTPARALLEL: --no-print-directory -C $(FLOW_HOME) \
               DESIGN_CONFIG=$(abspath syn/config.mk) NUM_CORES=$(NUM_CORES)
 FLAT_HOME  := $(FLOW_DIR)/gw_top
 FLAT_OUT   := $(FLAT_HOME)/results/asap7/gw_top/base
