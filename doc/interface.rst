@@ -266,7 +266,7 @@ STATUS (0x008)
 bits     field       access  reset  meaning
 =======  ==========  ======  =====  ===========================================
 31:3     reserved    RO      0
-2        CLEARING    RO      0      The counter clearing pass after reset is
+2        CLEARING    RO      1      The counter clearing pass after reset is
                                     running.
 1        HALTED      RO      0      The descriptor ring is halted until
                                     ``CTRL.RESTART``.
