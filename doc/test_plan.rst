@@ -113,15 +113,26 @@ test                       what it checks
                            command while WREADY is held low under a W beat. In the
                            clean batch after it every done comes with err clear,
                            and commands of zero beats write nothing.
+``wdma_rate``              W occupancy with B after 64 cycles: a 64 KiB trace
+                           command (at least 90%) and runs of 2-beat and 4-beat
+                           column bursts (at least 80%).
 ``rdma_sweep``             Every start offset 0 to 31 with lengths 1 to 200 and
-                           long ones, 4 KiB crossings at odd addresses, both
-                           destinations with a stalled consumer, stop in
-                           mid-traffic, error beats.
+                           long ones, and 4 KiB crossings at odd addresses.
+``rdma_errors``,           Error beats, 8 reads outstanding with whole and short
+``rdma_outstanding``,      bursts, both destinations with either consumer stalled,
+``rdma_shared``,           stop in mid-traffic, and reset in mid-traffic with a
+``rdma_stop``,             request in the first cycle after it.
+``rdma_reset``
+``rdma_rate``              The first message word at most 6 cycles after the
+                           buffer port is free, then one word every two cycles at
+                           least, on 64 KiB messages.
 ``rdma_stall``             The message consumer stops for long random stretches
                            while descriptor reads and R beats use the buffer port.
                            Every message byte and every descriptor beat is checked
                            against memory.
 ``pad_blocks``             Padding of lengths 0 to 300 and continuation jobs.
+``pad_stop``               Batch stops with random stalls, including the longest
+                           message and continuation, then clean messages.
 ``pad_keccak_blocks``      Keccak-256 and SHA3-256 padding at 0, 1, 55, 135, 136,
                            137, 271, 272, 407 and 408 bytes and at random lengths,
                            with stalls on both sides and a SHA-256 batch between
@@ -131,6 +142,10 @@ test                       what it checks
 ``core_rows``              Row records and result slot writes of gw_sched,
                            gw_round and gw_result for random and edge blocks and
                            the SHA-256 test vectors.
+``core_stream``            A consumer that takes a row every 49 or 98 cycles
+                           never waits for a record.
+``core_stop``              Batch stop or reset at random points, each followed by
+                           a clean batch.
 ``decomp_rows``            Every cell and lookup of rows built from records, in
                            BabyBear and Goldilocks rate, with backpressure.
 ``decomp_keccak``          ``decomp_rows`` on the build with the Keccak path, then
@@ -141,8 +156,17 @@ test                       what it checks
 ``mult_counts``            Random and adversarial lookup streams (all lanes to
                            one bank, one index, the adder pipeline's forwarding
                            window), flush order, clearing, both encodings.
+``mult_lanes``             ``mult_counts`` with the four-entry lane buffers of
+                           the Keccak build. Random Keccak rows offered one
+                           group a cycle must be taken at 0.99 groups a cycle or
+                           more.
 ``tile_transpose``         Row order and column bursts for full and short tiles,
                            padding rows first, head and tail padding.
+``ram_sp_flop``,           Random reads and writes of the RAM wrappers against
+``ram_sp_macro``,          an array, in a flop and a macro shape each, and a
+``ram_1r1w_flop``,         small 1R1W array kept in a macro.
+``ram_1r1w_macro``,
+``ram_1r1w_small_macro``
 ``desc_regs``              The register map field by field, same-cycle register
                            cases, first-cycle access after reset.
 ``desc_regs_split``        A read presented in the cycle the address (or the data)
@@ -201,7 +225,8 @@ one precompile table per batch  ``top_accept``,              Random batches of 1
                                                              byte, every digest matches OpenSSL, the checker
                                                              finds every row and lookup valid, and the recount
                                                              equals the written table.
-                                ``top_accept_col``           The same in column-major BabyBear.
+                                ``top_accept_col`` and its   The same in column-major layout, in every field
+                                field and encoding variants  and encoding.
                                 ``top_accept_koalabear``,    The same in KoalaBear Montgomery and Goldilocks.
                                 ``top_accept_goldilocks``
                                 ``make test-top_long``       The full range outside ``make test``: three
@@ -316,9 +341,19 @@ test                                   case
 ``top_back_to_back``                   Two batches posted with one doorbell.
 ``top_doorbell_in_fetch``              A second doorbell four cycles after the first, while the
                                        first batch's descriptor line is still being read.
+``top_ring_wrap``                      Batches of 3 to 6 descriptors in an 8-entry ring, each on its
+                                       own doorbell, so lines are cut at the ring's end and the head
+                                       wraps.
+``top_search_tail_halt``               A batch whose batch-end is an undefined type with nothing
+                                       behind it. The search reaches ``DRING_TAIL`` and halts the
+                                       ring, and the host restarts it for a good batch.
+``top_irq_clear``                      ``IRQ_STATUS`` and ``ERR_LOG`` clears swept over the cycles
+                                       around the posting of a malformed batch's record. A clear that
+                                       meets the set leaves the bits set.
 ``top_first_cycle``                    A register access in the first cycle after reset.
-``top_reset_mid``                      A reset in mid-traffic, with the memory model's port reset
-                                       alongside, then a good batch.
+``top_reset_mid``,                     A reset in mid-traffic, with the memory model's port reset
+``top_reset_traffic``                  alongside, then a good batch. The second waits for read and
+                                       write bursts outstanding together.
 ``top_reset_pins``                     A reset while an AR, an AW and a W beat each wait on the pins
                                        with their READY held low, with the memory model's port reset
                                        alongside, then good batches in BabyBear and Goldilocks. Every
@@ -369,6 +404,8 @@ test                                   case
 ``top_read_ranges_ring8``              and the beats that hold a byte of a message, of a
                                        continuation's blocks or of its chaining state, in rings of 32
                                        and 8 entries.
+``top_read_outstanding``               Two messages of up to 1,800 bytes on the fixed-latency memory
+                                       model. The test fails unless 8 reads were outstanding.
 ``top_write_outstanding``,             Two messages of up to 1,800 bytes in row-major BabyBear and
 ``top_write_outstanding_goldilocks``   Goldilocks, with B 100 to 120 cycles after AW. That is too soon
                                        for B latency alone to keep 32 bursts outstanding, so the test
