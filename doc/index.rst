@@ -493,15 +493,16 @@ Lookup rate
 
 A Keccak row makes lookups in up to 42 of its 49 groups, and in about 35 on
 average, where a SHA-256 row makes them in 24. Without help gw_mult takes
-such rows at about 0.78 groups a cycle, because the next group waits until
-every lane of the buffered one has found room in its one-entry queue at its
-bank. In the Keccak build gw_mult therefore gives each lane a buffer of four
-entries (its ``LANE_DEPTH`` parameter, which gw_top sets from ``KECCAK``). A
-lane leaves the group buffer as soon as its own buffer has room, and from
-the buffer whichever entry's bank queue is free goes next, oldest first.
-That lets one lane's busy bank stop only that lane, and the unit test
-measures 0.994 groups a cycle on Keccak rows. The default build has no lane
-buffers and is the same logic as before.
+such rows at about 0.78 groups a cycle (``make test``, ``mult_counts``),
+because the next group waits until every lane of the buffered one has found
+room in its one-entry queue at its bank. In the Keccak build gw_mult
+therefore gives each lane a buffer of four entries (its ``LANE_DEPTH``
+parameter, which gw_top sets from ``KECCAK``). A lane leaves the group
+buffer as soon as its own buffer has room, and from the buffer whichever
+entry's bank queue is free goes next, oldest first. That lets one lane's
+busy bank stop only that lane, and the same rows are taken at 0.994 groups a
+cycle (``make test``, ``mult_lanes``). In the default build the lanes go
+straight to the bank queues.
 
 Memories
 --------
@@ -565,8 +566,8 @@ row-major W occupancy     One beat a cycle from the producer, 16-beat
                           bursts, 32 bursts in flight against a 64-cycle B.
 column-major W occupancy  Two-beat bursts, 32 in flight against about 66
                           cycles per burst slot. The ceiling is near 97%.
-latency                   About 145 cycles over the write-beat count in
-                          row-major and 275 in column-major, against 300.
+latency                   Under 300 cycles over the write-beat count in
+                          every layout (see Performance, Latency budget).
 ========================  ================================================
 
 Departures from the architecture plan
@@ -608,6 +609,13 @@ Message read bursts are at most    Every R beat is written into the read
 7 beats. Descriptor bursts stay    buffer, and the 56 message slots must hold
 at 8.                              8 reserved bursts so that 8 reads can be
                                    outstanding.
+The Keccak register file has no    The schedule never reads an entry in the
+read bypass.                       cycle it is written. The one lane needed
+                                   sooner comes from the result history
+                                   (Keccak core, Schedule).
+In the Keccak build gw_mult has    With one-entry bank queues alone it takes
+a four-entry buffer per lane.      Keccak rows at well under one group a
+                                   cycle (Keccak core, Lookup rate).
 Row-major trace commands cover     Row commands are counted in rows and run
 one row each, raised up to 15      ahead of the data, so no beat product is
 rows ahead of the data.            formed. A 49-beat row is cut into bursts
