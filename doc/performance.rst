@@ -47,8 +47,8 @@ The count starts at the clock edge that completes the register write to
 write-beat count is every W handshake of the batch: trace, result slots,
 table and the completion record. The requirement names one case, and since
 the padding-first write order was made to hold in every layout, the test runs
-it in row-major and column-major, in BabyBear and KoalaBear with both
-encodings, and in Goldilocks.
+it in row-major and column-major, in BabyBear with both encodings and in
+Goldilocks, and in row-major KoalaBear canonical.
 
 Occupancy is the number of cycles with a W handshake, of any kind, divided
 by the number of cycles from the first trace beat's W handshake to the last
