@@ -4,12 +4,11 @@ Design review
 The architecture plan was reviewed before design work by working concrete
 cases through it, recomputing its budgets, and keeping only faults that could
 be shown with a failing case. Each fault below changed the plan, and no
-requirement was eased. DR-12 to DR-15 came from later cases, and DR-16 and
-DR-17 from the rework of the units for area, and DR-18 to DR-22 from the
-review of the port rules and of the Keccak-256 and SHA3-256 path.
-They were reviewed the same way.
-The last column names the tests of ``make test`` and the make targets that
-cover each fault. Where a run does not exist yet, the entry says so.
+requirement was eased. DR-12 to DR-15 came from later cases, DR-16 and DR-17
+from the rework of the units for area, and DR-18 to DR-22 from the review of
+the port rules and of the Keccak-256 and SHA3-256 path. They were reviewed
+the same way. The last column names the tests of ``make test`` and the make
+targets that cover each fault.
 
 .. list-table::
    :header-rows: 1
@@ -112,7 +111,8 @@ cover each fault. Where a run does not exist yet, the entry says so.
        the real-row total is known, and padding rows are written first (in
        column-major, the tiles that hold only padding).
      - ``top_latency``, ``top_latency_mont``, ``top_latency_col``,
-       ``top_latency_koalabear``, ``top_latency_goldilocks``
+       ``top_latency_col_mont``, ``top_latency_koalabear``,
+       ``top_latency_goldilocks``, ``top_latency_col_goldilocks``
    * - DR-10
      - medium
      - With the height given as a log2, a batch that exactly fills its height
