@@ -104,8 +104,10 @@ Take BabyBear ``x = 1000``: ``2x = 2000 = 15 * 133 + 5``, so the result is
 Multiplicity counts
 -------------------
 
-A count is at most ``72 * 2^22 = 301,989,888`` (see Trace layout, Lookup
-counts), so it fits in 29 bits and is below both 31-bit moduli.
+A count is at most ``72 * 2^22`` in a SHA-256 batch and ``336 * 2^22 =
+1,409,286,144`` in a Keccak batch (see Trace layout, Lookup counts and
+Keccak lookup counts), so it fits in 31 bits and is below both 31-bit
+moduli.
 
 ============  ===========  ===========================================
 field         encoding     cell written for count ``c``

@@ -598,8 +598,9 @@ A row is 49 groups.                The plan left the width open (up to 64
                                    layout needs 25 groups without lookups
                                    and 24 with, interleaved.
 One table entry takes at most 72   The plan bounded it at 480. The trace
-hits in one row.                   layout gives 72, so every count fits in
-                                   29 bits and the plan's bound still holds.
+hits in a SHA-256 row and 336 in   layout gives these figures, so every
+a Keccak row.                      count fits in 31 bits and the plan's
+                                   bound still holds.
 The tile banks are not skewed.     A bank word holds a whole row group (two
 Row r of a tile goes to bank       128 x 64 macros), so a row group is one
 r mod 8.                           write and 8 rows of one column are one
