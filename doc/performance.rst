@@ -109,8 +109,8 @@ In column-major layout the tiles that hold only padding rows (rows 80 to 127,
 3 tiles, 2,352 beats) go first, one burst per column for every two tiles, so
 most of those bursts are four beats long. The five real tiles then drain at
 the two-beat burst ceiling of about 97%, which costs about 120 cycles, and the
-drain of the last tile covers the count encoding pass. We expect about 375
-cycles over the write-beat count.
+drain of the last tile covers the count encoding pass. ``top_latency_col``
+measures 286 cycles over the write-beat count (``make test``).
 
 Occupancy budget
 ----------------
