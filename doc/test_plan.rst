@@ -622,9 +622,11 @@ which is the number of cores unless set. Each job works in
 time and the status sby gave it. A job passes only when sby reports PASS, and
 a fail, an error, a time-out or an undecided proof fails it. A passing bounded
 run (a ``bmc`` task) is printed as ``BOUNDED`` with its depth and never counts
-as a proof. The target ends with ``proofs: N of M passed`` and fails when any
-job did not pass or none ran. Every proof task must finish within five
-minutes while the rest of ``make formal`` runs beside it.
+as a proof. The target ends with ``proofs: N of M passed``, where M counts
+every job but the bounded ones (the ``cover`` task of gw_wdma included), and
+fails when any job did not pass or none ran. Each ``.sby`` file sets a
+time-out, ten minutes for gw_mult and five for gw_wdma, and a task that
+reaches it fails.
 
 Each property is also written as a concurrent assertion in the unit's checker
 module and runs in every simulation of both builds. Both proofs close by
