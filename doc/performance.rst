@@ -187,8 +187,8 @@ case                            measured                                        
                                 cycles).
 17 and 24 padding-only rows     100% over the region. The short tile goes out     ``top_rate_col_pad``
                                 with the full one.
-40 and 100 padding-only rows    52.62% over the short tile of 8 and 4 rows (392   ``top_rate_col_pad``
-                                beats in 745 cycles), 84.70% and 93.47% over the
+40 and 100 padding-only rows    52.55% over the short tile of 8 and 4 rows (392   ``top_rate_col_pad``
+                                beats in 746 cycles), 84.67% and 93.45% over the
                                 region.
 64 KiB, 8 padding-only rows     96.95% over the batch against the target of at    ``top_rate_col_pad``
                                 least 80%. The region alone 48.57%.
@@ -206,7 +206,7 @@ In column-major layout a short padding-only tile of 8 rows or fewer runs at
 about half the W rate, because every column burst of it is a single beat.
 When it is the only padding-only tile it goes out while the first block is
 read and hashed, so the batch latency is the same for 1 to 16 padding-only
-rows (5,186 to 5,192 cycles). Behind full padding-only tiles it takes 745
+rows (5,288 to 5,292 cycles). Behind full padding-only tiles it takes 746
 cycles for its 392 beats, so it costs about 350 cycles once per batch.
 
 Every batch of ``top_rate_read`` is exactly as high as its real rows, so no
