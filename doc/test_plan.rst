@@ -758,7 +758,7 @@ W burst one beat short of its AW's length   ``wdma_w_short.patch``         ``for
                                                                            (a_wlast_exact)
 increment dropped in the coalescing buffer  ``mult_drop_increment.patch``  ``formal_mult`` ``lanes``
                                                                            (i_merge)
-increment counted twice at the flush        ``mult_double_flush.patch``    ``formal_mult`` ``default``
+flushed line not zeroed, counted again      ``mult_double_flush.patch``    ``formal_mult`` ``default``
                                                                            (i_flush_before)
 ==========================================  =============================  =====================================
 
