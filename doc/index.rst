@@ -606,6 +606,12 @@ Row r of a tile goes to bank       128 x 64 macros), so a row group is one
 r mod 8.                           write and 8 rows of one column are one
                                    read of every bank. Neither side rotates
                                    lanes, which saves the plan's rotators.
+The run pass reads every           gw_rdma keeps its 8 descriptor beats as
+descriptor of the batch again,     a queue that frees a beat once gw_desc
+small batches included.            has taken it, so no line stays for the
+                                   second pass. The re-read hides behind
+                                   the head padding rows (see Performance,
+                                   Latency budget).
 Message read bursts are at most    Every R beat is written into the read
 7 beats. Descriptor bursts stay    buffer, and the 56 message slots must hold
 at 8.                              8 reserved bursts so that 8 reads can be
