@@ -93,7 +93,8 @@ targets that cover each fault.
      - gw_desc parses one descriptor beat at a time, gw_pad streams into
        gw_sched's window with no block copy, and the budget counts loaded
        flops at 2 cells.
-     - ``make synth`` (the budget is missed, see the README's known issues)
+     - ``make synth`` (flat total of the default build under 50,000. Several
+       units stay over their own guides, see the README, Known issues.)
    * - DR-08
      - medium
      - The counter clear after reset (about 130 cycles) holds the doorbell.
@@ -213,7 +214,8 @@ targets that cover each fault.
        default build. The ready chain is cut only where a ready would cross
        a second unit boundary, with credits from buffers that exist before
        any added register. gw_desc pays for the flops.
-     - ``make synth`` (flat total of the default build under 50,000)
+     - ``make synth`` (flat total of the default build under 50,000, and the
+       total and Keccak share of the build with the path reported)
    * - DR-19
      - missed target
      - A 55-byte message in a 128-row batch, BabyBear Montgomery. With every
