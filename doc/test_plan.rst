@@ -113,9 +113,9 @@ test                       what it checks
                            command while WREADY is held low under a W beat. In the
                            clean batch after it every done comes with err clear,
                            and commands of zero beats write nothing.
-``wdma_rate``              W occupancy with B after 64 cycles: a 64 KiB trace
-                           command (at least 90%) and runs of 2-beat and 4-beat
-                           column bursts (at least 80%).
+``wdma_rate``              W occupancy, with B 64 cycles after AW, of a 64 KiB
+                           trace command (at least 90%) and of runs of 2-beat
+                           and 4-beat column bursts (at least 80%).
 ``rdma_sweep``             Every start offset 0 to 31 with lengths 1 to 200 and
                            long ones, and 4 KiB crossings at odd addresses.
 ``rdma_errors``,           Error beats, 8 reads outstanding with whole and short
