@@ -93,8 +93,9 @@ targets that cover each fault.
      - gw_desc parses one descriptor beat at a time, gw_pad streams into
        gw_sched's window with no block copy, and the budget counts loaded
        flops at 2 cells.
-     - ``make synth`` (flat total of the default build under 50,000. Several
-       units stay over their own guides, see the README, Known issues.)
+     - ``make synth``. The flat total of the default build is under 50,000,
+       and several units stay over their guides (see the README, Known
+       issues).
    * - DR-08
      - medium
      - The counter clear after reset (about 130 cycles) holds the doorbell.
