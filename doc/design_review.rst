@@ -4,12 +4,11 @@ Design review
 The architecture plan was reviewed before design work by working concrete
 cases through it, recomputing its budgets, and keeping only faults that could
 be shown with a failing case. Each fault below changed the plan, and no
-requirement was eased. DR-12 to DR-15 came from later cases, and DR-16 and
-DR-17 from the rework of the units for area, and DR-18 to DR-22 from the
-review of the port rules and of the Keccak-256 and SHA3-256 path.
-They were reviewed the same way.
-The last column names the tests of ``make test`` and the make targets that
-cover each fault. Where a run does not exist yet, the entry says so.
+requirement was eased. DR-12 to DR-15 came from later cases, DR-16 and DR-17
+from the rework of the units for area, and DR-18 to DR-22 from the review of
+the port rules and of the Keccak-256 and SHA3-256 path. They were reviewed
+the same way. The last column names the tests of ``make test`` and the make
+targets that cover each fault.
 
 .. list-table::
    :header-rows: 1
@@ -94,7 +93,9 @@ cover each fault. Where a run does not exist yet, the entry says so.
      - gw_desc parses one descriptor beat at a time, gw_pad streams into
        gw_sched's window with no block copy, and the budget counts loaded
        flops at 2 cells.
-     - ``make synth`` (the budget is missed, see the README's known issues)
+     - ``make synth``. The flat total of the default build is under 50,000,
+       and several units stay over their guides (see the README, Known
+       issues).
    * - DR-08
      - medium
      - The counter clear after reset (about 130 cycles) holds the doorbell.
@@ -112,7 +113,8 @@ cover each fault. Where a run does not exist yet, the entry says so.
        the real-row total is known, and padding rows are written first (in
        column-major, the tiles that hold only padding).
      - ``top_latency``, ``top_latency_mont``, ``top_latency_col``,
-       ``top_latency_koalabear``, ``top_latency_goldilocks``
+       ``top_latency_col_mont``, ``top_latency_koalabear``,
+       ``top_latency_goldilocks``, ``top_latency_col_goldilocks``
    * - DR-10
      - medium
      - With the height given as a log2, a batch that exactly fills its height
@@ -213,7 +215,8 @@ cover each fault. Where a run does not exist yet, the entry says so.
        default build. The ready chain is cut only where a ready would cross
        a second unit boundary, with credits from buffers that exist before
        any added register. gw_desc pays for the flops.
-     - ``make synth`` (flat total of the default build under 50,000)
+     - ``make synth`` (flat total of the default build under 50,000, and the
+       total and Keccak share of the build with the path reported)
    * - DR-19
      - missed target
      - A 55-byte message in a 128-row batch, BabyBear Montgomery. With every
