@@ -142,6 +142,8 @@ FORMAL_JOB := run=$$1; task=$$2; [ $$task != - ] || task=; \
   depth=$$(awk "\$$1 == \"depth\" { print \$$2 }" $(FORMAL_DIR)/$$work/config.sby 2>/dev/null); \
   if [ "$$status" = PASS ] && [ "$$mode" = bmc ]; then \
     line="BOUNDED $$work $$seconds s (sby PASS to depth $${depth:-20})"; \
+  elif [ "$$status" = PASS ] && [ "$$mode" = cover ]; then \
+    line="COVERED $$work $$seconds s (sby PASS, every cover reached)"; \
   elif [ "$$status" = PASS ]; then \
     line="PASS $$work $$seconds s (sby PASS, $$mode)"; \
   else \
@@ -159,11 +161,12 @@ formal:
 	done > $(FORMAL_DIR)/jobs
 	@xargs -P $(JOBS) -L 1 sh -c '$(FORMAL_JOB)' job < $(FORMAL_DIR)/jobs
 	@cat $(FORMAL_DIR)/*.result 2>/dev/null | awk ' \
-	  $$1 == "BOUNDED" { bounded++ } $$1 == "PASS" { passed++ } \
+	  $$1 == "BOUNDED" { bounded++ } $$1 == "COVERED" { covered++ } $$1 == "PASS" { passed++ } \
 	  END { \
-	    printf "proofs: %d of %d passed\n", passed, jobs - bounded; \
+	    printf "proofs: %d of %d passed\n", passed, jobs - bounded - covered; \
 	    if (bounded) printf "bounded runs: %d passed to their depth\n", bounded; \
-	    exit (jobs == 0 || passed + bounded != jobs) }' \
+	    if (covered) printf "cover runs: %d reached every cover\n", covered; \
+	    exit (jobs == 0 || passed + bounded + covered != jobs) }' \
 	  jobs=$$(wc -l < $(FORMAL_DIR)/jobs)
 
 # Deliberate test bugs of formal/bugs/bugs.tsv, each on a copy of the tree

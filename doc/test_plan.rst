@@ -648,12 +648,16 @@ which is the number of cores unless set. Each job works in
 ``build/formal/<run>_<task>`` and prints one line with its result, its run
 time and the status sby gave it. A job passes only when sby reports PASS, and
 a fail, an error, a time-out or an undecided proof fails it. A passing bounded
-run (a ``bmc`` task) is printed as ``BOUNDED`` with its depth and never counts
-as a proof. The target ends with ``proofs: N of M passed``, where M counts
-every job but the bounded ones (the ``cover`` task of gw_wdma included), and
-fails when any job did not pass or none ran. Each ``.sby`` file sets a
-time-out, ten minutes for gw_mult and five for gw_wdma, and a task that
-reaches it fails.
+run (a ``bmc`` task) is printed as ``BOUNDED`` with its depth and a passing
+cover run as ``COVERED``, and neither counts as a proof. The target ends with
+``proofs: N of M passed`` and fails when any job did not pass or none ran.
+
+Each ``.sby`` file sets a time-out, 40 minutes for gw_mult and 20 for
+gw_wdma, and a task that reaches it fails. The limits sit far above the run
+times on an idle machine, because the solvers slow down much more than the
+load alone would suggest when the machine is shared. With about two jobs a
+core, the ``lanes`` task took 23 and 27 minutes. With over three jobs a
+core it ran past 40 minutes, and the gw_wdma ``prove`` task took about six.
 
 Each property is also written as a concurrent assertion in the unit's checker
 module and runs in every simulation of both builds. Both proofs close by
