@@ -16,6 +16,7 @@ GROUP_SLACK_RE = re.compile(r"^(\S+)\s+(-?\d+(?:\.\d+)?)$")
 PORT_RE = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;")
 DELAY_RE = re.compile(r"^set_(input|output)_delay\s.*-(min|max)\s.*\[get_ports \{(.+)\}\]$")
 CLOCK_RE = re.compile(r"^create_clock\s.*\[get_ports \{(.+)\}\]$")
+PEAK_RE = re.compile(r"Peak memory: (\d+)KB")
 
 
 class ReportError(Exception):
@@ -54,6 +55,21 @@ def drc_violations(logs, reports):
     if listed != count:
         raise ReportError(f"{path} gives {count} DRC violations, {drc_report} lists {listed}")
     return count
+
+
+def peak_memory(logs):
+    """Largest peak memory of any flow step, in KB, from the step logs."""
+    try:
+        names = sorted(name for name in os.listdir(logs) if name.endswith(".log"))
+    except OSError as error:
+        raise ReportError(f"cannot list {logs}: {error}") from error
+    peaks = []
+    for name in names:
+        for line in read_lines(os.path.join(logs, name)):
+            peaks += [int(kb) for kb in PEAK_RE.findall(line)]
+    if not peaks:
+        raise ReportError(f"no peak memory in the step logs of {logs}")
+    return max(peaks)
 
 
 def signoff_figures(reports):
@@ -170,6 +186,11 @@ def main():
         print(f"  router DRC violations: {drc}")
         if drc:
             failures.append(f"{drc} router DRC violations")
+    except ReportError as error:
+        failures.append(str(error))
+
+    try:
+        print(f"  peak memory of a flow step: {peak_memory(logs) / 1024 ** 2:.1f} GB")
     except ReportError as error:
         failures.append(str(error))
 
