@@ -14,7 +14,7 @@ default) also runs Keccak-256 and SHA3-256 batches. Each 136-byte block of
 those becomes 170 rows of the same 49-group shape, so the tile unit, the
 encoder, the counters and the writer serve both hashes unchanged.
 
-`ID.VERSION` reads 0x10, the value of release 1.0. Since that release the
+`ID.VERSION` reads 0x11, the value of release 1.1. Since release 1.0 the
 hash core keeps its state in flops, every output of gw_top is driven from a
 flop, no ready passes combinationally through more than one unit boundary,
 and the Keccak path has been added. The specification is in `doc/`
@@ -85,7 +85,7 @@ SymbiYosys, g++ and OpenSSL's headers (Debian package `libssl-dev`).
 `.ci/run` installs the Debian packages and runs the test command:
 
 ```
-make lint elab ready-paths test coverage mutants formal
+make lint elab ready-paths test coverage mutants formal formal-bugs
 ```
 
 - `make lint` runs Verilator `-Wall` and slang on both builds of gw_top
@@ -98,12 +98,12 @@ make lint elab ready-paths test coverage mutants formal
   every ready port passes combinationally through at most one unit boundary
   and reaches no macro pin, in both builds. It fails on any ready that does,
   and when it finds fewer readies than the build has (35 in each).
-- `make test` runs the 186 unit and top-level tests, the top-level ones
+- `make test` runs the 195 unit and top-level tests, the top-level ones
   under the C++ Verilator harness (reference model, constraint checker,
   OpenSSL digests, AXI memory models with random delays and error
-  injection) on the default build and, for the 44 `top_kec_*` tests, on the
-  Keccak build, and ends with the line `N passed, N failed`. Tests listed in
-  `dv/known_failures.txt` still run and are reported on their own line. The
+  injection) on the default build and, for 49 of the 52 `top_kec_*` tests,
+  on the Keccak build, and ends with the line `N passed, N failed`. Tests
+  listed in `dv/known_failures.txt` still run and are reported on their own line. The
   list is empty.
 - `make coverage` rebuilds the top-level harness of both builds with line,
   branch and cover point coverage, runs the top-level tests of both, and
@@ -113,17 +113,25 @@ make lint elab ready-paths test coverage mutants formal
 - `make mutants` applies each of the 42 deliberate faults of
   `dv/mutants/mutants.tsv` to a copy of the tree and runs the unit test named
   for it. Waived survivors and their reasons are in `dv/mutants/waivers.txt`.
-- `make formal` runs the SymbiYosys proofs in `formal/`: no lost or duplicated
-  lookup count in gw_mult, and in gw_wdma done never before the last B and
-  exactly the announced W beats for each accepted AW. Both close by
-  k-induction, not as bounded runs. The gw_mult proof has one task per bank
-  for the default build and two more (banks 0 and 7) for the Keccak build's
-  lane buffers at one entry; the whole target takes about 14 minutes.
+- `make formal` runs the SymbiYosys proofs in `formal/`, each task a job of
+  its own: no lost or duplicated lookup count in gw_mult, for every entry of
+  every bank, without lane buffers (task `default`) and with the Keccak
+  build's four-entry lane buffers (task `lanes`), and in gw_wdma done never
+  before the last B and exactly the announced W beats for each accepted AW
+  (task `prove`). All three close by k-induction. A cover task shows the
+  gw_wdma checks are reached, and a `bmc` task runs its properties from
+  reset to depth 8, reported as bounded and never counted as a proof. The
+  target ends with `proofs: N of M passed`.
+- `make formal-bugs` applies each deliberate test bug of
+  `formal/bugs/bugs.tsv` to a copy of the tree and requires its proof task
+  to fail with a trace from reset. These bugs never enter the product.
 - `make test-top_long` runs the acceptance test over its full range (1 to
   200 messages of 0 to 4 KiB, ten fixed seeds across the encodings,
   layouts and fields, then a Keccak-256 and a SHA3-256 seed on the Keccak
-  build). Its runs take about an hour and ten minutes one after another,
-  and it stays outside CI.
+  build). Its runs take well over an hour one after another, and it stays
+  outside CI. `make test-top_kec_sweep` runs the random sweep of the Keccak
+  build (62 seeds of moderate size, `dv/scripts/kec_sweep.sh`), also
+  outside CI.
 - `make synth`, `make sta`, `make pnr` and `make gate` run the OpenROAD flow
   on ASAP7 and the gate-level checks. They are not part of CI (see below).
 
@@ -201,26 +209,27 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | Keccak build: latency, 55-byte Keccak-256 message, 256-row batch, row-major BabyBear canonical | write beats + 300 = 12,949 cycles | 12,883 | `make test` (`top_kec_latency`) |
 | the same, BabyBear Montgomery | 12,949 | 12,866 | `make test` (`top_kec_latency_mont`) |
 | the same, Goldilocks | 25,596 | 25,499 | `make test` (`top_kec_latency_goldilocks`) |
-| the same, column-major BabyBear | write beats + 600 = 13,249 | 13,083 | `make test` (`top_kec_latency_col`) |
+| the same, column-major BabyBear | write beats + 600 = 13,249 | 13,085 | `make test` (`top_kec_latency_col`) |
 | the same, column-major BabyBear Montgomery | 13,249 | 13,088 | `make test` (`top_kec_latency_col_mont`) |
 | the same, column-major Goldilocks | 25,896 | 25,509 | `make test` (`top_kec_latency_col_goldilocks`) |
 | Keccak build: W occupancy, 64 KiB Keccak-256 message, row-major | at least 90% | 99.60% | `make test` (`top_kec_occupancy_row`) |
 | the same, column-major BabyBear | at least 80% | 96.96% | `make test` (`top_kec_occupancy_col`) |
 | Keccak build: SHA-256 latency, row-major and column-major | 6,677 | 6,580 and 6,663 | `make test` (`top_kec_sha_latency`, `top_kec_sha_latency_col`) |
 | write bursts outstanding, row-major, B 100 to 120 cycles | 32 | 32, BabyBear and Goldilocks | `make test` (`top_write_outstanding`, `top_write_outstanding_goldilocks`) |
-| standard cells per instance, flat synthesis of the default build | under 50,000 | 49,182 (6,436 flops) | `make synth` |
+| standard cells per instance, flat synthesis of the default build | under 50,000 | 49,061 (6,449 flops) | `make synth` |
 | SRAM macros | at most 64 KiB | 43,560 bytes in 44 macros | `make synth` |
-| Keccak build, flat synthesis | reported against under 50,000, Keccak share against a budget of 5,000 | 58,652 (7,733 flops), over the limit; share 9,470, over the budget (Known issues) | `make synth` |
+| Keccak build, flat synthesis | reported against under 50,000, Keccak share against a budget of 5,000 | 56,828 (7,543 flops), over the limit; share 7,767, over the budget (Known issues) | `make synth` |
 | Keccak build SRAM macros | at most 64 KiB | 44,584 bytes in 45 macros | `make synth` |
-| worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | +678.0 ps default build, +582.0 ps Keccak build | `make sta` |
+| worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | +621.2 ps default build, +710.3 ps Keccak build | `make sta` |
 | every output of gw_top driven from a flop | all | all, constant outputs aside, in both builds | `make elab` |
 | readies within one unit boundary and off other units' macro pins | all | 35 of 35 in each build | `make ready-paths` |
 | RTL line and branch coverage, both builds' top-level tests | at least 90% | 100.0% lines, 99.6% branches, 79 of 79 cover points | `make coverage` |
-| formal proofs | pass | 2 of 2, by k-induction: gw_mult all eight banks (about 1 minute) and banks 0 and 7 with one-entry lane buffers (about 13 minutes, Known issues), gw_wdma | `make formal` |
-| mutants killed | every one, at most two waived | 41 of 42 killed (12 of them on the Keccak path), 1 waived (m09, see Known issues) | `make mutants` |
-| acceptance, 1 to 200 messages of 0 to 4 KiB | pass | SHA-256 seeds not rerun since release 1.0, where 10 of 10 runs passed (2,688 messages). Keccak build: seed 7 Keccak-256 row-major BabyBear (3 batches, 224 messages, 156 s) and seed 8 SHA3-256 column-major BabyBear Montgomery (3 batches, 360 messages, 418 s) pass | `make test-top_long` |
-| gate level | one batch passes, controls known after reset from X | pass on the flat netlist of `make synth` (not a laid-out one): a row-major BabyBear batch of two messages in Verilator (23,584 cycles), and 11 control outputs known for 200 cycles after reset from X in Icarus | `make gate` |
-| layout | every net routed, no DRC, no negative slack at WC and BC | missed: the whole instance stops in detailed route for memory; unit by unit, every unit routes with no DRC and all but gw_fenc (-279.9 ps) and gw_desc (-10.0 ps WC setup) meet timing (Known issues) | `make pnr` |
+| formal proofs | pass | 3 of 3 by k-induction: gw_mult without lane buffers (164 s) and with the Keccak build's four-entry lane buffers (596 s), and gw_wdma (91 s), with the machine lightly loaded. gw_wdma's cover run and its bounded run to depth 8 pass | `make formal` |
+| deliberate test bugs of the proofs | every one caught with a trace from reset | 4 of 4 caught | `make formal-bugs` |
+| mutants killed | every one, at most two waived | 41 of 42 killed (12 of them on the Keccak path), 1 waived (m09, proved equivalent by eqy) | `make mutants` |
+| acceptance, 1 to 200 messages of 0 to 4 KiB | pass | 12 of 12 runs pass: the ten SHA-256 runs on the default build (seeds 1 to 6, 2,688 messages), and on the Keccak build seed 7 Keccak-256 row-major BabyBear (224 messages, 1,004 s) and seed 8 SHA3-256 column-major BabyBear Montgomery (360 messages, 1,344 s). The commands of the target ran three at a time on a shared machine, 15,240 s of run time in all | `make test-top_long` |
+| gate level | one batch passes, controls known after reset from X | pass on the flat netlists of `make synth` (not laid-out ones). Default build: a row-major BabyBear batch of two messages in Verilator (23,584 cycles). Keccak build: a Keccak-256 and a SHA3-256 batch (27,283 cycles). In both, 11 control outputs known for 200 cycles after reset from X in Icarus | `make gate`, `make gate GW_KECCAK=1` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | missed: the whole instance stops in detailed route for memory. Unit by unit, every unit of the default build passes. Of the Keccak build's units, three of seven pass and four have no finished layout (Known issues) | `make pnr PNR_TOPS=units`, `make pnr GW_KECCAK=1 PNR_TOPS=units` |
 
 The latency tests use the fixed-latency memory model (64 cycles from AR to R
 and from AW to B, no stalls) and run the batch first after reset with the
@@ -230,36 +239,42 @@ lookups crowded into one counter bank), measured by `make test`.
 
 The flat synthesis is the figure that counts. `make synth` also runs a
 synthesis with every unit kept and no pass-through buffers, which gives
-the breakdown below. It is a guide only, and the same RTL moves by 100 to
-300 cells between runs of either kind.
+the breakdown below. It is a guide only. A given tree always gives the same
+netlist, but the order of the source text moves the count even where the
+logic is the same: moving one `always_ff` block of gw_desc to the end of
+its module gave 49,190 cells instead of 49,061 (`doc/performance.rst`,
+Measurement conditions).
 
 | unit | cells | flops | target |
 |---|---|---|---|
-| gw_regs | 2,151 | 409 | 2,000 |
-| gw_desc | 5,505 | 657 | 4,000 |
-| gw_rdma | 2,936 | 358 | 3,000 |
-| gw_pad | 936 | 185 | 1,300 |
+| gw_regs | 2,165 | 409 | 2,000 |
+| gw_desc | 5,628 | 669 | 4,000 |
+| gw_rdma | 3,009 | 358 | 3,000 |
+| gw_pad | 925 | 185 | 1,300 |
 | gw_sched | 1,307 | 202 | 1,800 |
-| gw_round | 5,443 | 776 | 4,000 |
-| gw_result | 1,119 | 301 | - |
-| gw_decomp | 4,764 | 563 | 4,300 |
-| gw_mult | 8,604 | 1,002 | 8,500 |
-| gw_fenc | 8,889 | 571 | 9,900 |
-| gw_tile | 5,548 | 493 | 4,500 |
-| gw_wdma | 5,694 | 940 | 4,000 |
-| total | 52,898 | 6,457 | 47,300 |
+| gw_round | 5,393 | 776 | 4,000 |
+| gw_result | 1,123 | 301 | - |
+| gw_decomp | 4,876 | 563 | 4,300 |
+| gw_mult | 8,779 | 1,002 | 8,500 |
+| gw_fenc | 8,665 | 574 | 9,900 |
+| gw_tile | 5,557 | 493 | 4,500 |
+| gw_wdma | 5,572 | 940 | 4,000 |
+| total | 53,001 | 6,472 | 47,300 |
 
-Unit layouts of this design, each unit of the default build as its own top
-from the same configuration and SDC (`make pnr PNR_TOPS=<unit>`), and
-gw_keccak of the Keccak build. Slack is the worst at the corner, in ps. Every
-unit in the table has every net routed, no router DRC violation, and a
-minimum and a maximum delay on every port. Run time is on 2 or 3 cores of a
-machine shared with other work.
+Unit layouts of this design, each unit as its own top from the same
+configuration and SDC: every unit of the default build
+(`make pnr PNR_TOPS=<unit>`), and the units that the Keccak build
+elaborates differently, with gw_keccak (`make pnr GW_KECCAK=1
+PNR_TOPS=<unit>`). Slack is the worst at the corner, in ps. Every unit in
+the tables has every net routed, no router DRC violation, and a minimum and
+a maximum delay on every port. Run time is on 2 or 3 cores of a machine
+shared with other work, and the gw_fenc and gw_desc runs had about three
+jobs a core beside them.
 
 | unit | WC setup | WC hold | BC setup | BC hold | run time | peak memory | result |
 |---|---|---|---|---|---|---|---|
 | gw_regs | 507.4 | 105.9 | 684.6 | 52.0 | 268 s | 1.7 GB | pass |
-| gw_desc | -10.0 | 73.0 | 437.3 | 35.0 | 582 s | 3.2 GB | fails setup at WC |
+| gw_desc | 57.9 | 73.0 | 477.6 | 37.1 | 4,084 s | 3.2 GB | pass |
 | gw_rdma | 551.9 | 102.5 | 707.4 | 41.9 | 427 s | 3.2 GB | pass |
 | gw_pad | 743.7 | 105.1 | 792.5 | 51.6 | 163 s | 1.3 GB | pass |
 | gw_sched | 625.8 | 87.9 | 741.4 | 16.7 | 192 s | 2.5 GB | pass |
@@ -268,67 +283,90 @@ machine shared with other work.
 | gw_decomp | 743.6 | 100.6 | 792.4 | 49.7 | 709 s | 2.5 GB | pass |
 | gw_mult | 144.3 | 73.4 | 495.1 | 20.5 | 839 s | 5.0 GB | pass |
 | gw_tile | 127.3 | 42.0 | 433.5 | 30.2 | 1,525 s | 9.5 GB | pass |
-| gw_fenc | -279.9 | 72.5 | 301.0 | 35.0 | 967 s | 3.5 GB | fails setup at WC |
+| gw_fenc | 56.2 | 67.3 | 773.9 | 32.6 | 4,201 s | 3.1 GB | pass |
 | gw_wdma | 416.6 | 50.9 | 695.7 | 5.7 | 956 s | 5.0 GB | pass |
-| gw_keccak (Keccak build) | 692.8 | 95.1 | 769.5 | 19.6 | 588 s | 2.4 GB | pass |
 
-Both failing paths run from an input port straight to an output port. In
-gw_fenc it is `cfg.field` through the closed-form encoding lanes to
-`beat.data`, and in gw_desc `ctl.cring_log2` through the completion record's
-address to `ctl.err_addr`. As a unit top each gets 40% of the period,
-because each port keeps 30% for the logic outside. In gw_top both ends are
-flops of other units, and the gw_fenc path has +683 ps before placement.
+The Keccak build's units:
+
+| unit | WC setup | WC hold | BC setup | BC hold | run time | peak memory | result |
+|---|---|---|---|---|---|---|---|
+| gw_regs | 484.2 | 104.5 | 678.4 | 51.7 | 1,309 s | 1.7 GB | pass |
+| gw_pad | 600.5 | 104.8 | 726.4 | 51.6 | 733 s | 1.4 GB | pass |
+| gw_result | 704.5 | 104.5 | 773.4 | 51.6 | 898 s | 1.7 GB | pass |
+
+gw_desc, gw_decomp, gw_mult and gw_keccak of the Keccak build have no
+finished layout of this design (Known issues).
+
+gw_fenc and gw_desc take the field, the encoding and the ring sizes from
+flops one cycle behind the registers, which closed their unit layouts.
+gw_desc still passes on a path from an input port (`ctl.dring_base`) to an
+output port (`cpl.cmd_addr`). As a unit top such a path gets 40% of the
+period, because each port keeps 30% for the logic outside, and in gw_top
+both of its ends are flops of other units.
 
 ## Known issues
 
 None of the issues below loses or corrupts data or hangs the block.
 
-- Layout misses its target. The whole instance has not been laid out to
-  the end: three runs of this design (and one earlier) reached detailed
-  routing and were stopped because the router needed more than the 23 GB
-  of memory the machine has (24 GB peak at 20% of the first pass with
-  abutted macros, 20 GB at 10% with the macros 1 µm apart). After global
-  routing the last run had +215 ps WC setup slack and no hold violation.
-  As the requirements allow past 40,000 cells, every unit was laid out on
-  its own from the same configuration (table above). All of them route with
-  no DRC violation, and all but gw_fenc meet setup and hold at WC and BC.
-  gw_fenc misses WC setup by 279.9 ps and gw_desc by 10.0 ps, each on a
-  path from an input port to an output port, which the unit-level port
-  budgets charge twice. The gate-level test has
-  run on the flat synthesis netlist only, not on a laid-out one.
-- The build with the Keccak path is over the area limit: 58,652 cells in
-  the flat synthesis against under 50,000, and its Keccak share of 9,470
-  cells is over the budget of 5,000 (`make synth`). The path ships off by
-  default, and the default build is the one judged. The share is gw_keccak
-  (about 4,600 cells in a rough generic count, against a guide of 3,500,
-  most of it the five 64-bit lane slots, the rho rotator and the operand
-  selects), gw_mult's lane buffers (about 1,500), and the Keccak sides of
-  gw_decomp, gw_pad, gw_result and gw_desc (about 1,700 together).
+- The whole instance has not been laid out to the end. Three runs of this
+  design (and one earlier) reached detailed routing and were stopped
+  because the router needed more than the 23 GB of memory the machine has
+  (24 GB peak at 20% of the first pass with abutted macros, 20 GB at 10%
+  with the macros 1 µm apart). After global routing the last run had
+  +215 ps WC setup slack and no hold violation. As the requirements allow
+  past 40,000 cells, the block is laid out unit by unit from the same
+  configuration (tables above). Every unit of the default build routes
+  with no DRC violation and meets setup and hold at WC and BC. Of
+  the Keccak build's units, gw_regs, gw_pad and gw_result pass. gw_keccak
+  was stopped in detailed route after about 28 minutes on a loaded machine
+  with 455 violations left at 80% of a later pass (+421.2 ps WC setup after
+  global route), and gw_desc, gw_decomp and gw_mult in the Keccak build
+  have not been laid out, so `make pnr GW_KECCAK=1 PNR_TOPS=units` has not
+  passed. The gate-level tests have run on the flat synthesis netlists
+  only, not on laid-out ones.
+- The build with the Keccak path misses the area limit after two attempts
+  at it. The shipped tree gives 56,828 cells (7,543 flops) in the flat
+  synthesis against under 50,000, with a Keccak share of 7,767 cells
+  against the budget of 5,000 (`make synth`). The first attempt gave
+  58,652 cells and the second 56,582, before the encoder and descriptor
+  flops that close their unit layouts were added. The path ships off by
+  default, and the default build is the one judged. The share is
+  gw_keccak (most of it the five 64-bit lane slots, the rho rotator and
+  the operand selects), gw_mult's four-entry lane buffers (about 2,700
+  cells in a per-unit synthesis) and the Keccak sides of gw_decomp,
+  gw_pad, gw_result and gw_desc.
 - The Keccak latency tests pass with little room: 66 cycles under the
   row-major bound and 83 under the Montgomery one. gw_mult's lane buffers
   are four entries deep, the least that passes. Three entries miss the
   row-major bound by 49 cycles.
-- The proof of gw_mult covers the Keccak build's lane buffers only at one
-  entry and on banks 0 and 7 (`make formal`, tasks `lanes0` and `lanes7`,
-  about 17 minutes each). The four-entry buffers the build ships, and their
-  oldest-first pick, are checked by the assertions of the bound checker in
-  simulation only. A proof with two entries ran past 20 minutes without a
-  result.
-- The mutant waiver of m09 gives its reason but no eqy or mcy proof, which
-  the mutant rule asks for.
+- The proofs slow down far more than the load on a shared machine. The
+  gw_mult `lanes` task (`make formal`) took about 10 minutes with the
+  machine lightly loaded, 23 and 27 minutes with about two jobs a core,
+  and ran past its 40-minute limit with over three jobs a core, which
+  fails the target. The gw_mult proof's base case runs four cycles from reset and
+  from each warm start of its harness, which reaches flush faults on table
+  line 0 only. A fault elsewhere still fails the proof, in its induction
+  step, but without a trace from reset.
 - Two cover properties of the bound checkers are never hit in `make
-  coverage`: a digest lane of gw_keccak waiting for gw_result, and a message
-  word with its error flag taken by gw_pad. No test removes the lane
-  buffers' term from gw_mult's drain condition either, because the
-  end-of-batch flag takes two cycles to reach the drain, which hides it.
-- Unit targets: the flat total is under the limit by 818 cells, but
-  several units are over their guides (breakdown above). gw_desc stays at
-  about 5,500 cells against 4,000. gw_round and gw_result together take
-  about 6,600 against gw_round's guide of 4,000, because the hash core state
-  and the waiting digest are flops. gw_wdma is about 5,700 against 4,000
-  with its registered W output and AW-side queue writes, gw_tile about
-  5,500 against 4,500 with the hold register that cuts the ready chain, and
-  gw_decomp, gw_mult and gw_regs are a few percent over theirs.
+  coverage`: a message word with its error flag taken by gw_pad, and a
+  digest of gw_keccak held back by gw_result. The test plan (Coverage)
+  argues that gw_top cannot reach either. No test removes the lane
+  buffers' term from gw_mult's drain condition, because
+  the end-of-batch flag takes two cycles to reach the drain, which hides
+  it. The test plan (Mutation run) argues that the term is redundant, and
+  a simulation with it removed passes, but no proof shows it.
+- The eqy proof that m09 is equivalent (`bash dv/mutants/equiv.sh m09`)
+  covers the default build only and is not part of `make mutants`.
+- Unit targets: the flat total is under the limit by 939 cells, but
+  several units are over their guides (breakdown above). A reordering of
+  the source with the same logic has moved the count by 129 cells, so the
+  margin is thin. gw_desc stays at about 5,600 cells against 4,000.
+  gw_round and gw_result together take about 6,500 against gw_round's
+  guide of 4,000, because the hash core state and the waiting digest are
+  flops. gw_wdma is about 5,600 against 4,000 with its registered W output
+  and AW-side queue writes, gw_tile about 5,600 against 4,500 with the hold
+  register that cuts the ready chain, and gw_decomp, gw_mult, gw_regs and
+  gw_rdma are a few percent over theirs.
 - gw_round delivers the finalization record 17 cycles after round 63, where
   gw_decomp allows 28 in BabyBear. The core testbench's decomposer model is
   looser than that, so only the top-level latency and occupancy tests would
@@ -347,7 +385,7 @@ None of the issues below loses or corrupts data or hangs the block.
   leaves as bursts of 16, 16, 16 and 1 beats, and a Goldilocks row as six
   of 16 and one of 2.
 - In column-major layout, a short padding-only tile of 1 to 8 rows goes out
-  as one-beat column bursts at 48.57% W occupancy over that tile (52.62%
+  as one-beat column bursts at 48.57% W occupancy over that tile (52.55%
   behind full padding-only tiles). Written first, it hides behind the first
   block's read and hash. Behind full padding-only tiles it costs about 350
   cycles once per batch. A 64 KiB column-major batch with such a tile keeps
