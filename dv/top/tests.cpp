@@ -880,6 +880,30 @@ void test_malformed(Harness& h) {
   h.pass(std::to_string(cases.size()) + " malformed cases");
 }
 
+// A malformed batch followed by a good one. The model must report the
+// reason at the offset given, and ERR_LOG, the good batch and DRING_HEAD are
+// checked once both have run.
+void run_malformed_case(Harness& h, std::vector<Desc> descs, const std::vector<Desc>& good, uint8_t reason,
+                        size_t offset) {
+  Host& host = h.host(0);
+  descs.insert(descs.end(), good.begin(), good.end());
+  const size_t done_before = host.done.size();
+  host.post(descs);
+  const Expected bad = host.expected.front();
+  expect_status(bad, kStatusMalformed, reason);
+  if (bad.batch.offset != offset) {
+    fail("test setup: the model reports another offset", bad.stimulus, std::to_string(offset),
+         std::to_string(bad.batch.offset));
+  }
+  run_posted(h);
+  check_err_log(h, 0, host.done[done_before]);
+  if (host.done.back().batch.status != kStatusOk) fail("good batch after the case", host.done.back().stimulus);
+  const uint32_t head = h.read_reg(0, kRegDringHead);
+  if (head != host.model_rings.dring_head) {
+    fail("DRING_HEAD after the case", bad.stimulus, hex(host.model_rings.dring_head), hex(head));
+  }
+}
+
 // Descriptors with two faults, a count fault from their place in the batch
 // and a lower one of their own fields, which is the one reported. The
 // search after each case may stop at the misplaced descriptor, so the model
@@ -887,7 +911,6 @@ void test_malformed(Harness& h) {
 void test_malformed_rank(Harness& h) {
   Stimulus s = stimulus(h, 0);
   bring_up(h, 0, s);
-  Host& host = h.host(0);
   struct Case {
     const char* name;
     size_t index;
@@ -934,23 +957,7 @@ void test_malformed_rank(Harness& h) {
     std::printf("case: %s\n", c.name);
     std::vector<Desc> descs = s.build(spec_of({message(8), message(9), message(10)}));
     c.edit(descs[c.index]);
-    const std::vector<Desc> good = s.build(spec_of({message(30)}));
-    descs.insert(descs.end(), good.begin(), good.end());
-    const size_t done_before = host.done.size();
-    host.post(descs);
-    const Expected bad = host.expected.front();
-    expect_status(bad, kStatusMalformed, c.reason);
-    if (bad.batch.offset != c.index) {
-      fail("test setup: the model reports another offset", bad.stimulus, std::to_string(c.index),
-           std::to_string(bad.batch.offset));
-    }
-    run_posted(h);
-    check_err_log(h, 0, host.done[done_before]);
-    if (host.done.back().batch.status != kStatusOk) fail("good batch after the case", host.done.back().stimulus);
-    const uint32_t head = h.read_reg(0, kRegDringHead);
-    if (head != host.model_rings.dring_head) {
-      fail("DRING_HEAD after the case", bad.stimulus, hex(host.model_rings.dring_head), hex(head));
-    }
+    run_malformed_case(h, descs, s.build(spec_of({message(30)})), c.reason, c.index);
   }
   check_counters(h);
   h.pass(std::to_string(cases.size()) + " cases");
@@ -4858,7 +4865,6 @@ void test_two_hashes(Harness& h) {
 void test_kec_rank(Harness& h) {
   Stimulus s = stimulus(h, 0);
   bring_up(h, 0, s);
-  Host& host = h.host(0);
   struct Case {
     const char* name;
     std::function<std::vector<Desc>()> build;
@@ -4970,24 +4976,8 @@ void test_kec_rank(Harness& h) {
   const int good_hash = kKeccakBuild ? kHashKeccak256 : kHashSha256;
   for (const Case& c : cases) {
     std::printf("case: %s\n", c.name);
-    std::vector<Desc> descs = c.build();
-    const std::vector<Desc> good = s.build(hash_spec({message(30), message(140)}, good_hash));
-    descs.insert(descs.end(), good.begin(), good.end());
-    const size_t done_before = host.done.size();
-    host.post(descs);
-    const Expected bad = host.expected.front();
-    expect_status(bad, kStatusMalformed, c.reason);
-    if (bad.batch.offset != c.offset) {
-      fail("test setup: the model reports another offset", bad.stimulus, std::to_string(c.offset),
-           std::to_string(bad.batch.offset));
-    }
-    run_posted(h);
-    check_err_log(h, 0, host.done[done_before]);
-    if (host.done.back().batch.status != kStatusOk) fail("good batch after the case", host.done.back().stimulus);
-    const uint32_t head = h.read_reg(0, kRegDringHead);
-    if (head != host.model_rings.dring_head) {
-      fail("DRING_HEAD after the case", bad.stimulus, hex(host.model_rings.dring_head), hex(head));
-    }
+    const std::vector<Desc> descs = c.build();
+    run_malformed_case(h, descs, s.build(hash_spec({message(30), message(140)}, good_hash)), c.reason, c.offset);
   }
   check_counters(h);
   h.pass(std::to_string(cases.size()) + " cases");
