@@ -11,25 +11,11 @@ work=build/equiv/$id
 IFS=$'\t' read -r _ file line _ _ old new _ < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
 [ -n "${file:-}" ] || { echo "equiv: $id is not in $table"; exit 1; }
 
-# The mutated file goes where the gate script reads it, with the old text
-# found on the nearest line that holds it, as run.sh does
+# The mutated file goes where the eqy script reads it
 rm -rf "$work"
 mkdir -p "$work/$(dirname "$file")"
-OLD=$old NEW=$new awk -v n="$line" '
-    {
-      text[NR] = $0
-      code = $0; sub(/ *\/\/.*$/, "", code); sub(/^ +/, "", code); sub(/ +$/, "", code)
-      if (code == ENVIRON["OLD"]) {
-        distance = NR > n ? NR - n : n - NR
-        if (!found || distance < best) { found = 1; best = distance; at = NR }
-      }
-    }
-    END {
-      if (!found) exit 3
-      match(text[at], /^ */)
-      text[at] = substr(text[at], 1, RLENGTH) ENVIRON["NEW"]
-      for (i = 1; i <= NR; i++) print text[i]
-    }' "$file" > "$work/$file" || { echo "equiv: the old text of $id is gone from $file"; exit 1; }
+OLD=$old NEW=$new awk -v n="$line" -f dv/mutants/apply.awk "$file" > "$work/$file" ||
+  { echo "equiv: the old text of $id is gone from $file"; exit 1; }
 
 start=$SECONDS
 if eqy -f -j "${JOBS:-2}" -d "$work/eqy" "$config" > "$work/eqy.log" 2>&1; then

@@ -22,22 +22,8 @@ run_one() {
   # The old text is looked for on its own line first, then on the nearest
   # line that holds it, since edits elsewhere in the file shift line numbers
   if [ "$file" != - ]; then
-    if ! OLD=$old NEW=$new awk -v n="$line" -v moved="$dir/moved" '
-        {
-          text[NR] = $0
-          code = $0; sub(/ *\/\/.*$/, "", code); sub(/^ +/, "", code); sub(/ +$/, "", code)
-          if (code == ENVIRON["OLD"]) {
-            distance = NR > n ? NR - n : n - NR
-            if (!found || distance < best) { found = 1; best = distance; at = NR }
-          }
-        }
-        END {
-          if (!found) exit 3
-          if (at != n) print at > moved
-          match(text[at], /^ */)
-          text[at] = substr(text[at], 1, RLENGTH) ENVIRON["NEW"]
-          for (i = 1; i <= NR; i++) print text[i]
-        }' "$dir/tree/$file" > "$dir/mutated.sv"; then
+    if ! OLD=$old NEW=$new awk -v n="$line" -v moved="$dir/moved" -f dv/mutants/apply.awk \
+        "$dir/tree/$file" > "$dir/mutated.sv"; then
       echo "line gone" > "$dir/result"
       return
     fi
