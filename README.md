@@ -224,12 +224,12 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | every output of gw_top driven from a flop | all | all, constant outputs aside, in both builds | `make elab` |
 | readies within one unit boundary and off other units' macro pins | all | 35 of 35 in each build | `make ready-paths` |
 | RTL line and branch coverage, both builds' top-level tests | at least 90% | 100.0% lines, 99.6% branches, 79 of 79 cover points | `make coverage` |
-| formal proofs | pass | 3 of 3 by k-induction: gw_mult without lane buffers (164 s) and with the Keccak build's four-entry lane buffers (596 s), and gw_wdma (91 s), with the machine lightly loaded. gw_wdma's cover run and its bounded run to depth 8 pass | `make formal` |
+| formal proofs | pass | 3 of 3 by k-induction: gw_mult without lane buffers (127 s) and with the Keccak build's four-entry lane buffers (488 s), and gw_wdma (64 s), in `.ci/run` on an otherwise idle machine. gw_wdma's cover run and its bounded run to depth 8 pass | `make formal` |
 | deliberate test bugs of the proofs | every one caught with a trace from reset | 4 of 4 caught | `make formal-bugs` |
 | mutants killed | every one, at most two waived | 41 of 42 killed (12 of them on the Keccak path), 1 waived (m09, proved equivalent by eqy) | `make mutants` |
 | acceptance, 1 to 200 messages of 0 to 4 KiB | pass | 12 of 12 runs pass: the ten SHA-256 runs on the default build (seeds 1 to 6, 2,688 messages), and on the Keccak build seed 7 Keccak-256 row-major BabyBear (224 messages, 1,004 s) and seed 8 SHA3-256 column-major BabyBear Montgomery (360 messages, 1,344 s). The commands of the target ran three at a time on a shared machine, 15,240 s of run time in all | `make test-top_long` |
 | gate level | one batch passes, controls known after reset from X | pass on the flat netlists of `make synth` (not laid-out ones). Default build: a row-major BabyBear batch of two messages in Verilator (23,584 cycles). Keccak build: a Keccak-256 and a SHA3-256 batch (27,283 cycles). In both, 11 control outputs known for 200 cycles after reset from X in Icarus | `make gate`, `make gate GW_KECCAK=1` |
-| layout | every net routed, no DRC, no negative slack at WC and BC | missed: the whole instance stops in detailed route for memory. Unit by unit, every unit of the default build passes. Of the Keccak build's units, three of seven pass and four have no finished layout (Known issues) | `make pnr PNR_TOPS=units`, `make pnr GW_KECCAK=1 PNR_TOPS=units` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | missed: the whole instance stops in detailed route for memory. Unit by unit, every unit of the default build passes. Of the Keccak build's units, four of seven pass and three have no finished layout (Known issues) | `make pnr PNR_TOPS=units`, `make pnr GW_KECCAK=1 PNR_TOPS=units` |
 
 The latency tests use the fixed-latency memory model (64 cycles from AR to R
 and from AW to B, no stalls) and run the batch first after reset with the
@@ -293,9 +293,10 @@ The Keccak build's units:
 | gw_regs | 484.2 | 104.5 | 678.4 | 51.7 | 1,309 s | 1.7 GB | pass |
 | gw_pad | 600.5 | 104.8 | 726.4 | 51.6 | 733 s | 1.4 GB | pass |
 | gw_result | 704.5 | 104.5 | 773.4 | 51.6 | 898 s | 1.7 GB | pass |
+| gw_keccak | 443.6 | 93.5 | 751.2 | 17.9 | 2,314 s | 2.6 GB | pass |
 
-gw_desc, gw_decomp, gw_mult and gw_keccak of the Keccak build have no
-finished layout of this design (Known issues).
+gw_desc, gw_decomp and gw_mult of the Keccak build have no finished layout
+of this design (Known issues).
 
 gw_fenc and gw_desc take the field, the encoding and the ring sizes from
 flops one cycle behind the registers, which closed their unit layouts.
@@ -317,12 +318,12 @@ None of the issues below loses or corrupts data or hangs the block.
   past 40,000 cells, the block is laid out unit by unit from the same
   configuration (tables above). Every unit of the default build routes
   with no DRC violation and meets setup and hold at WC and BC. Of
-  the Keccak build's units, gw_regs, gw_pad and gw_result pass. gw_keccak
-  was stopped in detailed route after about 28 minutes on a loaded machine
-  with 455 violations left at 80% of a later pass (+421.2 ps WC setup after
-  global route), and gw_desc, gw_decomp and gw_mult in the Keccak build
-  have not been laid out, so `make pnr GW_KECCAK=1 PNR_TOPS=units` has not
-  passed. The gate-level tests have run on the flat synthesis netlists
+  the Keccak build's units, gw_regs, gw_pad, gw_result and gw_keccak
+  pass. gw_desc, gw_decomp and gw_mult in the Keccak build have no
+  finished layout, so `make pnr GW_KECCAK=1 PNR_TOPS=units` has not passed
+  as a whole. gw_mult (with its four-entry lane buffers) and gw_desc were
+  stopped in detailed route to free the machine, gw_mult with 3,655
+  violations left after the first pass, and gw_decomp has not been run. The gate-level tests have run on the flat synthesis netlists
   only, not on laid-out ones.
 - The build with the Keccak path misses the area limit after two attempts
   at it. The shipped tree gives 56,828 cells (7,543 flops) in the flat
@@ -340,8 +341,8 @@ None of the issues below loses or corrupts data or hangs the block.
   are four entries deep, the least that passes. Three entries miss the
   row-major bound by 49 cycles.
 - The proofs slow down far more than the load on a shared machine. The
-  gw_mult `lanes` task (`make formal`) took about 10 minutes with the
-  machine lightly loaded, 23 and 27 minutes with about two jobs a core,
+  gw_mult `lanes` task (`make formal`) took about 8 minutes with the
+  machine otherwise idle, 23 and 27 minutes with about two jobs a core,
   and ran past its 40-minute limit with over three jobs a core, which
   fails the target. The gw_mult proof's base case runs four cycles from reset and
   from each warm start of its harness, which reaches flush faults on table
