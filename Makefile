@@ -254,14 +254,21 @@ sta:
 # final report for each top in turn. gw_top lays out the netlist of make
 # synth of its build when it is up to date, and every other top is
 # synthesized flat in its own folder.
-PNR_UNITS := $(if $(filter 1,$(GW_KECCAK)),$(GW_KECCAK_UNITS),$(GW_UNITS))
-PNR_LIST  := $(if $(filter units,$(PNR_TOPS)),$(PNR_UNITS) $(filter-out units,$(PNR_TOPS)),$(PNR_TOPS))
-PNR_DIR   := $(if $(filter 1,$(GW_KECCAK)),$(FLOW_DIR)/keccak,$(FLOW_DIR))
+ifeq ($(GW_KECCAK),1)
+PNR_UNITS    := $(GW_KECCAK_UNITS)
+PNR_DIR      := $(FLOW_DIR)/keccak
+PNR_TOP_HOME := $(KECCAK_HOME)
+else
+PNR_UNITS    := $(GW_UNITS)
+PNR_DIR      := $(FLOW_DIR)
+PNR_TOP_HOME := $(FLAT_HOME)
+endif
+PNR_LIST := $(if $(filter units,$(PNR_TOPS)),$(PNR_UNITS) $(filter-out units,$(PNR_TOPS)),$(PNR_TOPS))
 
 pnr:
 	@for top in $(PNR_LIST); do \
 	  home=$(PNR_DIR)/$$top; \
-	  [ $$top != gw_top ] || home=$(if $(filter 1,$(GW_KECCAK)),$(KECCAK_HOME),$(FLAT_HOME)); \
+	  [ $$top != gw_top ] || home=$(PNR_TOP_HOME); \
 	  mkdir -p $$home; \
 	  flow="$(FLOW) WORK_HOME=$$home DESIGN_NAME=$$top GW_KECCAK=$(GW_KECCAK)"; \
 	  echo "layout of $$top started, log in $$home/pnr.log"; \
