@@ -19,6 +19,9 @@ name             type          range   use
 ``KECCAK``       bit           0 or 1  1 builds the Keccak-256 and SHA3-256
                                        path. Default 0. It is the same in
                                        every instance of a chip.
+``RIPEMD``       bit           0 or 1  1 builds the RIPEMD-160 path. Default
+                                       0. It is the same in every instance
+                                       of a chip.
 ===============  ============  ======  =======================================
 
 Ports
@@ -231,7 +234,8 @@ bits     field        access  reset          meaning
 =======  ===========  ======  =============  ===========================
 31:16    MAGIC        RO      0x6757         fixed
 15:8     VERSION      RO      0x11           fixed
-7:5      reserved     RO      0
+7:6      reserved     RO      0
+5        RIPEMD       RO      RIPEMD         1 when the build has RIPEMD-160
 4        KECCAK       RO      KECCAK         1 when the build has Keccak-256
                                              and SHA3-256
 3        SHA256       RO      1              the build has SHA-256
@@ -370,8 +374,8 @@ register          counts
 ================  ===========================================================
 ``CNT_BATCHES``   Completion records posted (their B returned OKAY).
 ``CNT_ERRORS``    Completion records posted with a non-zero status.
-``CNT_BLOCKS``    Blocks whose hash finished (64-byte SHA-256 blocks and
-                  136-byte Keccak blocks alike). In a batch that ends with an
+``CNT_BLOCKS``    Blocks whose hash finished (64-byte SHA-256 and RIPEMD-160
+                  blocks and 136-byte Keccak blocks alike). In a batch that ends with an
                   error this can be any number up to the batch's blocks.
 ``CNT_BEATS``     W handshakes on the write master, of every kind, including
                   the completion record and beats sent with ``wstrb`` zero.
@@ -435,7 +439,7 @@ w0    6:5      field              0 BabyBear, 1 KoalaBear, 2 Goldilocks,
                                   3 reserved
 w0    7        encoding           0 canonical, 1 Montgomery
 w0    9:8      hash               0 SHA-256, 1 Keccak-256, 2 SHA3-256,
-                                  3 reserved
+                                  3 RIPEMD-160
 w0    15:10    reserved           0
 w0    31:16    count              descriptors from this batch-start up to and
                                   including its batch-end, 2 to 65,535 and at
@@ -475,12 +479,15 @@ w7    31:0     reserved    0
 ====  =======  ==========  ====================================================
 
 In a SHA-256 batch a message of length ``L`` is padded as SHA-256 pads it
-and makes ``floor((L + 72) / 64)`` blocks. In a Keccak-256 or SHA3-256 batch
+and makes ``floor((L + 72) / 64)`` blocks. In a RIPEMD-160 batch it is
+padded as RIPEMD-160 pads it (the same bytes with a little-endian length)
+and makes the same number of blocks. In a Keccak-256 or SHA3-256 batch
 it is padded as Trace layout (Keccak rows) gives and makes ``floor(L / 136) +
 1`` blocks. Its result slot receives the digest in its own hash's byte
-order: for SHA-256 ``H0`` first with each word big-endian, for Keccak-256
-and SHA3-256 the first 32 output bytes of FIPS 202 (lanes 0 to 3 of the
-state, each little-endian).
+order: for SHA-256 ``H0`` first with each word big-endian, for RIPEMD-160
+``h0`` to ``h4`` with each word little-endian (20 bytes) followed by 12 zero
+bytes, and for Keccak-256 and SHA3-256 the first 32 output bytes of FIPS 202
+(lanes 0 to 3 of the state, each little-endian).
 
 Continuation
 ~~~~~~~~~~~~
@@ -502,11 +509,13 @@ w7    31:16    reserved                0
 ====  =======  ======================  ========================================
 
 A continuation hashes ``block count`` whole 64-byte blocks from the block
-address, unpadded, starting from the chaining state at its address. The
-chaining state is 32 bytes in SHA-256 output order (``H0`` first, each word
-big-endian), the same as a result slot. Its result slot receives the new
-chaining state, also unfinalized. Continuations exist only in SHA-256
-batches. In a Keccak-256 or SHA3-256 batch a continuation is malformed
+address, unpadded, starting from the chaining state at its address. In a
+SHA-256 batch the chaining state is 32 bytes in SHA-256 output order
+(``H0`` first, each word big-endian). In a RIPEMD-160 batch it is the first
+20 bytes at its address, ``h0`` first and each word little-endian, and the
+12 bytes after them are ignored. Either way it has the layout of a result
+slot of its hash, and the result slot receives the new chaining state, also
+unfinalized. In a Keccak-256 or SHA3-256 batch a continuation is malformed
 (reason 12), because the 200-byte Keccak state does not fit a result slot.
 
 Batch-end
@@ -580,16 +589,20 @@ reason  name                  the descriptor is malformed when
 9       column stride         In column-major layout, the stride is not a
                               multiple of 64 or is below ``height * cell bytes``
                               (4 for BabyBear and KoalaBear, 8 for Goldilocks).
-10      hash code             The batch-start's hash is 3.
+10      hash code             Never reported. Every hash code names a hash
+                              since RIPEMD-160 took code 3, and the number is
+                              kept so that no other reason moves.
 11      hash not built        The batch-start names Keccak-256 or SHA3-256 and
-                              the build has ``KECCAK`` 0.
+                              the build has ``KECCAK`` 0, or names RIPEMD-160
+                              and the build has ``RIPEMD`` 0.
 12      Keccak continuation   A continuation sits in a Keccak-256 or SHA3-256
                               batch.
 ======  ====================  ===================================================
 
 The check pass also sums the rows. In a SHA-256 batch a message of length
 ``L`` makes ``floor((L + 72) / 64)`` blocks, a continuation makes its block
-count, and every block makes 65 rows. In a Keccak-256 or SHA3-256 batch a
+count, and every block makes 65 rows. A RIPEMD-160 batch counts blocks the
+same way, and every block makes 41 rows. In a Keccak-256 or SHA3-256 batch a
 message makes ``floor(L / 136) + 1`` blocks of 170 rows. When the running total first exceeds the height,
 the batch ends with status OVERFLOW, reported at that entry's offset. A
 malformed fault in the same descriptor wins over the overflow.
@@ -599,6 +612,7 @@ and an all-zero multiplicity table and posts a completion. A SHA-256 batch fills
 height exactly only when the height is a multiple of 65 (so never a power of
 two), and heights below 65 hold only an empty batch. A Keccak batch fills it
 only at a multiple of 170, and heights below 170 hold only an empty batch.
+A RIPEMD-160 batch fills it at a multiple of 41.
 
 The check pass reads only descriptors the host has posted. When it needs a
 descriptor at or past ``DRING_TAIL``, it waits for the doorbell. An abort
@@ -640,8 +654,9 @@ w0    31:16    tag               batch tag, or 0 when the descriptor at the
                                  start index was not a readable batch-start
 w1    15:0     start index       ring index of the batch-start
 w1    31:16    reserved          0
-w2    22:0     real rows         ``65 * blocks`` (SHA-256) or ``170 * blocks``
-                                 (Keccak-256, SHA3-256) for status OK, else 0
+w2    22:0     real rows         ``65 * blocks`` (SHA-256), ``41 * blocks``
+                                 (RIPEMD-160) or ``170 * blocks`` (Keccak-256,
+                                 SHA3-256) for status OK, else 0
 w2    31:23    reserved          0
 w3    31:0     entries           ``count - 2`` when the descriptor at the start
                                  index was a readable batch-start with a count

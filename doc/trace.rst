@@ -6,8 +6,9 @@ batch every block of 64 message bytes fills 65 consecutive rows: 64 round rows
 and one finalization row. Blocks fill the table from row 0 with no gaps, in
 descriptor order, and the rows from ``65 * blocks`` up to ``height - 1`` are
 padding rows. A Keccak-256 or SHA3-256 batch fills 170 rows per block instead
-(see Keccak rows), and everything else on this page applies to it unless that
-section says otherwise. This page
+(see Keccak rows) and a RIPEMD-160 batch 41 (see RIPEMD-160 rows), and
+everything else on this page applies to them unless those sections say
+otherwise. This page
 fixes every column, every constraint a valid trace satisfies and every lookup
 a row makes. It is written so that a reference model and a constraint checker
 can be built from it alone.
@@ -510,3 +511,300 @@ lookup groups: 40 parity, 10 D split, 10 D XOR, 50 theta XOR, 36 rho split,
 42 lookup groups, so one entry takes at most 336 hits in a row, and a count
 over 2^22 rows stays below ``336 * 2^22 = 1,409,286,144``, under both 31-bit
 moduli.
+
+RIPEMD-160 rows
+---------------
+
+A batch whose batch-start names RIPEMD-160 (see Interface, Batch-start)
+fills its trace with RIPEMD-160 rows. The row is the same 49 groups of 8
+cells, so the memory image, the encodings, the padding rows and the
+multiplicity table work as for SHA-256. Words are held as halves and limbs
+exactly as in SHA-256 rows, rotations go through the rotate-split table,
+and additions carry their carries in carry cells.
+
+We follow the published description of RIPEMD-160 (Dobbertin, Bosselaers
+and Preneel, "RIPEMD-160: A Strengthened Version of RIPEMD") for the
+functions ``f1`` to ``f5``, the message orders ``r`` and ``r'``, the
+rotation amounts ``s`` and ``s'``, the constants ``K`` and ``K'`` and the
+initial value. We write ``ROL(X, n)`` for a rotation to the left by ``n``.
+
+Blocks and steps
+~~~~~~~~~~~~~~~~
+
+A message of ``L`` bytes is padded as for SHA-256 (0x80, zeros, and the bit
+length in the last 8 bytes), except that the bit length and every message
+word are little-endian. It makes ``floor((L + 72) / 64)`` blocks. Message
+word ``X[i]`` of a block, for ``i`` from 0 to 15, is bytes ``4 i`` to
+``4 i + 3`` of the padded block read as a little-endian number. A
+continuation's blocks are not padded.
+
+A block starts from the chaining state ``h0`` to ``h4`` and runs two lines
+of 80 steps, left and right, each on its own words ``A`` to ``E``. Both
+lines start step 0 with ``(A, B, C, D, E) = (h0, h1, h2, h3, h4)``. Step
+``j`` of a line, in round ``i = floor(j / 16)``, computes::
+
+  S_j = A_j + F_j + X[r_j] + K_i                    (mod 2^32)
+  T_j = ROL(S_j, s_j) + E_j                         (mod 2^32)
+  (A, B, C, D, E)_{j+1} = (E_j, T_j, B_j, ROL(C_j, 10), D_j)
+
+with ``F_j = f(B_j, C_j, D_j)``. The left line uses ``f_{i+1}``, ``r``,
+``s`` and ``K``, and the right line ``f_{5-i}``, ``r'``, ``s'`` and
+``K'``. After step 79, with ``A_L`` to ``E_L`` and ``A_R`` to ``E_R`` the
+words of the two lines, the feed-forward gives the next chaining state::
+
+  h0' = h1 + C_L + D_R        h1' = h2 + D_L + E_R        h2' = h3 + E_L + A_R
+  h3' = h4 + A_L + B_R        h4' = h0 + B_L + C_R
+
+Every block makes 41 rows: 40 step rows and one feed-forward row. Step row
+``k`` (0 to 39) holds steps ``2k`` and ``2k + 1`` of both lines, and row 40
+is the feed-forward row. Blocks fill rows from row 0 with no gaps, so a batch
+has ``41 * blocks`` real rows.
+
+Words of a line
+~~~~~~~~~~~~~~~
+
+Every word a step reads is a word that an earlier step of the same line
+made, or a word of the block's chaining state. For ``j >= 0`` let ``R_j =
+ROL(C_j, 10)``, formed from the split of ``C_j`` in step ``j`` (below).
+With ``T_{-1} = h1``, ``T_{-2} = h2``, ``R_{-1} = h3``, ``R_{-2} = h4`` and
+``R_{-3} = h0``, every step has::
+
+  A_j = R_{j-3}    B_j = T_{j-1}    C_j = T_{j-2}    D_j = R_{j-1}    E_j = R_{j-2}
+
+and after step 79 the words of a line are ``A = R_77``, ``B = T_79``, ``C =
+T_78``, ``D = R_79`` and ``E = R_78``. So only ``T_j`` is stored as limbs, and
+the other words are formed from split cells, like the rotated words of
+SHA-256 rows. The chaining state sits in the block groups of row 0 (below).
+
+Rotations
+~~~~~~~~~
+
+A rotation to the left by ``n`` is a rotation to the right by ``32 - n``.
+Write ``32 - n = 4q + σ``. When ``σ`` is 0 the rotated word's limb ``m`` is
+limb ``(m + q) mod 8`` of the source. Otherwise the source is split at
+``σ`` into a ``lo`` and a ``hi`` group, as in Rotate splits, and limb ``m``
+of the rotated word is ``hi_{(m+q) mod 8} + 2^(4-σ) lo_{(m+q+1) mod 8}``.
+
+=====  ===  ===  ====  ===  ===  =====  ===  ===
+``n``  q    σ    ``n`` q    σ    ``n``  q    σ
+=====  ===  ===  ====  ===  ===  =====  ===  ===
+5      6    3    9     5    3    13     4    3
+6      6    2    10    5    2    14     4    2
+7      6    1    11    5    1    15     4    1
+8      6    0    12    5    0
+=====  ===  ===  ====  ===  ===  =====  ===  ===
+
+``R_j`` uses ``n = 10``, so every step splits ``C_j`` at 2.
+
+Step row
+~~~~~~~~
+
+A step row holds four step-lines, each of 10 groups, in the order left
+``2k``, right ``2k``, left ``2k + 1``, right ``2k + 1``. Step-line ``i``
+(0 to 3) starts at group ``b = 10 i``. Groups 40 to 47 are the block groups
+and group 48 is the control group. Within a step-line, groups without
+lookups (N) and with lookups (L) alternate.
+
+======  ====  =========================================  ==============================
+group   kind  cells (lane 0 first)                       lookups per lane
+======  ====  =========================================  ==============================
+b       N     S.lo S.hi T.lo T.hi F.lo F.hi X.lo X.hi    none
+b + 1   L     first function group ``F1``                as the function table gives
+b + 2   N     S limbs                                    none
+b + 3   L     second function group ``F2``               as the function table gives
+b + 4   N     T limbs                                    none
+b + 5   L     S split at ``σ``, lo; when ``σ`` is 0,     split ``(σ, S_m)``; when ``σ``
+              the limbs of S                             is 0, XOR ``(S_m, 0)``
+b + 6   N     S split at ``σ``, hi; zero when ``σ`` is 0 none
+b + 7   L     C split at 2, lo                           split ``(2, C_m)``
+b + 8   N     C split at 2, hi                           none
+b + 9   L     carries: cs.lo cs.hi ct.lo ct.hi 0 0 0 0   carry range on lanes 0 to 3
+======  ====  =========================================  ==============================
+
+``S``, ``T``, ``F`` and ``C`` are ``S_j``, ``T_j``, ``F_j`` and ``C_j`` of
+the step-line's own step, and ``σ`` belongs to its rotation amount ``s_j``
+(or ``s'_j``). The carries ``cs`` and ``ct`` belong to ``S`` and ``T``.
+``X.lo`` and ``X.hi`` are the halves of ``X[r_j]`` in the step-line that is
+the first of the block, in row order, to read word ``r_j``, and zero in
+every other step-line. These are left steps 0 to 4, 6, 8, 10 and 12 and
+right steps 0, 1, 2, 4, 6, 8 and 10, and each word appears once per block.
+
+The function groups keep every operand limb in a lookup, so each of ``B``,
+``C`` and ``D`` is keyed whatever the function. The bitwise tables are
+those of Lookup tables, with ``p`` and ``q`` the two operands in the order
+given. ``15 - F1`` is the complement of the ``F1`` lane, which is linear and
+makes no lookup of its own.
+
+==========  =====================  ==========================  =================
+function    ``F1``                 ``F2``                      limbs of ``F``
+==========  =====================  ==========================  =================
+``f1``      XOR ``(B, C)``         XOR ``(F1, D)``             ``F2``
+``f2``      AND ``(B, C)``         AND-NOT ``(B, D)``          ``F1 + F2``
+``f3``      AND-NOT ``(B, C)``     XOR ``(15 - F1, D)``        ``F2``
+``f4``      AND ``(B, D)``         AND-NOT ``(D, C)``          ``F1 + F2``
+``f5``      AND-NOT ``(C, D)``     XOR ``(15 - F1, B)``        ``F2``
+==========  =====================  ==========================  =================
+
+For ``f2`` and ``f4`` the two groups have no bit in common, so their sum is
+the OR.
+
+Block groups
+~~~~~~~~~~~~
+
+In row 0 of a block the block groups hold the chaining state the block
+starts from. In every other step row they are zero.
+
+=====  ================================================  ==========
+group  cells (lane 0 first)                              lookups
+=====  ================================================  ==========
+40     h0.lo h0.hi h4.lo h4.hi 0 0 0 0                   none
+41     h1 limbs                                          none
+42     h2 limbs                                          none
+43     h3 limbs                                          none
+44-47  zero                                              none
+=====  ================================================  ==========
+
+The limbs of ``h1``, ``h2`` and ``h3`` are keyed by the function and split
+lookups of steps 0 and 1.
+
+Feed-forward row
+~~~~~~~~~~~~~~~~
+
+=====  ==========================================================  =====================
+group  cells (lane 0 first)                                        lookups per lane
+=====  ==========================================================  =====================
+0      h0'.lo h0'.hi h1'.lo h1'.hi h2'.lo h2'.hi h3'.lo h3'.hi     none
+1      carries c0.lo c0.hi c1.lo c1.hi c2.lo c2.hi c3.lo c3.hi     carry range, every lane
+2      h4'.lo h4'.hi 0 0 0 0 0 0                                   none
+3      carries c4.lo c4.hi 0 0 0 0 0 0                             carry range on lanes 0, 1
+5      left ``T_79`` limbs                                         XOR ``(T_79,m, 0)``
+7      right ``T_79`` limbs                                        XOR ``(T_79,m, 0)``
+48     control                                                     none
+=====  ==========================================================  =====================
+
+Every other group is zero. The carries ``ci`` belong to ``hi'``. The two
+``T_79`` groups range-check the one ``T`` of each line that no later step
+keys, with ``p`` the limb of ``T_79`` in row 39.
+
+Control group of RIPEMD-160 rows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====  ========  ===========================================================
+lane   name      value
+=====  ========  ===========================================================
+0      real      1 on every real row
+1      row       ``k`` in step row ``k``, 40 in the feed-forward row
+2      final     1 in the feed-forward row
+3      (zero)    0
+4      first     1 in every row of the first block of an entry
+5      last      1 in every row of the last block of an entry
+6      cont      1 in every row of a block of a continuation entry
+7      slot      the entry's result slot ``m``
+=====  ========  ===========================================================
+
+The lanes sit where SHA-256 rows have them, with ``row`` in the place of
+``round``. A batch holds at most 65,533 entries, so the slot fits a cell.
+
+RIPEMD-160 constraints
+~~~~~~~~~~~~~~~~~~~~~~
+
+A RIPEMD-160 trace is valid when every cell is below 2^16, every lookup is
+valid, and the constraints below hold. Halves of a word given as limbs
+``x_0`` to ``x_7`` are ``x_0 + 16 x_1 + 256 x_2 + 4096 x_3`` and ``x_4 + 16 x_5
++ 256 x_6 + 4096 x_7``.
+
+Within each step-line of step row ``k``, for step ``j`` of line λ:
+
+1. ``S`` and ``T`` halves agree with their limbs, and ``F`` halves agree
+   with the limbs of ``F`` from the function table.
+2. Every split ``hi`` lane satisfies ``x = lo + 2^σ hi`` with its ``lo`` lane
+   and source limb (this follows from the valid split lookup). When ``σ``
+   is 0, the lo group equals the limbs of S and the hi group is zero.
+3. With ``A_j`` and ``E_j`` as halves, ``K`` the constant of the step and
+   ``X`` the halves of ``X[r_j]`` where they appear::
+
+     A.lo + F.lo + X.lo + K.lo          = S.lo + 2^16 cs.lo
+     A.hi + F.hi + X.hi + K.hi + cs.lo  = S.hi + 2^16 cs.hi
+     P.lo + E.lo                        = T.lo + 2^16 ct.lo
+     P.hi + E.hi + ct.lo                = T.hi + 2^16 ct.hi
+
+   where ``P = ROL(S_j, s_j)`` is formed from the S limbs and split cells.
+4. ``X.lo`` and ``X.hi`` are zero in a step-line that does not introduce its
+   word, and carry lanes 4 to 7 are zero.
+
+The cells a step reads from earlier step-lines are at fixed places. Step
+``j`` of a line is in row ``floor(j / 2)`` at ``b = 10 (2 (j mod 2) + λ)``,
+with λ 0 for the left line and 1 for the right. ``T_{j-1}`` is the group
+``b + 4`` of step ``j - 1``, one row back when ``j`` is even and in the same
+row otherwise. ``R_{j-1}``, ``R_{j-2}`` and ``R_{j-3}`` are formed from the
+groups ``b + 7`` and ``b + 8`` of steps ``j - 1``, ``j - 2`` and ``j - 3``,
+at most two rows back. ``X[r_j]`` is read from the step-line that
+introduces it, at most six rows back, and the chaining state from the
+block groups of row 0, at most two rows back for the words of steps 0 to 4.
+The table gives the step-line that introduces each word, so a step reads
+``X[r_j]`` from the row and step-line listed for ``r_j``.
+
+======  =====  =========  ==============
+word    row    step-line  step
+======  =====  =========  ==============
+0       0      0          left 0
+1       0      2          left 1
+2       1      0          left 2
+3       1      2          left 3
+4       2      0          left 4
+5       0      1          right 0
+6       3      0          left 6
+7       1      1          right 2
+8       4      0          left 8
+9       2      1          right 4
+10      5      0          left 10
+11      3      1          right 6
+12      6      0          left 12
+13      4      1          right 8
+14      0      3          right 1
+15      5      1          right 10
+======  =====  =========  ==============
+
+Within the feed-forward row, for ``i`` from 0 to 4, ``hi'`` is the sum of
+the three terms of its formula by the two equations of rule 3 (three terms,
+no constant), with carries ``ci.lo`` and ``ci.hi``. The chaining words come
+from the block groups of row 0 and the words of the lines from rows 38 and
+39. The ``T_79`` groups equal the ``T_79`` limbs of row 39.
+
+The control group has ``real`` 1, ``row`` rising by one from 0 in the
+block's first row to 40, ``final`` 1 exactly in row 40, lane 3 zero,
+``first``, ``last`` and ``cont`` 0 or 1, and ``first``, ``last``, ``cont``
+and ``slot`` the same in all 41 rows of a block. Block groups of rows 1 to
+39 and groups 44 to 47 of row 0 are zero.
+
+Between blocks (block starting at row ``r0``):
+
+1. When ``first`` is 1 and ``cont`` is 0, ``h0`` to ``h4`` of row ``r0`` are
+   the RIPEMD-160 initial value.
+2. When ``first`` is 0, ``h0`` to ``h4`` of row ``r0`` equal ``h0'`` to
+   ``h4'`` of row ``r0 - 1``, and that block has the same ``slot`` and
+   ``cont`` and has ``last`` 0.
+3. When ``first`` is 1 and ``cont`` is 1, ``h0`` to ``h4`` of row ``r0`` are
+   the chaining state read from the continuation's chaining-state address.
+   The trace does not constrain it. The checker compares it with the model.
+4. Slots start at 0 and rise by one at every block with ``first`` 1. The
+   block before a ``first`` block, if any, has ``last`` 1, and so does the
+   last real block of the batch.
+5. Rows ``41 * blocks`` to ``height - 1`` are padding rows.
+6. ``X[i]`` is not constrained against memory. The checker compares it with
+   the model.
+
+Result slot ``m`` holds ``h0'`` to ``h4'`` of the feed-forward row of the
+last block whose ``slot`` is ``m``, as 20 bytes with ``h0'`` first and each
+word little-endian, followed by 12 zero bytes. For the empty message the
+slot starts ``9c 11 85 a5``.
+
+RIPEMD-160 lookup counts
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A step-line makes 36 lookups (four limb groups of 8 and 4 carries), so a
+step row makes 144, the feed-forward row 26 (10 carries and two limb groups
+of 8) and a block 5,786. One entry takes at most 96 hits in a row: XOR
+``(0, 0)`` from both function groups and the zero check of S in each of the
+four step-lines. A count over 2^22 rows therefore stays below ``96 * 2^22 =
+402,653,184``.

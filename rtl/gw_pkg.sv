@@ -25,13 +25,14 @@ package gw_pkg;
     RespDecerr = 2'b11
   } axi_resp_e;
 
-  // Hashes a batch can name. A build has SHA-256, and Keccak-256 with
-  // SHA3-256 only when gw_top's KECCAK parameter is set.
+  // Hashes a batch can name. A build has SHA-256, Keccak-256 with SHA3-256
+  // only when gw_top's KECCAK parameter is set, and RIPEMD-160 only when its
+  // RIPEMD parameter is set.
   typedef enum logic [1:0] {
     HashSha256    = 2'd0,
     HashKeccak256 = 2'd1,
     HashSha3_256  = 2'd2,
-    HashReserved  = 2'd3
+    HashRipemd160 = 2'd3
   } hash_e;
 
   // Trace geometry
@@ -200,7 +201,7 @@ package gw_pkg;
     MalFieldEnc    = 8'h07,
     MalChainRegion = 8'h08,
     MalStride      = 8'h09,
-    MalHashCode    = 8'h0a,
+    MalHashCode    = 8'h0a,  // no longer reported, every hash code names a hash
     MalHashBuild   = 8'h0b,
     MalKecCont     = 8'h0c
   } malformed_e;
@@ -257,6 +258,7 @@ package gw_pkg;
   // ID bits that name the hashes of the build
   localparam int unsigned IdHashSha256 = 3;
   localparam int unsigned IdHashKeccak = 4;
+  localparam int unsigned IdHashRipemd = 5;
 
   localparam int unsigned CtrlEnable = 0;
   localparam int unsigned CtrlAbort = 1;
@@ -303,7 +305,11 @@ package gw_pkg;
   localparam int unsigned RecCwLo = 4;
   localparam int unsigned RecCwHi = 5;
 
+  // RIPEMD-160 records also name the step's function (f1 to f5 as 0 to 4)
+  // and the split amount of its rotation of S; SHA-256 records leave both 0.
   typedef struct packed {
+    logic [2:0]  func;
+    logic [1:0]  split;
     logic        final_row;
     logic [5:0]  round;
     logic        first;
@@ -318,6 +324,33 @@ package gw_pkg;
     logic [RecWords-1:0][31:0] word;
     row_ctrl_t ctrl;
   } row_rec_t;
+
+  // RIPEMD-160 records. A step record holds one step-line, a tail record the
+  // block groups 40 to 47 of a step row (nonzero in row 0 only), and a
+  // feed-forward record the whole feed-forward row. Slots 0 to 3 form the
+  // record's first group in place; slots 4 to 6 are kept for later groups.
+  localparam int unsigned RmdRecS = 0;
+  localparam int unsigned RmdRecT = 1;
+  localparam int unsigned RmdRecF = 2;
+  localparam int unsigned RmdRecX = 3;
+  localparam int unsigned RmdRecB = 4;
+  localparam int unsigned RmdRecC = 5;
+  localparam int unsigned RmdRecD = 6;
+  localparam int unsigned RmdRecH0 = 0;
+  localparam int unsigned RmdRecH4 = 1;
+  localparam int unsigned RmdRecH1 = 4;
+  localparam int unsigned RmdRecH2 = 5;
+  localparam int unsigned RmdRecH3 = 6;
+  localparam int unsigned RmdRecOut0 = 0;
+  localparam int unsigned RmdRecOut4 = 4;
+  localparam int unsigned RmdRecLeftT = 5;
+  localparam int unsigned RmdRecRightT = 6;
+  // Carry slots of a step record; a feed-forward record holds c0.lo, c0.hi
+  // to c4.lo, c4.hi in slots 0 to 9
+  localparam int unsigned RmdRecCsLo = 0;
+  localparam int unsigned RmdRecCsHi = 1;
+  localparam int unsigned RmdRecCtLo = 2;
+  localparam int unsigned RmdRecCtHi = 3;
 
   // Control group lanes
   localparam int unsigned CtlReal = 0;
@@ -427,6 +460,24 @@ package gw_pkg;
     64'h000000008000000a, 64'h0000000080008009, 64'h0000000000000088, 64'h000000000000008a,
     64'h8000000000008009, 64'h8000000080008081, 64'h0000000080000001, 64'h000000000000808b,
     64'h8000000080008000, 64'h800000000000808a, 64'h0000000000008082, 64'h0000000000000001
+  };
+
+  // RIPEMD-160 rows. A block is 40 step rows, each with two steps of both
+  // lines, and one feed-forward row.
+  localparam int unsigned RmdSteps = 80;
+  localparam int unsigned RmdStepRows = 40;
+  localparam int unsigned RmdBlockRows = 41;
+  localparam int unsigned RmdChainWords = 5;
+  localparam int unsigned RmdSegmentGroups = 10;
+  localparam int unsigned RmdTailGroup = 40;
+  localparam logic [4:0][31:0] RmdIv = {
+    32'hc3d2e1f0, 32'h10325476, 32'h98badcfe, 32'hefcdab89, 32'h67452301
+  };
+  localparam logic [4:0][31:0] RmdKLeft = {
+    32'ha953fd4e, 32'h8f1bbcdc, 32'h6ed9eba1, 32'h5a827999, 32'h00000000
+  };
+  localparam logic [4:0][31:0] RmdKRight = {
+    32'h00000000, 32'h7a6d76e9, 32'h6d703ef3, 32'h5c4dd124, 32'h50a28be6
   };
 
 endpackage

@@ -20,19 +20,34 @@ interface gw_sched_if;
   logic batch_last;
   slot_t slot;
 
-  // Eight chaining words ahead of an entry's first block, H0 first
+  // Chaining words ahead of an entry's first block, H0 first: eight in a
+  // SHA-256 batch, five (h0 to h4) in a RIPEMD-160 batch
   logic chain_valid;
   logic chain_ready;
   logic [31:0] chain_word;
 
+  // RIPEMD-160 blocks, held whole and read by index. While block_valid is
+  // set the block's 16 words can be read and the flags above describe it.
+  // word is the word that index named in the cycle before. release pulses
+  // once the block's last read has been made, and the next block may then
+  // load.
+  logic block_valid;
+  logic [3:0] index;
+  logic [31:0] word;
+  logic release_block;
+
   modport src(
       output valid, round, w, w2, w7, w15, w16, cw_lo, cw_hi, first, last, cont, batch_last, slot,
       output chain_valid, chain_word,
-      input ready, chain_ready
+      output block_valid, word,
+      input ready, chain_ready,
+      input index, release_block
   );
   modport dst(
       input valid, round, w, w2, w7, w15, w16, cw_lo, cw_hi, first, last, cont, batch_last, slot,
       input chain_valid, chain_word,
-      output ready, chain_ready
+      input block_valid, word,
+      output ready, chain_ready,
+      output index, release_block
   );
 endinterface
