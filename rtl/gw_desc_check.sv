@@ -307,7 +307,7 @@ module gw_desc_check
     s1_field <= beat_start.field == FieldReserved
                 || (beat_start.field == FieldGoldilocks && beat_start.encoding == EncMontgomery);
     s1_entry <= !header_beat && (beat_type == DescMessage || beat_type == DescContinue);
-    s1_hash_code <= beat_start.hash == HashReserved;
+    s1_hash_code <= beat_start.hash == HashRipemd160;
     s1_hash_build <= !KECCAK
                      && (beat_start.hash == HashKeccak256 || beat_start.hash == HashSha3_256);
     s1_kec_cont <= keccak_batch && !header_beat && beat_type == DescContinue;

@@ -44,7 +44,7 @@ enum : int { kW2 = 12, kW7 = 13, kW15 = 14, kW16 = 15, kHIn = 0, kHOut = 8 };
 enum : int { kCeLo = 0, kCeHi = 1, kCaLo = 2, kCaHi = 3, kCwLo = 4, kCwHi = 5 };
 
 // Bit positions of row_rec_t
-constexpr int kCtrlBits = 27;
+constexpr int kCtrlBits = 32;
 constexpr int kWordBase = kCtrlBits;
 constexpr int kCarryBase = kWordBase + 16 * 32;
 

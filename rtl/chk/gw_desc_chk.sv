@@ -288,7 +288,7 @@ module gw_desc_chk
 
   // A batch runs a hash of the build
   assert property (@(posedge clk) disable iff (!rst_n)
-    cfg_active |-> cfg_hash != HashReserved && (KECCAK || cfg_hash == HashSha256));
+    cfg_active |-> cfg_hash != HashRipemd160 && (KECCAK || cfg_hash == HashSha256));
 
   // The record's reason belongs to a malformed batch, and reason 11 only to a
   // build without the Keccak path. Overflow and malformed records carry no
