@@ -11,7 +11,8 @@
 module gw_decomp
   import gw_pkg::*;
 #(
-    parameter bit KECCAK = 1'b0
+    parameter bit KECCAK = 1'b0,
+    parameter bit RIPEMD = 1'b0
 ) (
     input  logic          clk,
     input  logic          rst_n,

@@ -14,6 +14,7 @@ module gw_desc
 #(
     parameter int unsigned INSTANCE_ID = 0,
     parameter bit          KECCAK      = 1'b0,
+    parameter bit          RIPEMD      = 1'b0,
     parameter int unsigned NumUnits    = 9
 ) (
     input logic clk,

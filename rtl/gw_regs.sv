@@ -11,7 +11,8 @@ module gw_regs
   import gw_pkg::*;
 #(
     parameter int unsigned INSTANCE_ID = 0,
-    parameter bit          KECCAK      = 1'b0
+    parameter bit          KECCAK      = 1'b0,
+    parameter bit          RIPEMD      = 1'b0
 ) (
     input logic clk,
     input logic rst_n,

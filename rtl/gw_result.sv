@@ -9,7 +9,8 @@
 module gw_result
   import gw_pkg::*;
 #(
-  parameter bit KECCAK = 1'b0
+  parameter bit KECCAK = 1'b0,
+  parameter bit RIPEMD = 1'b0
 ) (
   input  logic             clk,
   input  logic             rst_n,

@@ -9,7 +9,9 @@
 // gw_result has taken it.
 module gw_round
   import gw_pkg::*;
-(
+#(
+  parameter bit RIPEMD = 1'b0
+) (
   input  logic            clk,
   input  logic            rst_n,
          gw_cfg_if.dst    cfg,
@@ -506,5 +508,8 @@ module gw_round
   end
 
   assign empty = (state_q == StIdle) && !digest_owed_q;
+
+  assign sched.index = '0;
+  assign sched.release_block = 1'b0;
 
 endmodule

@@ -8,7 +8,9 @@
 // before, which holds because it stays ready until it has all eight.
 module gw_sched
   import gw_pkg::*;
-(
+#(
+  parameter bit RIPEMD = 1'b0
+) (
   input  logic           clk,
   input  logic           rst_n,
          gw_cfg_if.dst   cfg,
@@ -248,5 +250,8 @@ module gw_sched
   end
 
   assign empty = (state_q == StLoad) && (round_q == '0);
+
+  assign sched.block_valid = 1'b0;
+  assign sched.word = '0;
 
 endmodule

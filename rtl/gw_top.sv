@@ -3,7 +3,8 @@ module gw_top
   import gw_pkg::*;
 #(
   parameter int unsigned INSTANCE_ID = 0,
-  parameter bit          KECCAK      = 1'b0
+  parameter bit          KECCAK      = 1'b0,
+  parameter bit          RIPEMD      = 1'b0
 ) (
   input  logic clk,
   input  logic rst_n,
@@ -132,7 +133,8 @@ module gw_top
   // Control path
   gw_regs #(
     .INSTANCE_ID(INSTANCE_ID),
-    .KECCAK     (KECCAK)
+    .KECCAK     (KECCAK),
+    .RIPEMD     (RIPEMD)
   ) u_regs (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -168,6 +170,7 @@ module gw_top
   gw_desc #(
     .INSTANCE_ID(INSTANCE_ID),
     .KECCAK     (KECCAK),
+    .RIPEMD     (RIPEMD),
     .NumUnits   (NumUnits)
   ) u_desc (
     .clk        (clk),
@@ -226,7 +229,8 @@ module gw_top
   );
 
   gw_pad #(
-    .KECCAK(KECCAK)
+    .KECCAK(KECCAK),
+    .RIPEMD(RIPEMD)
   ) u_pad (
     .clk     (clk),
     .rst_n   (rst_n),
@@ -239,7 +243,9 @@ module gw_top
   );
 
   // Hash core
-  gw_sched u_sched (
+  gw_sched #(
+    .RIPEMD(RIPEMD)
+  ) u_sched (
     .clk  (clk),
     .rst_n(rst_n),
     .cfg  (cfg),
@@ -248,7 +254,9 @@ module gw_top
     .empty(sched_empty)
   );
 
-  gw_round u_round (
+  gw_round #(
+    .RIPEMD(RIPEMD)
+  ) u_round (
     .clk       (clk),
     .rst_n     (rst_n),
     .cfg       (cfg),
@@ -292,7 +300,8 @@ module gw_top
   end
 
   gw_result #(
-    .KECCAK(KECCAK)
+    .KECCAK(KECCAK),
+    .RIPEMD(RIPEMD)
   ) u_result (
     .clk  (clk),
     .rst_n(rst_n),
@@ -304,7 +313,8 @@ module gw_top
   );
 
   gw_decomp #(
-    .KECCAK(KECCAK)
+    .KECCAK(KECCAK),
+    .RIPEMD(RIPEMD)
   ) u_decomp (
     .clk  (clk),
     .rst_n(rst_n),
