@@ -5,8 +5,9 @@ The architecture plan was reviewed before design work by working concrete
 cases through it, recomputing its budgets, and keeping only faults that could
 be shown with a failing case. Each fault below changed the plan, and no
 requirement was eased. DR-12 to DR-15 came from later cases, DR-16 and DR-17
-from the rework of the units for area, and DR-18 to DR-22 from the review of
-the port rules and of the Keccak-256 and SHA3-256 path. They were reviewed
+from the rework of the units for area, DR-18 to DR-22 from the review of
+the port rules and of the Keccak-256 and SHA3-256 path, and DR-23 and DR-24
+from the review of the RIPEMD-160 path. They were reviewed
 the same way. The last column names the tests of ``make test`` and the make
 targets that cover each fault.
 
@@ -267,6 +268,35 @@ targets that cover each fault.
      - ``top_kec_known_answers`` (Keccak-256 of the empty message and of
        "abc" against typed-in digests), every Keccak top-level test (SHA3-256
        slots against OpenSSL), ``model_selftest``
+   * - DR-23
+     - unsound trace
+     - Left step 5 of RIPEMD-160 rotates S by 8, so no split of S is made
+       and no lookup touches its limbs. A prover writes limb 5 plus 16 and
+       limb 6 minus 1. S's halves and carries still hold, ``ROL(S, 8)`` gains
+       65,536 in its high half and loses 1 in its low half, and ``T = R + E``
+       holds with T one less and the high carry one more (within 0 to 7).
+       Every constraint and lookup passes with a wrong T.
+     - Every limb cell is range-checked by a lookup keyed on it. When s is 8
+       or 12, the limbs of S are checked by nibble-XOR lookups against zero
+       in the groups the split would have used, and the one T of each line
+       that no later step keys is checked the same way in the feed-forward
+       row.
+     - ``model_selftest`` (the constraint checker rejects that forged trace
+       and its twin at s = 12), every ``top_rmd_*`` test (checker on every
+       row and the lookup recount, which counts the extra lookups)
+   * - DR-24
+     - missed budget
+     - A separate RIPEMD-160 core priced at the plan's own unit costs: 15
+       state words and about 6 held words in flops (about 2,000 cells),
+       adders, and about 1,600 cells of 2:1 selects before the rotator,
+       functions, tables and sequencer. It comes to 5,000 to 5,500 cells, a
+       share near 7,000 against 5,500.
+     - RIPEMD-160 runs as a mode of the SHA-256 core: gw_round's state flops
+       and shared adders, gw_sched's window for the message words, and
+       gw_decomp's row-record path with a second group table fed one record
+       per step-line. Share budget 3,500.
+     - ``make synth`` (the RIPEMD build's share, and the default build's
+       figure unchanged)
 
 Two notes from the review are not faults. Heights below 65 hold only an
 empty batch, and the column-major write ceiling with two-beat bursts is about

@@ -169,6 +169,37 @@ about 270 cycles more than the 5 real tiles of a SHA-256 block. In Montgomery
 form the count encoding pass hides behind the 18 tail padding rows, as in a
 SHA-256 batch.
 
+RIPEMD-160 batches
+------------------
+
+A RIPEMD-160 block is 41 rows of the same 49 groups, 40 step rows and one
+feed-forward row, and the writer again sees one group a cycle. gw_round
+computes one step of one line in about seven cycles on the shared adders
+while gw_decomp emits the 10 groups of the step-line before it, so the hash
+core stays ahead of the writer. The targets follow the SHA-256 ones and are
+measured on the full build (``KECCAK`` and ``RIPEMD`` set), under the
+conditions above.
+
+=====================  ====================================================  ================================
+target                 requirement                                           measured by
+=====================  ====================================================  ================================
+row-major W occupancy  A 64 KiB RIPEMD-160 message (1,025 blocks, 42,025     ``make test``,
+                       rows, in a batch of that height), at least 90%.       ``top_rmd_occupancy_row``
+column-major W         The same message in column-major BabyBear with        ``make test``,
+occupancy              16-row tiles, at least 80%.                           ``top_rmd_occupancy_col``
+latency                A 55-byte RIPEMD-160 message in a 128-row batch,      ``make test``,
+                       doorbell to completion record at most the batch's     ``top_rmd_latency`` and its
+                       write-beat count plus 300 cycles, in both layouts     variants
+                       and every field.
+=====================  ====================================================  ================================
+
+The latency case has 41 real rows and 87 padding rows, so it writes the same
+beats as the SHA-256 case: 6,377 in BabyBear and KoalaBear (bound 6,677) and
+12,752 in Goldilocks (bound 13,052). The real rows fill three tiles in
+column-major layout, fewer than the five of a SHA-256 block. In Montgomery
+form the count encoding pass hides behind the 18 tail padding rows, as in a
+SHA-256 batch.
+
 Rates outside the targets
 -------------------------
 
