@@ -11,7 +11,10 @@ master. It counts every lookup the rows make, writes the counts as a
 multiplicity table and posts a completion record. A build with the
 ``KECCAK`` parameter also takes Keccak-256 and SHA3-256 batches, whose
 136-byte blocks become 170 rows each of the same shape (Trace layout,
-Keccak rows).
+Keccak rows), and a build with the ``RIPEMD`` parameter takes RIPEMD-160
+batches, whose 64-byte blocks become 41 rows each (Trace layout, RIPEMD-160
+rows). RIPEMD-160 runs as a second mode of the SHA-256 hash core rather
+than on a core of its own.
 
 A chip carries eight identical instances. Each has its own AXI4-Lite register
 port, descriptor ring, completion ring, interrupt and AXI ports into the
@@ -598,9 +601,9 @@ A row is 49 groups.                The plan left the width open (up to 64
                                    layout needs 25 groups without lookups
                                    and 24 with, interleaved.
 One table entry takes at most 72   The plan bounded it at 480. The trace
-hits in a SHA-256 row and 336 in   layout gives these figures, so every
-a Keccak row.                      count fits in 31 bits and the plan's
-                                   bound still holds.
+hits in a SHA-256 row, 336 in a    layout gives these figures, so every
+Keccak row and 96 in a RIPEMD-160  count fits in 31 bits and the plan's
+row.                               bound still holds.
 The tile banks are not skewed.     A bank word holds a whole row group (two
 Row r of a tile goes to bank       128 x 64 macros), so a row group is one
 r mod 8.                           write and 8 rows of one column are one
