@@ -306,6 +306,22 @@ def candidates(tree):
                     break
 
 
+def changed_lines(tree, since):
+    """Lines of each rtl/ file added or changed since the revision since."""
+    diff = subprocess.run(["git", "-C", tree, "diff", "-U0", since, "--", "rtl"],
+                          capture_output=True, text=True, check=True).stdout
+    lines = {}
+    name = None
+    for text in diff.split("\n"):
+        if text.startswith("+++ "):
+            name = os.path.basename(text[4:]) if text[4:] != "/dev/null" else None
+        elif text.startswith("@@") and name:
+            added = re.search(r"\+(\d+)(?:,(\d+))?", text)
+            start, count = int(added.group(1)), int(added.group(2) or 1)
+            lines.setdefault(name, set()).update(range(start, start + count))
+    return lines
+
+
 def unit_of(name):
     stem = name[:-3]
     for unit in ("desc", "rdma", "fenc", "keccak", "mult", "wdma", "tile"):
@@ -356,6 +372,8 @@ def main():
     parser.add_argument("--add", action="store_true", help="append a further draw")
     parser.add_argument("--unit", help="draw only from this unit (for example decomp)")
     parser.add_argument("--list", action="store_true", help="print every candidate and stop")
+    parser.add_argument("--since", help="draw only from lines added or changed since this revision")
+    parser.add_argument("--test", help="test that catches every fault of this draw")
     args = parser.parse_args()
 
     pool = list(candidates(args.tree))
@@ -373,6 +391,9 @@ def main():
             rows = [line.rstrip("\n").split("\t") for line in handle
                     if line.strip() and not line.startswith("#")][1:]
     drawn = {(row[1], row[2]) for row in rows}
+    if args.since:
+        changed = changed_lines(args.tree, args.since)
+        pool = [row for row in pool if row[1] in changed.get(row[0], ())]
     pool = [row for row in pool if (f"rtl/{row[0]}", str(row[1])) not in drawn
             and args.unit in (None, unit_of(row[0]))]
 
@@ -398,7 +419,7 @@ def main():
                                  first_id):
         name, line, kind, operator, old, new = index[key]
         new_rows.append([f"m{number:02d}", f"rtl/{name}", str(line), kind, operator, old, new,
-                         TEST_OF[name[:-3]]])
+                         args.test or TEST_OF[name[:-3]]])
 
     fresh = not os.path.exists(args.table)
     with open(args.table, "a") as handle:
@@ -409,6 +430,8 @@ def main():
             handle.write("\t".join(COLUMNS) + "\n")
         elif new_rows:
             unit = f" --unit {args.unit}" if args.unit else ""
+            unit += f" --since {args.since}" if args.since else ""
+            unit += f" --test {args.test}" if args.test else ""
             handle.write(f"# {new_rows[0][0]} to {new_rows[-1][0]}: draw.py --add --seed {args.seed}{unit}"
                          f" --control {args.control} --data {args.data}, {len(rows)} rows before the draw\n")
         for row in new_rows:
