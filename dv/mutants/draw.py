@@ -377,6 +377,9 @@ def main():
     args = parser.parse_args()
 
     pool = list(candidates(args.tree))
+    if args.since:
+        changed = changed_lines(args.tree, args.since)
+        pool = [row for row in pool if row[1] in changed.get(row[0], ())]
     if args.list:
         for row in pool:
             print("\t".join(str(field) for field in row))
@@ -391,9 +394,6 @@ def main():
             rows = [line.rstrip("\n").split("\t") for line in handle
                     if line.strip() and not line.startswith("#")][1:]
     drawn = {(row[1], row[2]) for row in rows}
-    if args.since:
-        changed = changed_lines(args.tree, args.since)
-        pool = [row for row in pool if row[1] in changed.get(row[0], ())]
     pool = [row for row in pool if (f"rtl/{row[0]}", str(row[1])) not in drawn
             and args.unit in (None, unit_of(row[0]))]
 
