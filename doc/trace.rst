@@ -739,8 +739,9 @@ with λ 0 for the left line and 1 for the right. ``T_{j-1}`` is the group
 row otherwise. ``R_{j-1}``, ``R_{j-2}`` and ``R_{j-3}`` are formed from the
 groups ``b + 7`` and ``b + 8`` of steps ``j - 1``, ``j - 2`` and ``j - 3``,
 at most two rows back. ``X[r_j]`` is read from the step-line that
-introduces it, at most six rows back, and the chaining state from the
-block groups of row 0, at most two rows back for the words of steps 0 to 4.
+introduces it, in rows 0 to 6 of the block, and the words of steps 0 to 4
+that come from the chaining state from the block groups of row 0, at most
+two rows back.
 The table gives the step-line that introduces each word, so a step reads
 ``X[r_j]`` from the row and step-line listed for ``r_j``.
 
