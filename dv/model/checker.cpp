@@ -959,6 +959,505 @@ CheckReport KeccakChecker::run() {
   return report_;
 }
 
+// RIPEMD-160 rows
+
+// Row and step-line that introduce each message word
+struct Introduction {
+  int row, position;
+};
+constexpr Introduction kIntroduced[16] = {{0, 0}, {0, 2}, {1, 0}, {1, 2}, {2, 0}, {0, 1}, {3, 0}, {1, 1},
+                                          {4, 0}, {2, 1}, {5, 0}, {3, 1}, {6, 0}, {4, 1}, {0, 3}, {5, 1}};
+
+enum RmdOperand { kOperandB, kOperandC, kOperandD, kOperandF1, kOperandNotF1 };
+
+struct RmdFunction {
+  Op first;
+  RmdOperand first_p, first_q;
+  Op second;
+  RmdOperand second_p, second_q;
+  bool sum;  // F is F1 + F2, else F2
+};
+
+constexpr RmdFunction kRmdFunctions[5] = {
+    {kXor, kOperandB, kOperandC, kXor, kOperandF1, kOperandD, false},
+    {kAnd, kOperandB, kOperandC, kAndNot, kOperandB, kOperandD, true},
+    {kAndNot, kOperandB, kOperandC, kXor, kOperandNotF1, kOperandD, false},
+    {kAnd, kOperandB, kOperandD, kAndNot, kOperandD, kOperandC, true},
+    {kAndNot, kOperandC, kOperandD, kXor, kOperandNotF1, kOperandB, false},
+};
+
+class RipemdChecker : public TraceChecker {
+ public:
+  explicit RipemdChecker(const CheckInput& input) : TraceChecker(input) {}
+  CheckReport run();
+
+ private:
+  using Limbs = std::array<uint32_t, 8>;
+  struct Halves {
+    uint64_t lo, hi;
+  };
+
+  static int step_row(int j) { return j / 2; }
+  static int step_base(int line, int j) { return kRmdLineGroups * (2 * (j % 2) + line); }
+  static Halves halves_of(const Limbs& limbs) {
+    return {limbs[0] + 16 * limbs[1] + 256 * limbs[2] + 4096 * limbs[3],
+            limbs[4] + 16 * limbs[5] + 256 * limbs[6] + 4096 * limbs[7]};
+  }
+  static Halves halves_at(const Row& row, int group, int lane) {
+    return {cell(row, group, lane), cell(row, group, lane + 1)};
+  }
+  static Limbs group_limbs(const Row& row, int group) {
+    Limbs out;
+    for (int m = 0; m < kLanes; m++) out[m] = cell(row, group, m);
+    return out;
+  }
+  static uint32_t word_of(Halves h) { return static_cast<uint32_t>(h.lo | h.hi << 16); }
+  int64_t at(int k) const { return static_cast<int64_t>(r0_) + k; }
+
+  // T_j for j >= -2 and R_j for j >= -1 as limbs, R_j for j >= -3 as halves
+  Limbs t_limbs(int line, int j) const;
+  Limbs r_limbs(int line, int j) const;
+  Halves r_halves(int line, int j) const;
+  RmdState chaining_state() const;
+
+  bool lookup(int k, int group, int lane, Op op, uint32_t p, uint32_t q, const std::string& rule);
+  bool carry_lookup(int k, int group, int lane);
+  bool zero(int k, int group, int lane, const std::string& rule);
+  bool addition(int k, int group, int lane, std::initializer_list<Halves> terms, Halves result, uint32_t carry_lo,
+                uint32_t carry_hi, const std::string& rule);
+  bool halves_match(int k, int group, int lane, Halves want, const std::string& rule);
+  bool check_control();
+  bool check_zero_groups();
+  bool check_step(int line, int j);
+  bool check_feed_forward();
+  bool check_block(const Row* rows, uint64_t r0);
+
+  const Row* rows_ = nullptr;
+  uint64_t r0_ = 0;
+
+  // Between blocks
+  bool have_previous_ = false;
+  Row previous_feed_{};
+  int64_t slot_ = -1;
+  uint64_t block_index_ = 0;
+};
+
+RipemdChecker::Limbs RipemdChecker::t_limbs(int line, int j) const {
+  if (j == -1) return group_limbs(rows_[0], 41);
+  if (j == -2) return group_limbs(rows_[0], 42);
+  return group_limbs(rows_[step_row(j)], step_base(line, j) + 4);
+}
+
+// ROL(C_j, 10) is a rotation right by 22, so q is 5 and the split is at 2
+RipemdChecker::Limbs RipemdChecker::r_limbs(int line, int j) const {
+  if (j == -1) return group_limbs(rows_[0], 43);
+  const Row& row = rows_[step_row(j)];
+  const int base = step_base(line, j);
+  Limbs out;
+  for (int m = 0; m < kLanes; m++) out[m] = cell(row, base + 8, (m + 5) % 8) + 4 * cell(row, base + 7, (m + 6) % 8);
+  return out;
+}
+
+RipemdChecker::Halves RipemdChecker::r_halves(int line, int j) const {
+  if (j == -3) return halves_at(rows_[0], 40, 0);
+  if (j == -2) return halves_at(rows_[0], 40, 2);
+  return halves_of(r_limbs(line, j));
+}
+
+RmdState RipemdChecker::chaining_state() const {
+  return {word_of(halves_at(rows_[0], 40, 0)), word_of(halves_of(group_limbs(rows_[0], 41))),
+          word_of(halves_of(group_limbs(rows_[0], 42))), word_of(halves_of(group_limbs(rows_[0], 43))),
+          word_of(halves_at(rows_[0], 40, 2))};
+}
+
+bool RipemdChecker::lookup(int k, int group, int lane, Op op, uint32_t p, uint32_t q, const std::string& rule) {
+  const uint32_t z = cell(rows_[k], group, lane);
+  uint32_t want = 0;
+  int base = 0;
+  switch (op) {
+    case kXor: want = p ^ q; base = kXorBase; break;
+    case kAnd: want = p & q; base = kAndBase; break;
+    case kAndNot: want = ~p & q & 15; base = kAndNotBase; break;
+  }
+  if (p >= 16 || q >= 16 || z != want) {
+    return fail(at(k), group, lane, rule,
+                "p=" + std::to_string(p) + " q=" + std::to_string(q) + " z=" + std::to_string(z));
+  }
+  count(base + static_cast<int>(16 * p + q));
+  return true;
+}
+
+bool RipemdChecker::carry_lookup(int k, int group, int lane) {
+  const uint32_t c = cell(rows_[k], group, lane);
+  if (c >= 8) return fail(at(k), group, lane, "carry range lookup", "carry " + std::to_string(c));
+  count(kCarryBase + static_cast<int>(c));
+  return true;
+}
+
+bool RipemdChecker::zero(int k, int group, int lane, const std::string& rule) {
+  const uint32_t value = cell(rows_[k], group, lane);
+  return value == 0 || fail(at(k), group, lane, rule, "value " + std::to_string(value));
+}
+
+bool RipemdChecker::addition(int k, int group, int lane, std::initializer_list<Halves> terms, Halves result,
+                             uint32_t carry_lo, uint32_t carry_hi, const std::string& rule) {
+  uint64_t lo = 0, hi = 0;
+  for (const Halves& t : terms) {
+    lo += t.lo;
+    hi += t.hi;
+  }
+  if (lo != result.lo + (uint64_t{carry_lo} << 16)) {
+    return fail(at(k), group, lane, rule,
+                "low halves sum " + std::to_string(lo) + ", result " + std::to_string(result.lo) + " carry " +
+                    std::to_string(carry_lo));
+  }
+  if (hi + carry_lo != result.hi + (uint64_t{carry_hi} << 16)) {
+    return fail(at(k), group, lane + 1, rule,
+                "high halves sum " + std::to_string(hi + carry_lo) + ", result " + std::to_string(result.hi) +
+                    " carry " + std::to_string(carry_hi));
+  }
+  return true;
+}
+
+bool RipemdChecker::halves_match(int k, int group, int lane, Halves want, const std::string& rule) {
+  const Halves seen = halves_at(rows_[k], group, lane);
+  if (seen.lo == want.lo && seen.hi == want.hi) return true;
+  return fail(at(k), group, lane, rule,
+              "halves " + std::to_string(seen.lo) + " " + std::to_string(seen.hi) + ", limbs give " +
+                  std::to_string(want.lo) + " " + std::to_string(want.hi));
+}
+
+bool RipemdChecker::check_control() {
+  static const char* names[] = {"real", "row", "final", "lane 3", "first", "last", "cont", "slot"};
+  for (int k = 0; k < kRmdBlockRows; k++) {
+    const Row& row = rows_[k];
+    const uint32_t want[kLanes] = {1,
+                                   static_cast<uint32_t>(k),
+                                   k == kRmdStepRows,
+                                   0,
+                                   cell(rows_[0], kCtlGroup, kRmdFirst),
+                                   cell(rows_[0], kCtlGroup, kRmdLast),
+                                   cell(rows_[0], kCtlGroup, kRmdCont),
+                                   cell(rows_[0], kCtlGroup, kRmdSlot)};
+    for (int lane = 0; lane < kLanes; lane++) {
+      const uint32_t value = cell(row, kCtlGroup, lane);
+      if ((lane == kRmdFirst || lane == kRmdLast || lane == kRmdCont) && value > 1) {
+        return fail(at(k), kCtlGroup, lane, "RIPEMD control flag range", "value " + std::to_string(value));
+      }
+      if (value != want[lane]) {
+        return fail(at(k), kCtlGroup, lane, std::string("RIPEMD control ") + names[lane],
+                    "value " + std::to_string(value) + ", expected " + std::to_string(want[lane]));
+      }
+    }
+  }
+  return true;
+}
+
+// Block groups outside row 0 and every group the feed-forward row leaves unused
+bool RipemdChecker::check_zero_groups() {
+  for (int k = 0; k < kRmdStepRows; k++) {
+    for (int g = 40; g < 48; g++) {
+      for (int lane = 0; lane < kLanes; lane++) {
+        const bool used = k == 0 && (g == 41 || g == 42 || g == 43 || (g == 40 && lane < 4));
+        if (!used && !zero(k, g, lane, "RIPEMD block group zero")) return false;
+      }
+    }
+  }
+  for (int g = 0; g < kCtlGroup; g++) {
+    for (int lane = 0; lane < kLanes; lane++) {
+      const bool used = g == 0 || g == 1 || g == 5 || g == 7 || ((g == 2 || g == 3) && lane < 2);
+      if (!used && !zero(kRmdStepRows, g, lane, "RIPEMD feed-forward row zero")) return false;
+    }
+  }
+  return true;
+}
+
+bool RipemdChecker::check_step(int line, int j) {
+  const int k = step_row(j), base = step_base(line, j), position = 2 * (j % 2) + line;
+  const Row& row = rows_[k];
+  const std::string name = std::string(line ? "right" : "left") + " step " + std::to_string(j);
+
+  // Operands read from earlier step-lines
+  const Limbs b = t_limbs(line, j - 1), c = t_limbs(line, j - 2), d = r_limbs(line, j - 1);
+  const Halves a = r_halves(line, j - 3), e = r_halves(line, j - 2);
+
+  // Function groups
+  const int round = j / 16;
+  const RmdFunction& function = kRmdFunctions[line ? 4 - round : round];
+  Limbs f;
+  for (int m = 0; m < kLanes; m++) {
+    const uint32_t f1 = cell(row, base + 1, m);
+    auto operand = [&](RmdOperand o) -> uint32_t {
+      switch (o) {
+        case kOperandB: return b[m];
+        case kOperandC: return c[m];
+        case kOperandD: return d[m];
+        case kOperandF1: return f1;
+        default: return 15 - f1;
+      }
+    };
+    if (!lookup(k, base + 1, m, function.first, operand(function.first_p), operand(function.first_q),
+                "RIPEMD F1 lookup, " + name)) {
+      return false;
+    }
+    if (!lookup(k, base + 3, m, function.second, operand(function.second_p), operand(function.second_q),
+                "RIPEMD F2 lookup, " + name)) {
+      return false;
+    }
+    f[m] = cell(row, base + 3, m) + (function.sum ? f1 : 0);
+  }
+
+  // S range through its split, or XOR with zero when the rotation moves whole limbs
+  const int n = 32 - kRipemdRotate[line][j], q = n / 4, sigma = n % 4;
+  const Limbs s = group_limbs(row, base + 2);
+  for (int m = 0; m < kLanes; m++) {
+    if (sigma == 0) {
+      if (!lookup(k, base + 5, m, kXor, s[m], 0, "RIPEMD S XOR-with-zero lookup, " + name)) return false;
+      continue;
+    }
+    const uint32_t lo = cell(row, base + 5, m), hi = cell(row, base + 6, m);
+    if (s[m] >= 16 || lo != (s[m] & ((1u << sigma) - 1)) || hi != s[m] >> sigma) {
+      return fail(at(k), base + 5, m, "RIPEMD S split lookup, " + name,
+                  "s=" + std::to_string(sigma) + " x=" + std::to_string(s[m]) + " lo=" + std::to_string(lo) +
+                      " hi=" + std::to_string(hi));
+    }
+    count(kSplitBase + 16 * (sigma - 1) + static_cast<int>(s[m]));
+  }
+
+  // C split at 2
+  for (int m = 0; m < kLanes; m++) {
+    const uint32_t lo = cell(row, base + 7, m), hi = cell(row, base + 8, m);
+    if (c[m] >= 16 || lo != (c[m] & 3) || hi != c[m] >> 2) {
+      return fail(at(k), base + 7, m, "RIPEMD C split lookup, " + name,
+                  "x=" + std::to_string(c[m]) + " lo=" + std::to_string(lo) + " hi=" + std::to_string(hi));
+    }
+    count(kSplitBase + 16 + static_cast<int>(c[m]));
+  }
+
+  for (int lane = 0; lane < 4; lane++) {
+    if (!carry_lookup(k, base + 9, lane)) return false;
+  }
+
+  // Zero lanes
+  for (int lane = 4; lane < kLanes; lane++) {
+    if (!zero(k, base + 9, lane, "RIPEMD carry lanes 4 to 7 zero")) return false;
+  }
+  if (sigma == 0) {
+    for (int m = 0; m < kLanes; m++) {
+      if (!zero(k, base + 6, m, "RIPEMD S hi group zero without a split")) return false;
+    }
+  }
+  const int word = kRipemdOrder[line][j];
+  const Introduction& intro = kIntroduced[word];
+  if (intro.row != k || intro.position != position) {
+    for (int lane = 6; lane < 8; lane++) {
+      if (!zero(k, base, lane, "RIPEMD X zero outside the step-line that introduces it, " + name)) return false;
+    }
+  }
+
+  // Halves against limbs
+  if (!halves_match(k, base, 0, halves_of(s), "RIPEMD S halves, " + name)) return false;
+  if (!halves_match(k, base, 2, halves_of(group_limbs(row, base + 4)), "RIPEMD T halves, " + name)) return false;
+  if (!halves_match(k, base, 4, halves_of(f), "RIPEMD F halves, " + name)) return false;
+
+  // S = A + F + X + K, with X from the step-line that introduces it
+  const uint32_t constant = kRipemdConstant[line][round];
+  const Halves x = halves_at(rows_[intro.row], kRmdLineGroups * intro.position, 6);
+  const Halves sum = halves_at(row, base, 0);
+  if (!addition(k, base, 0, {a, halves_at(row, base, 4), x, {constant & 0xffff, constant >> 16}}, sum,
+                cell(row, base + 9, 0), cell(row, base + 9, 1), "RIPEMD S addition, " + name)) {
+    return false;
+  }
+
+  // T = ROL(S, s) + E, with the rotated limbs read from S or its split
+  Limbs p;
+  for (int m = 0; m < kLanes; m++) {
+    p[m] = sigma == 0 ? s[(m + q) % 8]
+                      : cell(row, base + 6, (m + q) % 8) + (cell(row, base + 5, (m + q + 1) % 8) << (4 - sigma));
+  }
+  return addition(k, base, 2, {halves_of(p), e}, halves_at(row, base, 2), cell(row, base + 9, 2),
+                  cell(row, base + 9, 3), "RIPEMD T addition, " + name);
+}
+
+bool RipemdChecker::check_feed_forward() {
+  const int k = kRmdStepRows;
+  const Row& row = rows_[k];
+  for (int lane = 0; lane < kLanes; lane++) {
+    if (!carry_lookup(k, 1, lane)) return false;
+  }
+  for (int lane = 0; lane < 2; lane++) {
+    if (!carry_lookup(k, 3, lane)) return false;
+  }
+
+  // T_79 of each line again, so its limbs meet a lookup
+  for (int line = 0; line < 2; line++) {
+    const Limbs t = t_limbs(line, kRmdSteps - 1);
+    for (int m = 0; m < kLanes; m++) {
+      if (!lookup(k, 5 + 2 * line, m, kXor, t[m], 0, "RIPEMD T_79 XOR-with-zero lookup")) return false;
+    }
+  }
+
+  // Words of the lines after step 79: A = R_77, B = T_79, C = T_78, D = R_79, E = R_78
+  Halves words[2][5];
+  for (int line = 0; line < 2; line++) {
+    words[line][0] = r_halves(line, 77);
+    words[line][1] = halves_of(t_limbs(line, 79));
+    words[line][2] = halves_of(t_limbs(line, 78));
+    words[line][3] = r_halves(line, 79);
+    words[line][4] = r_halves(line, 78);
+  }
+  const Halves h[5] = {halves_at(rows_[0], 40, 0), halves_of(group_limbs(rows_[0], 41)),
+                       halves_of(group_limbs(rows_[0], 42)), halves_of(group_limbs(rows_[0], 43)),
+                       halves_at(rows_[0], 40, 2)};
+  const Halves (&left)[5] = words[0];
+  const Halves (&right)[5] = words[1];
+  const Halves terms[5][3] = {{h[1], left[2], right[3]},
+                               {h[2], left[3], right[4]},
+                               {h[3], left[4], right[0]},
+                               {h[4], left[0], right[1]},
+                               {h[0], left[1], right[2]}};
+  for (int i = 0; i < 5; i++) {
+    const int group = i < 4 ? 0 : 2, lane = 2 * (i % 4);
+    if (!addition(k, group, lane, {terms[i][0], terms[i][1], terms[i][2]}, halves_at(row, group, lane),
+                  cell(row, group + 1, lane),
+                  cell(row, group + 1, lane + 1), "RIPEMD feed-forward addition h" + std::to_string(i) + "'")) {
+      return false;
+    }
+  }
+  return true;
+}
+
+bool RipemdChecker::check_block(const Row* rows, uint64_t r0) {
+  rows_ = rows;
+  r0_ = r0;
+  const int64_t rr = static_cast<int64_t>(r0);
+  const Row& first_row = rows[0];
+  const bool first = cell(first_row, kCtlGroup, kRmdFirst) == 1;
+  const bool cont = cell(first_row, kCtlGroup, kRmdCont) == 1;
+  const uint32_t slot = cell(first_row, kCtlGroup, kRmdSlot);
+
+  if (!check_control() || !check_zero_groups()) return false;
+  for (int k = 0; k < kRmdStepRows; k++) {
+    for (int position = 0; position < 4; position++) {
+      if (!check_step(position % 2, 2 * k + position / 2)) return false;
+    }
+  }
+  if (!check_feed_forward()) return false;
+
+  // Between blocks
+  const RmdState h_in = chaining_state();
+  if (first) {
+    if (slot != static_cast<uint32_t>(slot_ + 1)) {
+      return fail(rr, kCtlGroup, kRmdSlot, "slot sequence",
+                  "slot " + std::to_string(slot) + ", expected " + std::to_string(slot_ + 1));
+    }
+    if (have_previous_ && cell(previous_feed_, kCtlGroup, kRmdLast) != 1) {
+      return fail(rr - 1, kCtlGroup, kRmdLast, "last flag before a first block", "");
+    }
+    if (!cont) {
+      for (int i = 0; i < 5; i++) {
+        if (h_in[i] != kRipemdIv[i]) return fail(rr, 40, -1, "RIPEMD initial value", "h" + std::to_string(i));
+      }
+    }
+    slot_ = slot;
+  } else {
+    if (!have_previous_) return fail(rr, kCtlGroup, kRmdFirst, "first flag of the batch's first block", "");
+    if (cell(previous_feed_, kCtlGroup, kRmdLast) != 0) {
+      return fail(rr, kCtlGroup, kRmdFirst, "block after a last block has first 0", "");
+    }
+    if (cell(previous_feed_, kCtlGroup, kRmdSlot) != slot || cell(previous_feed_, kCtlGroup, kRmdCont) != cont) {
+      return fail(rr, kCtlGroup, kRmdSlot, "slot and cont continue from previous block", "");
+    }
+    for (int i = 0; i < 5; i++) {
+      const Halves out = halves_at(previous_feed_, i < 4 ? 0 : 2, 2 * (i % 4));
+      if (h_in[i] != word_of(out)) {
+        return fail(rr, 40, -1, "chaining from previous block", "h" + std::to_string(i));
+      }
+    }
+  }
+
+  // Values the trace leaves free, against the model
+  if (in_.model_ripemd_blocks) {
+    if (block_index_ >= in_.model_ripemd_blocks->size()) {
+      return fail(rr, kCtlGroup, kRmdReal, "block count against model", "more blocks than the model");
+    }
+    const RmdBlock& model = (*in_.model_ripemd_blocks)[block_index_];
+    for (int i = 0; i < 16; i++) {
+      const Introduction& intro = kIntroduced[i];
+      const int group = kRmdLineGroups * intro.position;
+      if (word_of(halves_at(rows[intro.row], group, 6)) != model.x[i]) {
+        return fail(rr + intro.row, group, 6, "message word against model", "X[" + std::to_string(i) + "]");
+      }
+    }
+    if (first && cont && h_in != model.h_in) {
+      return fail(rr, 40, -1, "chaining state against model", "");
+    }
+  }
+
+  // Slot result so far
+  const Row& feed = rows[kRmdStepRows];
+  RmdState h_out;
+  for (int i = 0; i < 5; i++) h_out[i] = word_of(halves_at(feed, i < 4 ? 0 : 2, 2 * (i % 4)));
+  if (first) report_.ripemd_results.push_back(h_out);
+  report_.ripemd_results.back() = h_out;
+
+  previous_feed_ = feed;
+  have_previous_ = true;
+  block_index_++;
+  return true;
+}
+
+CheckReport RipemdChecker::run() {
+  const uint64_t height = in_.geometry.height;
+  std::vector<Row> rows(kRmdBlockRows);
+  uint64_t r = 0;
+  while (r < height) {
+    if (!load_row(r, &rows[0])) return report_;
+    if (cell(rows[0], kCtlGroup, kRmdReal) == 0) break;
+    if (r + kRmdBlockRows > height) {
+      fail(static_cast<int64_t>(r), kCtlGroup, kRmdReal, "block within height", "block runs past the last row");
+      return report_;
+    }
+    for (int k = 1; k < kRmdBlockRows; k++) {
+      if (!load_row(r + k, &rows[k])) return report_;
+    }
+    if (!check_block(rows.data(), r)) return report_;
+    r += kRmdBlockRows;
+  }
+  if (have_previous_ && cell(previous_feed_, kCtlGroup, kRmdLast) != 1) {
+    fail(static_cast<int64_t>(r) - 1, kCtlGroup, kRmdLast, "last flag of the batch's last block", "");
+    return report_;
+  }
+  report_.blocks = r / kRmdBlockRows;
+  report_.entries = report_.ripemd_results.size();
+
+  if (!check_padding(r)) return report_;
+
+  if (in_.model_ripemd_blocks && report_.blocks != in_.model_ripemd_blocks->size()) {
+    fail(-1, -1, -1, "block count against model",
+         std::to_string(report_.blocks) + " blocks, model " + std::to_string(in_.model_ripemd_blocks->size()));
+    return report_;
+  }
+
+  // Result slots: h0' to h4' little-endian, then 12 zero bytes
+  for (size_t m = 0; m < report_.ripemd_results.size(); m++) {
+    uint8_t bytes[32];
+    in_.memory->read(in_.result_base + 32 * m, bytes, 32);
+    for (int i = 0; i < 32; i++) {
+      const uint8_t want = i < 20 ? static_cast<uint8_t>(report_.ripemd_results[m][i / 4] >> (8 * (i % 4))) : 0;
+      if (bytes[i] != want) {
+        fail(-1, -1, -1, "result slot " + std::to_string(m),
+             "byte " + std::to_string(i) + " written " + std::to_string(bytes[i]) + ", trace gives " +
+                 std::to_string(want));
+        return report_;
+      }
+    }
+  }
+
+  check_table();
+  return report_;
+}
+
 }  // namespace
 
 std::string CheckReport::message() const {
@@ -975,11 +1474,7 @@ std::string CheckReport::message() const {
 CheckReport check_trace(const CheckInput& input) {
   if (input.hash == kHashSha256) return Sha256Checker(input).run();
   if (input.hash == kHashKeccak256 || input.hash == kHashSha3_256) return KeccakChecker(input).run();
-  CheckReport report;
-  report.ok = false;
-  report.rule = "hash of the batch";
-  report.detail = "code " + std::to_string(input.hash);
-  return report;
+  return RipemdChecker(input).run();
 }
 
 }  // namespace gw

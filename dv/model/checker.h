@@ -7,6 +7,7 @@
 
 #include "keccak.h"
 #include "memory.h"
+#include "ripemd.h"
 #include "trace.h"
 
 namespace gw {
@@ -22,6 +23,9 @@ struct CheckInput {
   const std::vector<Block>* model_blocks = nullptr;
   // The message lanes of every Keccak block, compared when given
   const std::vector<KecBlock>* model_keccak_blocks = nullptr;
+  // X[i] of every RIPEMD-160 block and the chaining state of a continuation's
+  // first block, compared when given
+  const std::vector<RmdBlock>* model_ripemd_blocks = nullptr;
 };
 
 struct CheckReport {
@@ -37,6 +41,7 @@ struct CheckReport {
   Counts recount{};
   std::vector<State> results;
   std::vector<std::array<uint8_t, 32>> keccak_results;
+  std::vector<RmdState> ripemd_results;
 
   std::string message() const;
 };

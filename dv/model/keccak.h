@@ -9,7 +9,7 @@
 
 namespace gw {
 
-enum Hash { kHashSha256 = 0, kHashKeccak256 = 1, kHashSha3_256 = 2 };
+enum Hash { kHashSha256 = 0, kHashKeccak256 = 1, kHashSha3_256 = 2, kHashRipemd160 = 3 };
 
 constexpr int kKecRateBytes = 136;
 constexpr int kKecRateLanes = 17;

@@ -9,7 +9,7 @@ namespace gw {
 namespace {
 
 const char* kFieldNames[] = {"BabyBear", "KoalaBear", "Goldilocks", "reserved"};
-const char* kHashNames[] = {"SHA-256", "Keccak-256", "SHA3-256", "reserved"};
+const char* kHashNames[] = {"SHA-256", "Keccak-256", "SHA3-256", "RIPEMD-160"};
 
 uint32_t bits(uint32_t word, int hi, int lo) {
   return (word >> lo) & static_cast<uint32_t>((uint64_t{1} << (hi - lo + 1)) - 1);
@@ -42,7 +42,9 @@ bool end_reserved(const std::array<uint32_t, 8>& w) {
 }  // namespace
 
 std::array<uint8_t, 32> Batch::result_bytes(size_t m) const {
-  return config.keccak() ? keccak_results[m] : state_bytes(results[m]);
+  if (config.keccak()) return keccak_results[m];
+  if (config.ripemd()) return ripemd_slot_bytes(ripemd_results[m]);
+  return state_bytes(results[m]);
 }
 
 CheckInput check_input(const Batch& batch, const Memory& memory) {
@@ -54,6 +56,7 @@ CheckInput check_input(const Batch& batch, const Memory& memory) {
   in.mult_base = batch.config.mult_base;
   in.model_blocks = &batch.blocks;
   in.model_keccak_blocks = &batch.keccak_blocks;
+  in.model_ripemd_blocks = &batch.ripemd_blocks;
   return in;
 }
 
@@ -177,9 +180,7 @@ bool Model::check_start(const std::array<uint32_t, 8>& w, const Rings& rings, Ba
     } else if (c.layout == kColMajor &&
                (c.stride % 64 != 0 || uint64_t{c.stride} < uint64_t{c.height} * cell_bytes(c.field))) {
       reason = kMalStride;
-    } else if (c.hash == 3) {
-      reason = kMalHashCode;
-    } else if (c.keccak() && !keccak_build) {
+    } else if ((c.keccak() && !keccak_build) || (c.ripemd() && !ripemd_build)) {
       reason = kMalHashBuild;
     }
   }
@@ -262,6 +263,8 @@ void Model::run(const Rings& rings, Batch* batch) {
   }
   if (batch->config.keccak()) {
     load_keccak_blocks(batch);
+  } else if (batch->config.ripemd()) {
+    load_ripemd_blocks(batch);
   } else {
     load_blocks(batch);
   }
@@ -337,6 +340,52 @@ void Model::load_keccak_blocks(Batch* batch) {
   }
 }
 
+void Model::load_ripemd_blocks(Batch* batch) {
+  std::vector<Row> scratch(kRmdBlockRows);
+  batch->counts.fill(0);
+  for (size_t m = 0; m < batch->entries.size(); m++) {
+    Entry& e = batch->entries[m];
+    e.first_block = batch->ripemd_blocks.size();
+    std::vector<RmdWords> words;
+    RmdState h = kRipemdIv;
+    if (e.cont) {
+      std::vector<uint8_t> data(64 * e.blocks);
+      memory_.read(e.addr, data.data(), data.size());
+      words.resize(e.blocks);
+      for (uint64_t k = 0; k < e.blocks; k++) {
+        for (int i = 0; i < 16; i++) {
+          const uint8_t* p = &data[64 * k + 4 * i];
+          words[k][i] = uint32_t{p[0]} | uint32_t{p[1]} << 8 | uint32_t{p[2]} << 16 | uint32_t{p[3]} << 24;
+        }
+      }
+
+      // Only the first 20 bytes of the chaining-state beat count
+      uint8_t chain[20];
+      memory_.read(e.chain_addr, chain, 20);
+      for (int i = 0; i < 5; i++) {
+        h[i] = uint32_t{chain[4 * i]} | uint32_t{chain[4 * i + 1]} << 8 | uint32_t{chain[4 * i + 2]} << 16 |
+               uint32_t{chain[4 * i + 3]} << 24;
+      }
+    } else {
+      std::vector<uint8_t> data(e.length);
+      memory_.read(e.addr, data.data(), e.length);
+      words = ripemd_pad(data.data(), e.length);
+    }
+    for (uint64_t k = 0; k < e.blocks; k++) {
+      RmdBlock block;
+      block.h_in = h;
+      block.x = words[k];
+      block.control.first = k == 0;
+      block.control.last = k + 1 == e.blocks;
+      block.control.cont = e.cont;
+      block.control.slot = static_cast<uint16_t>(m);
+      h = ripemd_block_rows(block, scratch.data(), &batch->counts);
+      batch->ripemd_blocks.push_back(block);
+    }
+    batch->ripemd_results.push_back(h);
+  }
+}
+
 // Finds where the ring resumes after a batch that ended with an error
 void Model::resume(Rings& rings, Batch* batch, uint32_t s, uint32_t n, bool end_read) {
   const uint32_t mask = rings.dring_mask();
@@ -382,6 +431,8 @@ void Model::finish(Rings& rings, Batch* batch, const Injection& injection) {
     batch->results.clear();
     batch->keccak_blocks.clear();
     batch->keccak_results.clear();
+    batch->ripemd_blocks.clear();
+    batch->ripemd_results.clear();
     batch->counts.fill(0);
   }
 
@@ -537,6 +588,10 @@ void for_each_write(const Batch& batch,
   for (const KecBlock& block : batch.keccak_blocks) {
     keccak_block_rows(block, rows.data(), nullptr);
     for (int k = 0; k < kKecBlockRows; k++) emit_row(r++, rows[k]);
+  }
+  for (const RmdBlock& block : batch.ripemd_blocks) {
+    ripemd_block_rows(block, rows.data(), nullptr);
+    for (int k = 0; k < kRmdBlockRows; k++) emit_row(r++, rows[k]);
   }
   Row zero{};
   for (; r < config.height; r++) emit_row(r, zero);

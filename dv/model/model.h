@@ -10,6 +10,7 @@
 #include "checker.h"
 #include "keccak.h"
 #include "memory.h"
+#include "ripemd.h"
 #include "trace.h"
 
 namespace gw {
@@ -36,7 +37,7 @@ enum Malformed {
   kMalFieldEncoding = 7,
   kMalChainRegion = 8,
   kMalStride = 9,
-  kMalHashCode = 10,
+  kMalHashCode = 10,  // never reported since RIPEMD-160 took code 3
   kMalHashBuild = 11,
   kMalKeccakCont = 12
 };
@@ -77,7 +78,8 @@ struct BatchConfig {
   bool irq = false;
 
   bool keccak() const { return hash == kHashKeccak256 || hash == kHashSha3_256; }
-  uint32_t block_rows() const { return keccak() ? kKecBlockRows : kBlockRows; }
+  bool ripemd() const { return hash == kHashRipemd160; }
+  uint32_t block_rows() const { return keccak() ? kKecBlockRows : ripemd() ? kRmdBlockRows : kBlockRows; }
 
   TraceGeometry geometry() const {
     TraceGeometry g;
@@ -128,6 +130,8 @@ struct Batch {
   std::vector<State> results;
   std::vector<KecBlock> keccak_blocks;
   std::vector<std::array<uint8_t, 32>> keccak_results;
+  std::vector<RmdBlock> ripemd_blocks;
+  std::vector<RmdState> ripemd_results;
   Counts counts{};
 
   uint8_t status = kStatusOk;
@@ -147,9 +151,13 @@ struct Batch {
   bool halts = false;
   uint32_t irq_bits = 0;
 
-  uint64_t block_count() const { return config.keccak() ? keccak_blocks.size() : blocks.size(); }
+  uint64_t block_count() const {
+    return config.keccak() ? keccak_blocks.size() : config.ripemd() ? ripemd_blocks.size() : blocks.size();
+  }
   uint64_t real_rows() const { return uint64_t{config.block_rows()} * block_count(); }
-  size_t result_count() const { return config.keccak() ? keccak_results.size() : results.size(); }
+  size_t result_count() const {
+    return config.keccak() ? keccak_results.size() : config.ripemd() ? ripemd_results.size() : results.size();
+  }
   std::array<uint8_t, 32> result_bytes(size_t m) const;
   std::vector<Region> regions() const;
   std::string describe() const;
@@ -170,6 +178,7 @@ class Model {
 
   uint8_t instance_id = 0;
   bool keccak_build = false;  // the build has KECCAK 1
+  bool ripemd_build = false;  // the build has RIPEMD 1
 
  private:
   bool read_desc(const Rings& rings, uint32_t index, std::array<uint32_t, 8>* words, uint8_t* resp);
@@ -180,6 +189,7 @@ class Model {
   void run(const Rings& rings, Batch* batch);
   void load_blocks(Batch* batch);
   void load_keccak_blocks(Batch* batch);
+  void load_ripemd_blocks(Batch* batch);
   void resume(Rings& rings, Batch* batch, uint32_t s, uint32_t n, bool end_read);
   void finish(Rings& rings, Batch* batch, const Injection& injection);
 

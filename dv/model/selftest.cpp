@@ -1,4 +1,8 @@
 // Self-test of the reference model and the constraint checker
+#define OPENSSL_SUPPRESS_DEPRECATED
+#include <openssl/evp.h>
+#include <openssl/ripemd.h>
+
 #include <cstdio>
 #include <cstring>
 #include <functional>
@@ -39,10 +43,67 @@ struct Bench {
   }
 };
 
+std::string hex_bytes(const uint8_t* bytes, size_t n);
+
+// RIPEMD-160 of a message from EVP_ripemd160, or of whole blocks from a
+// chaining state through RIPEMD160_Transform, as 20 bytes
+std::string openssl_ripemd(const uint8_t* data, uint64_t n, uint8_t* digest) {
+  unsigned size = 0;
+  const int ok = EVP_Digest(data, n, digest, &size, EVP_ripemd160(), nullptr);
+  return ok && size == 20 ? "" : "OpenSSL has no RIPEMD-160 digest";
+}
+
+void openssl_ripemd_blocks(const uint8_t* chain, const uint8_t* data, uint64_t blocks, uint8_t* digest) {
+  RIPEMD160_CTX ctx;
+  RIPEMD160_Init(&ctx);
+  uint32_t* words[5] = {&ctx.A, &ctx.B, &ctx.C, &ctx.D, &ctx.E};
+  for (int i = 0; i < 5; i++) {
+    *words[i] = uint32_t{chain[4 * i]} | uint32_t{chain[4 * i + 1]} << 8 | uint32_t{chain[4 * i + 2]} << 16 |
+                uint32_t{chain[4 * i + 3]} << 24;
+  }
+  for (uint64_t k = 0; k < blocks; k++) RIPEMD160_Transform(&ctx, &data[64 * k]);
+  for (int i = 0; i < 20; i++) digest[i] = static_cast<uint8_t>(*words[i / 4] >> (8 * (i % 4)));
+}
+
+// OpenSSL against the model's result slots and, when given, the written ones
+std::string ripemd_check_digests(const Batch& batch, const Memory& sources, const Memory* written) {
+  for (size_t m = 0; m < batch.entries.size(); m++) {
+    const Entry& e = batch.entries[m];
+    std::vector<uint8_t> data(e.cont ? 64 * e.blocks : e.length);
+    sources.read(e.addr, data.data(), data.size());
+    uint8_t slot[32] = {};
+    if (e.cont) {
+      uint8_t chain[20];
+      sources.read(e.chain_addr, chain, 20);
+      openssl_ripemd_blocks(chain, data.data(), e.blocks, slot);
+    } else {
+      const std::string error = openssl_ripemd(data.data(), data.size(), slot);
+      if (!error.empty()) return error;
+    }
+    if (m < batch.result_count()) {
+      const auto model = batch.result_bytes(m);
+      if (std::memcmp(model.data(), slot, 32) != 0) {
+        return "entry " + std::to_string(m) + ": model " + hex_bytes(model.data(), 32) + " OpenSSL " +
+               hex_bytes(slot, 32);
+      }
+    }
+    if (written) {
+      uint8_t seen[32];
+      written->read(batch.config.result_base + 32 * m, seen, 32);
+      if (std::memcmp(seen, slot, 32) != 0) {
+        return "result slot " + std::to_string(m) + ": written " + hex_bytes(seen, 32) + " OpenSSL " +
+               hex_bytes(slot, 32);
+      }
+    }
+  }
+  return "";
+}
+
 // Model, image, checker, recount and OpenSSL on one good batch
 std::string run_good(uint64_t seed, const BatchSpec& spec) {
   Bench bench(seed);
-  bench.model.keccak_build = spec.hash != kHashSha256;
+  bench.model.keccak_build = spec.hash == kHashKeccak256 || spec.hash == kHashSha3_256;
+  bench.model.ripemd_build = spec.hash == kHashRipemd160;
   post(bench.memory, bench.rings, bench.stimulus.build(spec));
   Batch batch;
   if (!bench.model.next(bench.rings, &batch)) return "model ran no batch";
@@ -53,15 +114,19 @@ std::string run_good(uint64_t seed, const BatchSpec& spec) {
   if (batch.record[2] != batch.config.block_rows() * blocks) return "real rows in the record";
   uint64_t lookups = 0;
   for (uint64_t c : batch.counts) lookups += c;
-  const uint64_t per_block = batch.config.keccak() ? 47888 : 12176;
+  const uint64_t per_block = batch.config.keccak() ? 47888 : batch.config.ripemd() ? kRmdLookupsPerBlock : 12176;
   if (lookups != per_block * blocks) return "lookup total " + std::to_string(lookups);
 
-  const std::string digests = check_digests(batch, bench.memory, nullptr);
-  if (!digests.empty()) return "OpenSSL: " + digests;
+  auto digests = [&](const Memory* written) {
+    return batch.config.ripemd() ? ripemd_check_digests(batch, bench.memory, written)
+                                 : check_digests(batch, bench.memory, written);
+  };
+  const std::string model_digests = digests(nullptr);
+  if (!model_digests.empty()) return "OpenSSL: " + model_digests;
   write_image(batch, bench.memory);
   const std::string diff = compare_image(batch, bench.memory);
   if (!diff.empty()) return "image: " + diff;
-  const std::string slots = check_digests(batch, bench.memory, &bench.memory);
+  const std::string slots = digests(&bench.memory);
   if (!slots.empty()) return "OpenSSL: " + slots;
 
   const CheckReport check = check_trace(check_input(batch, bench.memory));
@@ -164,6 +229,7 @@ struct RingCase {
   uint32_t entries;  // record word 3
   bool next_good = true;
   bool keccak_build = false;
+  bool ripemd_build = false;
 };
 
 std::vector<Desc> good_descs(Stimulus& s, uint16_t tag) {
@@ -176,6 +242,7 @@ std::vector<Desc> good_descs(Stimulus& s, uint16_t tag) {
 std::string run_ring_case(const RingCase& c) {
   Bench bench(77);
   bench.model.keccak_build = c.keccak_build;
+  bench.model.ripemd_build = c.ripemd_build;
   const std::vector<Desc> bad = c.build(bench.stimulus, bench);
   const uint32_t bad_start = bench.rings.dring_tail;
   post(bench.memory, bench.rings, bad);
@@ -349,9 +416,10 @@ void ring_cases() {
   };
   auto none = [](BatchConfig&, std::vector<Desc>&) {};
   const std::vector<RingCase> hash_cases = {
-      {"ring_hash_reserved", with_start([](BatchConfig& c) { c.hash = 3; }), kStatusMalformed, kMalHashCode, 0, 1},
-      {"ring_hash_reserved_keccak_build", with_start([](BatchConfig& c) { c.hash = 3; }), kStatusMalformed,
-       kMalHashCode, 0, 1, true, true},
+      {"ring_ripemd_not_built", with_start([](BatchConfig& c) { c.hash = kHashRipemd160; }), kStatusMalformed,
+       kMalHashBuild, 0, 1},
+      {"ring_ripemd_not_built_keccak_build", with_start([](BatchConfig& c) { c.hash = kHashRipemd160; }),
+       kStatusMalformed, kMalHashBuild, 0, 1, true, true},
       {"ring_keccak_not_built", keccak_batch({message(5)}, none), kStatusMalformed, kMalHashBuild, 0, 1},
       {"ring_sha3_not_built", keccak_batch({message(5)}, [](BatchConfig& c, std::vector<Desc>&) { c.hash = 2; }),
        kStatusMalformed, kMalHashBuild, 0, 1},
@@ -469,6 +537,7 @@ struct Corruptible {
   }
   explicit Corruptible(const BatchSpec& spec) {
     bench.model.keccak_build = true;
+    bench.model.ripemd_build = true;
     load(spec);
   }
   void load(const BatchSpec& spec) {
@@ -1026,6 +1095,405 @@ void keccak_corruptions() {
   report("keccak_corrupt_restored", after.ok ? "" : after.message());
 }
 
+// RIPEMD-160
+
+void ripemd_digests() {
+  struct Known {
+    const char* name;
+    const char* text;
+    const char* digest;
+  };
+  const Known known[] = {
+      {"ripemd160_known_empty", "", "9c1185a5c5e9fc54612808977ee8f548b2258d31"},
+      {"ripemd160_known_abc", "abc", "8eb208f7e05d987a9b044a8e98c6b087f15a0bfc"},
+  };
+  for (const Known& k : known) {
+    const auto digest = ripemd_digest(reinterpret_cast<const uint8_t*>(k.text), std::strlen(k.text));
+    const std::string seen = hex_bytes(digest.data(), 20);
+    report(k.name, seen == k.digest ? "" : "digest " + seen);
+  }
+
+  std::mt19937_64 rng(160);
+  std::vector<uint64_t> lengths = {0, 55, 56, 63, 64, 119, 120, 4096};
+  for (int i = 0; i < 300; i++) lengths.push_back(rng() % 4097);
+  std::string error;
+  for (uint64_t length : lengths) {
+    std::vector<uint8_t> data(length);
+    for (auto& b : data) b = static_cast<uint8_t>(rng());
+    uint8_t want[20];
+    error = openssl_ripemd(data.data(), length, want);
+    if (!error.empty()) break;
+    const auto digest = ripemd_digest(data.data(), length);
+    if (std::memcmp(digest.data(), want, 20) != 0) {
+      error = std::to_string(length) + " bytes: model " + hex_bytes(digest.data(), 20) + " OpenSSL " +
+              hex_bytes(want, 20);
+      break;
+    }
+  }
+  report("ripemd160_openssl (" + std::to_string(lengths.size()) + " messages)", error);
+
+  // Compression from random chaining states, as a continuation runs it
+  error.clear();
+  for (int i = 0; i < 100 && error.empty(); i++) {
+    uint8_t chain[20], block[64], want[20];
+    for (auto& b : chain) b = static_cast<uint8_t>(rng());
+    for (auto& b : block) b = static_cast<uint8_t>(rng());
+    openssl_ripemd_blocks(chain, block, 1, want);
+    RmdState h;
+    RmdWords x;
+    for (int k = 0; k < 5; k++) std::memcpy(&h[k], &chain[4 * k], 4);
+    for (int k = 0; k < 16; k++) std::memcpy(&x[k], &block[4 * k], 4);
+    const auto slot = ripemd_slot_bytes(ripemd_compress(h, x));
+    if (std::memcmp(slot.data(), want, 20) != 0) error = "state " + hex_bytes(chain, 20);
+    for (int k = 20; k < 32; k++) {
+      if (slot[k]) error = "slot byte " + std::to_string(k) + " not zero";
+    }
+  }
+  report("ripemd160_compress_openssl", error);
+
+  // Padding: block count, the 0x80 byte and the little-endian bit length
+  error.clear();
+  const std::vector<uint8_t> zeros(200, 0);
+  for (uint64_t length : {0, 55, 56, 63, 64, 119, 120, 183, 184}) {
+    const auto blocks = ripemd_pad(zeros.data(), length);
+    const RmdWords& tail = blocks.back();
+    const uint32_t marker = blocks[length / 64][length % 64 / 4] >> (8 * (length % 4));
+    if (blocks.size() != (length + 72) / 64 || tail[14] != length * 8 || tail[15] != 0 || marker != 0x80) {
+      error = std::to_string(length) + " bytes: " + std::to_string(blocks.size()) + " blocks";
+      break;
+    }
+  }
+  report("ripemd160_padding", error);
+}
+
+// Step records and rows of single blocks against the compression and the
+// lookup counts of the specification
+void ripemd_steps() {
+  std::mt19937_64 rng(161);
+  std::string error;
+  int introduced = 0;
+  for (int n = 0; n < 20 && error.empty(); n++) {
+    RmdBlock block;
+    for (auto& w : block.h_in) w = static_cast<uint32_t>(rng());
+    for (auto& w : block.x) w = static_cast<uint32_t>(rng());
+    if (n == 0) block.x.fill(0);
+    block.control.first = block.control.last = true;
+    RmdBlockSteps steps;
+    ripemd_block_steps(block.h_in, block.x, &steps);
+    if (steps.h_out != ripemd_compress(block.h_in, block.x)) error = "feed-forward words";
+
+    bool seen[16] = {};
+    introduced = 0;
+    for (int line = 0; line < 2; line++) {
+      for (int j = 0; j < kRmdSteps; j++) {
+        const RmdStep& s = steps.line[line][j];
+        const uint64_t sum = uint64_t{s.a} + s.f + s.x + s.k;
+        if (s.sum != static_cast<uint32_t>(sum) || s.carry_s_hi > 3 || s.carry_t_hi > 1) {
+          error = "step " + std::to_string(j) + " of line " + std::to_string(line);
+        }
+        if (s.introduces) {
+          introduced++;
+          if (seen[s.word]) error = "word " + std::to_string(s.word) + " introduced twice";
+          seen[s.word] = true;
+        }
+      }
+    }
+
+    std::vector<Row> rows(kRmdBlockRows);
+    Counts counts{};
+    if (ripemd_block_rows(block, rows.data(), &counts) != steps.h_out) error = "rows give another state";
+    uint64_t total = 0;
+    for (uint64_t c : counts) total += c;
+    if (total != kRmdLookupsPerBlock) error = "lookups per block " + std::to_string(total);
+
+  }
+  report("ripemd_step_records", error.empty() && introduced != 16 ? "introduced words " + std::to_string(introduced)
+                                                                    : error);
+}
+
+BatchSpec ripemd_spec(std::vector<EntrySpec> entries, int layout, int field, bool montgomery) {
+  BatchSpec spec;
+  spec.hash = kHashRipemd160;
+  spec.layout = layout;
+  spec.field = field;
+  spec.montgomery = montgomery;
+  spec.entries = std::move(entries);
+  return spec;
+}
+
+void ripemd_batches() {
+  const std::vector<EntrySpec> edges = {message(0),  message(55),  message(56),   message(63),     message(64),
+                                        message(119), message(120), message(1000), continuation(2), message(4096)};
+  const char* layouts[] = {"row", "col"};
+  const char* fields[] = {"babybear", "koalabear", "goldilocks"};
+  uint64_t seed = 301;
+  for (int field = 0; field < 3; field++) {
+    for (int layout = 0; layout < 2; layout++) {
+      for (int mont = 0; mont < (field == kGoldilocks ? 1 : 2); mont++) {
+        const std::string name =
+            std::string("ripemd_lengths_") + layouts[layout] + "_" + fields[field] + (mont ? "_mont" : "");
+        report(name, run_good(seed++, ripemd_spec(edges, layout, field, mont)));
+      }
+    }
+  }
+
+  report("ripemd_continuation_mixed",
+         run_good(311, ripemd_spec({message(100), continuation(3), message(0), continuation(1), message(64),
+                                    continuation(2)},
+                                   kColMajor, kKoalaBear, true)));
+
+  BatchSpec empty = ripemd_spec({}, kRowMajor, kBabyBear, false);
+  empty.height = 64;
+  report("ripemd_empty_batch", run_good(312, empty));
+
+  BatchSpec exact = ripemd_spec({message(55), message(56), message(200)}, kRowMajor, kBabyBear, false);
+  exact.extra_rows = 0;
+  report("ripemd_exact_fill", run_good(313, exact));
+  exact.layout = kColMajor;
+  exact.extra_rows = 1;
+  report("ripemd_one_padding_row_col", run_good(314, exact));
+
+  report("ripemd_page_crossing_odd",
+         run_good(315, ripemd_spec({message(100, 4096 - 3), message(4096, 4096 - 33), message(63, 4096 - 1)},
+                                   kRowMajor, kGoldilocks, false)));
+
+  // Random batches with continuations. The lengths are drawn around 64-byte
+  // blocks, then the hash is set.
+  {
+    Memory scratch;
+    Stimulus s(scratch, 1200);
+    BatchSpec spec = s.random_spec(1, 200, 4096, kRowMajor, kBabyBear, false, 0.1);
+    spec.hash = kHashRipemd160;
+    report("ripemd_random_full_1200", run_good(1200, spec));
+  }
+  for (uint64_t seed = 1201; seed <= 1212; seed++) {
+    Memory scratch;
+    Stimulus s(scratch, seed);
+    const int field = seed % 3, layout = (seed / 3) % 2;
+    const bool mont = field != kGoldilocks && (seed / 6) % 2;
+    BatchSpec spec = s.random_spec(1, 40, 1024, layout, field, mont, 0.25);
+    spec.hash = kHashRipemd160;
+    report("ripemd_random_" + std::to_string(seed), run_good(seed, spec));
+  }
+}
+
+void ripemd_ring_cases() {
+  auto ripemd_batch = [](std::vector<EntrySpec> entries, std::function<void(BatchConfig&, std::vector<Desc>&)> edit) {
+    return [entries, edit](Stimulus& s, Bench&) {
+      BatchSpec spec;
+      spec.hash = kHashRipemd160;
+      spec.entries = entries;
+      BatchConfig c;
+      std::vector<Desc> d = s.build(spec, &c);
+      edit(c, d);
+      d[0] = desc_start(c);
+      return d;
+    };
+  };
+  auto none = [](BatchConfig&, std::vector<Desc>&) {};
+  auto height = [](uint32_t rows) { return [rows](BatchConfig& c, std::vector<Desc>&) { c.height = rows; }; };
+  std::vector<RingCase> cases = {
+      {"ring_ripemd_built", ripemd_batch({message(5), message(64)}, none), kStatusOk, 0, 0, 2},
+      {"ring_ripemd_continuation", ripemd_batch({message(5), continuation(2), message(7)}, none), kStatusOk, 0, 0, 3},
+      {"ring_ripemd_not_built_with_continuation", ripemd_batch({continuation(1)}, none), kStatusMalformed,
+       kMalHashBuild, 0, 1},
+      {"ring_ripemd_exact_height", ripemd_batch({message(55), message(56)}, height(123)), kStatusOk, 0, 0, 2},
+      {"ring_ripemd_overflow", ripemd_batch({message(55), message(56)}, height(122)), kStatusOverflow, 0, 2, 2},
+      {"ring_ripemd_continuation_overflow", ripemd_batch({continuation(2)}, height(81)), kStatusOverflow, 0, 1, 1},
+      {"ring_ripemd_chain_region",
+       ripemd_batch({message(5), continuation(1)},
+                    [](BatchConfig& c, std::vector<Desc>& d) {
+                      d[2][6] = static_cast<uint32_t>(c.result_base);
+                      d[2][7] = static_cast<uint32_t>(c.result_base >> 32);
+                    }),
+       kStatusMalformed, kMalChainRegion, 2, 2},
+  };
+  for (RingCase& c : cases) {
+    c.keccak_build = c.name.find("not_built") == std::string::npos;
+    c.ripemd_build = c.keccak_build;
+    report(c.name, run_ring_case(c));
+  }
+}
+
+void ripemd_corruptions() {
+  BatchSpec spec = ripemd_spec({message(70), continuation(1), message(10), message(130)}, kRowMajor, kBabyBear, false);
+  spec.extra_rows = 3;
+  Corruptible t(spec);
+  {
+    const CheckReport r = t.check();
+    report("ripemd_corrupt_baseline", r.ok && t.batch.ripemd_blocks.size() == 7 ? "" : r.message());
+    if (!r.ok) return;
+  }
+  const uint64_t block_rows = kRmdBlockRows;
+
+  // One cell of every group in step rows at the start, middle and end of
+  // blocks and in feed-forward rows
+  {
+    const uint64_t rows[] = {0, 1, 40, block_rows, 2 * block_rows + 17, 3 * block_rows + 39, 4 * block_rows + 40};
+    int rejected = 0, tried = 0;
+    std::string error;
+    for (uint64_t r : rows) {
+      for (int g = 0; g < kGroups; g++) {
+        const int c = g * kLanes + (g + static_cast<int>(r)) % kLanes;
+        const uint64_t old = t.cell(r, c);
+        const std::string e = expect_reject(t, "row " + std::to_string(r) + " group " + std::to_string(g),
+                                            [&] { t.set_cell(r, c, old ^ 1); });
+        t.set_cell(r, c, old);
+        tried++;
+        if (e.empty()) {
+          rejected++;
+        } else if (error.empty()) {
+          error = e;
+        }
+      }
+    }
+    report("ripemd_corrupt_every_group (" + std::to_string(rejected) + " of " + std::to_string(tried) + ")", error);
+  }
+
+  // Block rebuilt with a forced step, edited, checked for the rule that
+  // rejects it, then restored
+  const size_t forged_block = 3;  // the one block of the 10-byte message
+  const RmdBlock& honest = t.batch.ripemd_blocks[forged_block];
+  const uint64_t r0 = block_rows * forged_block;
+  std::vector<Row> good(kRmdBlockRows);
+  ripemd_block_rows(honest, good.data(), nullptr);
+  auto forge = [&](const std::string& name, const RmdForce* force, std::function<void(std::vector<Row>&)> edit,
+                   const std::string& rule) {
+    std::vector<Row> rows(kRmdBlockRows);
+    ripemd_block_rows(honest, rows.data(), nullptr, force);
+    edit(rows);
+    for (int k = 0; k < kRmdBlockRows; k++) t.write_row(r0 + k, rows[k]);
+    const CheckReport r = t.check();
+    for (int k = 0; k < kRmdBlockRows; k++) t.write_row(r0 + k, good[k]);
+    std::printf("     %s: %s\n", name.c_str(), r.message().c_str());
+    if (r.ok) return report(name, "checker accepted it");
+    report(name, r.rule.find(rule) == 0 ? "" : "rejected by another rule: " + r.message());
+  };
+  auto set = [](Row& row, int group, int lane, uint32_t value) { row[group * kLanes + lane] = static_cast<uint16_t>(value); };
+  auto get = [](const Row& row, int group, int lane) -> uint32_t { return row[group * kLanes + lane]; };
+
+  RmdBlockSteps steps;
+  ripemd_block_steps(honest.h_in, honest.x, &steps);
+
+  // Two S limbs moved by 16 at a rotation of whole limbs. The halves of S
+  // keep their value, ROL(S, s) gains 2^16 in its high half and loses 1 in
+  // its low half, and T one less with a high carry one more balances it.
+  for (int rotate : {8, 12}) {
+    const int q = (32 - rotate) / 4, m = (7 + q) % 8;
+    int line = -1, j = -1;
+    for (int l = 0; l < 2 && line < 0; l++) {
+      for (int i = 0; i < kRmdSteps && line < 0; i++) {
+        const RmdStep& s = steps.line[l][i];
+        if (s.rotate == rotate && ((s.sum >> (4 * (m + 1))) & 15) >= 1 && (s.t & 0xffff) >= 1) {
+          line = l;
+          j = i;
+        }
+      }
+    }
+    const std::string name = "ripemd_forged_s_limbs_at_s" + std::to_string(rotate);
+    if (line < 0) {
+      report(name, "no step fits");
+      continue;
+    }
+    RmdForce force;
+    force.line = line;
+    force.step = j;
+    force.force_t = true;
+    force.t = steps.line[line][j].t - 1;
+    const int k = j / 2, base = kRmdLineGroups * (2 * (j % 2) + line);
+    const RmdStep honest_step = steps.line[line][j];
+    forge(name + " (" + (line ? "right" : "left") + " step " + std::to_string(j) + ")", &force,
+          [&](std::vector<Row>& rows) {
+            for (int group : {base + 2, base + 5}) {
+              set(rows[k], group, m, get(rows[k], group, m) + 16);
+              set(rows[k], group, m + 1, get(rows[k], group, m + 1) - 1);
+            }
+            set(rows[k], base + 9, 2, honest_step.carry_t_lo);
+            set(rows[k], base + 9, 3, honest_step.carry_t_hi + 1);
+          },
+          "RIPEMD S XOR-with-zero lookup");
+  }
+
+  // A second value of X[2] in right step 5, which reads the word that left
+  // step 2 introduced. The step-line holds and adds its own value.
+  {
+    RmdForce force;
+    force.line = 1;
+    force.step = 5;
+    force.force_x = true;
+    force.x = honest.x[2] ^ 0x00010001;
+    forge("ripemd_forged_second_x_value", &force, [](std::vector<Row>&) {},
+          "RIPEMD X zero outside the step-line that introduces it");
+  }
+
+  // Wrong carries, in a step and in the feed-forward row
+  forge("ripemd_forged_carry_s", nullptr,
+        [&](std::vector<Row>& rows) { set(rows[11], 19, 0, get(rows[11], 19, 0) + 1); }, "RIPEMD S addition");
+  forge("ripemd_forged_carry_t", nullptr,
+        [&](std::vector<Row>& rows) { set(rows[30], 39, 3, get(rows[30], 39, 3) ^ 1); }, "RIPEMD T addition");
+  forge("ripemd_forged_feed_forward_carry", nullptr,
+        [&](std::vector<Row>& rows) { set(rows[40], 3, 0, get(rows[40], 3, 0) + 1); },
+        "RIPEMD feed-forward addition");
+
+  // Rules between blocks and against the model
+  {
+    std::vector<RmdBlock> wrong = t.batch.ripemd_blocks;
+    wrong[3].x[9] ^= 1;
+    CheckInput in = check_input(t.batch, t.bench.memory);
+    in.model_ripemd_blocks = &wrong;
+    report("ripemd_corrupt_message_word_vs_model", check_trace(in).ok ? "checker accepted it" : "");
+    wrong = t.batch.ripemd_blocks;
+    wrong[2].h_in[4] ^= 1;
+    in.model_ripemd_blocks = &wrong;
+    report("ripemd_corrupt_chain_state_vs_model", check_trace(in).ok ? "checker accepted it" : "");
+  }
+  auto rebuild = [&](const std::string& name, size_t index, std::function<void(RmdBlock&)> edit) {
+    RmdBlock block = t.batch.ripemd_blocks[index];
+    edit(block);
+    std::vector<Row> rows(kRmdBlockRows), restore(kRmdBlockRows);
+    ripemd_block_rows(block, rows.data(), nullptr);
+    ripemd_block_rows(t.batch.ripemd_blocks[index], restore.data(), nullptr);
+    const uint64_t first = block_rows * index;
+    report(name, expect_reject(t, name, [&] {
+             for (int k = 0; k < kRmdBlockRows; k++) t.write_row(first + k, rows[k]);
+           }));
+    for (int k = 0; k < kRmdBlockRows; k++) t.write_row(first + k, restore[k]);
+  };
+  rebuild("ripemd_corrupt_iv", 0, [](RmdBlock& b) { b.h_in[2] ^= 1; });
+  rebuild("ripemd_corrupt_chain_in_later_block", 5, [](RmdBlock& b) { b.h_in[0] += 1; });
+  rebuild("ripemd_corrupt_first_in_later_block", 5, [](RmdBlock& b) { b.control.first = true; });
+  rebuild("ripemd_corrupt_last_missing", 6, [](RmdBlock& b) { b.control.last = false; });
+  rebuild("ripemd_corrupt_cont_flag", 2, [](RmdBlock& b) { b.control.cont = false; });
+  rebuild("ripemd_corrupt_slot", 3, [](RmdBlock& b) { b.control.slot = 3; });
+
+  {
+    const uint64_t addr = t.batch.config.mult_base + 4 * 816;
+    const uint32_t old = t.bench.memory.word(addr);
+    t.bench.memory.set_word(addr, old + 1);
+    const CheckReport rep = t.check();
+    report("ripemd_corrupt_table_entry",
+           rep.ok ? "checker accepted it" : (rep.rule.find("table") == 0 ? "" : rep.message()));
+    t.bench.memory.set_word(addr, old);
+  }
+  for (int byte : {3, 25}) {
+    const uint64_t addr = t.batch.config.result_base + 32 + byte;
+    const uint8_t old = t.bench.memory.byte(addr);
+    const uint8_t flipped = old ^ 0x40;
+    t.bench.memory.write(addr, &flipped, 1);
+    const CheckReport rep = t.check();
+    report("ripemd_corrupt_result_slot_byte_" + std::to_string(byte),
+           rep.ok ? "checker accepted it" : (rep.rule.find("result slot") == 0 ? "" : rep.message()));
+    t.bench.memory.write(addr, &old, 1);
+  }
+  {
+    const uint64_t r = t.batch.config.height - 1;
+    report("ripemd_corrupt_padding_cell", expect_reject(t, "padding", [&] { t.set_cell(r, 200, 1); }));
+    t.set_cell(r, 200, 0);
+  }
+  const CheckReport after = t.check();
+  report("ripemd_corrupt_restored", after.ok ? "" : after.message());
+}
+
 }  // namespace
 
 int main() {
@@ -1036,6 +1504,11 @@ int main() {
   keccak_blocks();
   keccak_batches();
   keccak_corruptions();
+  ripemd_digests();
+  ripemd_steps();
+  ripemd_batches();
+  ripemd_ring_cases();
+  ripemd_corruptions();
   std::printf("%s model_selftest (%d failures)\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
 }
