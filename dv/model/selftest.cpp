@@ -1369,7 +1369,9 @@ void ripemd_corruptions() {
     if (r.ok) return report(name, "checker accepted it");
     report(name, r.rule.find(rule) == 0 ? "" : "rejected by another rule: " + r.message());
   };
-  auto set = [](Row& row, int group, int lane, uint32_t value) { row[group * kLanes + lane] = static_cast<uint16_t>(value); };
+  auto set = [](Row& row, int group, int lane, uint32_t value) {
+    row[group * kLanes + lane] = static_cast<uint16_t>(value);
+  };
   auto get = [](const Row& row, int group, int lane) -> uint32_t { return row[group * kLanes + lane]; };
 
   RmdBlockSteps steps;
@@ -1402,16 +1404,23 @@ void ripemd_corruptions() {
     force.t = steps.line[line][j].t - 1;
     const int k = j / 2, base = kRmdLineGroups * (2 * (j % 2) + line);
     const RmdStep honest_step = steps.line[line][j];
-    forge(name + " (" + (line ? "right" : "left") + " step " + std::to_string(j) + ")", &force,
+    const std::string where = std::string(" (") + (line ? "right" : "left") + " step " + std::to_string(j) + ")";
+    auto carries = [&](std::vector<Row>& rows) {
+      set(rows[k], base + 9, 2, honest_step.carry_t_lo);
+      set(rows[k], base + 9, 3, honest_step.carry_t_hi + 1);
+    };
+    forge(name + where, &force,
           [&](std::vector<Row>& rows) {
             for (int group : {base + 2, base + 5}) {
               set(rows[k], group, m, get(rows[k], group, m) + 16);
               set(rows[k], group, m + 1, get(rows[k], group, m + 1) - 1);
             }
-            set(rows[k], base + 9, 2, honest_step.carry_t_lo);
-            set(rows[k], base + 9, 3, honest_step.carry_t_hi + 1);
+            carries(rows);
           },
           "RIPEMD S XOR-with-zero lookup");
+
+    // Without the moved limbs the same T is caught by its addition
+    forge(name + "_t_only" + where, &force, carries, "RIPEMD T addition");
   }
 
   // A second value of X[2] in right step 5, which reads the word that left
@@ -1424,6 +1433,14 @@ void ripemd_corruptions() {
     force.x = honest.x[2] ^ 0x00010001;
     forge("ripemd_forged_second_x_value", &force, [](std::vector<Row>&) {},
           "RIPEMD X zero outside the step-line that introduces it");
+
+    // With its X cells cleared, the step's addition no longer holds
+    forge("ripemd_forged_second_x_value_cleared", &force,
+          [&](std::vector<Row>& rows) {
+            set(rows[2], 30, 6, 0);
+            set(rows[2], 30, 7, 0);
+          },
+          "RIPEMD S addition");
   }
 
   // Wrong carries, in a step and in the feed-forward row
