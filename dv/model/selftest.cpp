@@ -1476,6 +1476,19 @@ void ripemd_corruptions() {
            }));
     for (int k = 0; k < kRmdBlockRows; k++) t.write_row(first + k, restore[k]);
   };
+  {
+    CheckInput in = check_input(t.batch, t.bench.memory);
+    in.hash = kHashSha256;
+    report("ripemd_trace_checked_as_sha256", check_trace(in).ok ? "checker accepted it" : "");
+    in.hash = kHashKeccak256;
+    report("ripemd_trace_checked_as_keccak", check_trace(in).ok ? "checker accepted it" : "");
+  }
+  {
+    Corruptible sha(kRowMajor, kBabyBear, false);
+    CheckInput in = check_input(sha.batch, sha.bench.memory);
+    in.hash = kHashRipemd160;
+    report("sha256_trace_checked_as_ripemd", check_trace(in).ok ? "checker accepted it" : "");
+  }
   rebuild("ripemd_corrupt_iv", 0, [](RmdBlock& b) { b.h_in[2] ^= 1; });
   rebuild("ripemd_corrupt_chain_in_later_block", 5, [](RmdBlock& b) { b.h_in[0] += 1; });
   rebuild("ripemd_corrupt_first_in_later_block", 5, [](RmdBlock& b) { b.control.first = true; });
