@@ -86,7 +86,14 @@ The model has its own self-test, ``model_selftest``. The model's trace passes
 the checker for random batches, digests match OpenSSL, and a set of
 deliberately corrupted traces (one bad cell in each kind of group, a carry
 off by one, a swapped lookup operand, a non-zero padding cell, a table entry
-off by one) are each rejected.
+off by one) are each rejected. RIPEMD-160 digests are compared with OpenSSL
+for 308 messages of up to 4 KiB and with the typed-in digests of the empty
+message and "abc". The RIPEMD-160 checker must also reject forged traces in
+which every row stays consistent but one rule fails, and it reports the
+rule. Two S limbs moved by 16 at a rotation of 8 or 12 are caught by the
+XOR-with-zero lookups on S, a second value of a message word in one block by
+the zero X cells outside the word's introducing step-line, and wrong carries
+by their additions.
 
 Unit tests
 ----------
