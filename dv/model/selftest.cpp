@@ -1292,27 +1292,27 @@ void ripemd_ring_cases() {
   };
   auto none = [](BatchConfig&, std::vector<Desc>&) {};
   auto height = [](uint32_t rows) { return [rows](BatchConfig& c, std::vector<Desc>&) { c.height = rows; }; };
-  std::vector<RingCase> cases = {
-      {"ring_ripemd_built", ripemd_batch({message(5), message(64)}, none), kStatusOk, 0, 0, 2},
-      {"ring_ripemd_continuation", ripemd_batch({message(5), continuation(2), message(7)}, none), kStatusOk, 0, 0, 3},
+  const std::vector<RingCase> cases = {
+      {"ring_ripemd_built", ripemd_batch({message(5), message(64)}, none), kStatusOk, 0, 0, 2, true, true, true},
+      {"ring_ripemd_continuation", ripemd_batch({message(5), continuation(2), message(7)}, none), kStatusOk, 0, 0, 3,
+       true, false, true},
       {"ring_ripemd_not_built_with_continuation", ripemd_batch({continuation(1)}, none), kStatusMalformed,
-       kMalHashBuild, 0, 1},
-      {"ring_ripemd_exact_height", ripemd_batch({message(55), message(56)}, height(123)), kStatusOk, 0, 0, 2},
-      {"ring_ripemd_overflow", ripemd_batch({message(55), message(56)}, height(122)), kStatusOverflow, 0, 2, 2},
-      {"ring_ripemd_continuation_overflow", ripemd_batch({continuation(2)}, height(81)), kStatusOverflow, 0, 1, 1},
+       kMalHashBuild, 0, 1, true, true, false},
+      {"ring_ripemd_exact_height", ripemd_batch({message(55), message(56)}, height(123)), kStatusOk, 0, 0, 2, true,
+       false, true},
+      {"ring_ripemd_overflow", ripemd_batch({message(55), message(56)}, height(122)), kStatusOverflow, 0, 2, 2, true,
+       false, true},
+      {"ring_ripemd_continuation_overflow", ripemd_batch({continuation(2)}, height(81)), kStatusOverflow, 0, 1, 1,
+       true, false, true},
       {"ring_ripemd_chain_region",
        ripemd_batch({message(5), continuation(1)},
                     [](BatchConfig& c, std::vector<Desc>& d) {
                       d[2][6] = static_cast<uint32_t>(c.result_base);
                       d[2][7] = static_cast<uint32_t>(c.result_base >> 32);
                     }),
-       kStatusMalformed, kMalChainRegion, 2, 2},
+       kStatusMalformed, kMalChainRegion, 2, 2, true, false, true},
   };
-  for (RingCase& c : cases) {
-    c.keccak_build = c.name.find("not_built") == std::string::npos;
-    c.ripemd_build = c.keccak_build;
-    report(c.name, run_ring_case(c));
-  }
+  for (const RingCase& c : cases) report(c.name, run_ring_case(c));
 }
 
 void ripemd_corruptions() {
