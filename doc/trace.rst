@@ -739,9 +739,9 @@ with λ 0 for the left line and 1 for the right. ``T_{j-1}`` is the group
 row otherwise. ``R_{j-1}``, ``R_{j-2}`` and ``R_{j-3}`` are formed from the
 groups ``b + 7`` and ``b + 8`` of steps ``j - 1``, ``j - 2`` and ``j - 3``,
 at most two rows back. ``X[r_j]`` is read from the step-line that
-introduces it, in rows 0 to 6 of the block, and the words of steps 0 to 4
+introduces it, in rows 0 to 6 of the block, and the words of steps 0 to 2
 that come from the chaining state from the block groups of row 0, at most
-two rows back.
+one row back.
 The table gives the step-line that introduces each word, so a step reads
 ``X[r_j]`` from the row and step-line listed for ``r_j``.
 
@@ -776,7 +776,7 @@ The control group has ``real`` 1, ``row`` rising by one from 0 in the
 block's first row to 40, ``final`` 1 exactly in row 40, lane 3 zero,
 ``first``, ``last`` and ``cont`` 0 or 1, and ``first``, ``last``, ``cont``
 and ``slot`` the same in all 41 rows of a block. Block groups of rows 1 to
-39 and groups 44 to 47 of row 0 are zero.
+39, groups 44 to 47 of row 0 and lanes 4 to 7 of its group 40 are zero.
 
 Between blocks (block starting at row ``r0``):
 
