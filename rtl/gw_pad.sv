@@ -4,8 +4,10 @@
 // and streams 16-word blocks, with 0x80, zeros and the bit length after a
 // message. A Keccak-256 or SHA3-256 message streams 34-word blocks in lane
 // byte order to gw_keccak instead, with the domain byte, zeros and the final
-// 0x80 after the data. One two-entry skid serves both ports, so the message
-// ready comes from our own flops at one word a cycle.
+// 0x80 after the data. A RIPEMD-160 job pads as SHA-256 does with
+// little-endian words and length, after five chaining words. One two-entry
+// skid serves both ports, so the message ready comes from our own flops at
+// one word a cycle.
 module gw_pad
   import gw_pkg::*;
 #(
@@ -51,6 +53,7 @@ module gw_pad
   logic      [   WordPosW-1:0] word_pos;
   logic      [            2:0] chain_word;
   logic                        keccak;
+  logic                        ripemd;
   logic                        last_block;
   logic                        last_word;
   logic                        out_room;
@@ -60,7 +63,9 @@ module gw_pad
 
   // A Keccak message counts its length down by 136 bytes a block, so its last
   // block is the one that starts with fewer than 136 bytes left.
-  assign keccak     = KECCAK && cfg.hash != HashSha256;
+  assign keccak     = KECCAK && (RIPEMD ? cfg.hash inside {HashKeccak256, HashSha3_256}
+                                          : cfg.hash != HashSha256);
+  assign ripemd     = RIPEMD && cfg.hash == HashRipemd160;
   assign last_block = keccak ? len < KecRate : blocks_left == BlockCountW'(1);
   assign last_word  = word_pos == (keccak ? KecLastWord : ShaLastWord);
 
@@ -118,6 +123,17 @@ module gw_pad
                      && (!need_word || msg.valid);
   assign emit = can_emit && out_room;
 
+  // A RIPEMD-160 chaining state is the first five words of its read. We drop
+  // any words that follow up to the read's last, so it does not matter
+  // whether 20 or 32 bytes were fetched.
+  logic chain_end;
+  logic chain_drop;
+
+  assign chain_drop = ripemd && chain_word > 3'(RmdChainWords - 1);
+  assign chain_end  = !ripemd ? chain_word == 3'd7
+                    : (kind == JobContinue) ? msg.last
+                    : chain_word == 3'(RmdChainWords - 1);
+
   always_comb begin
     sha_word = '0;
     case (state)
@@ -148,7 +164,53 @@ module gw_pad
     end
   end
 
-  assign next_word = keccak ? kec_word : sha_word;
+  // RIPEMD-160 words keep the stream's byte order, and the bit length goes
+  // low word first
+  logic [31:0] rmd_word;
+
+  if (RIPEMD) begin : g_rmd_word
+    logic [31:0] rmd_end_word;
+    logic [31:0] rmd_iv_word;
+
+    always_comb begin
+      case (msg.bytes)
+        3'd1:    rmd_end_word = {16'd0, 8'h80, msg.data[7:0]};
+        3'd2:    rmd_end_word = {8'd0, 8'h80, msg.data[15:0]};
+        3'd3:    rmd_end_word = {8'h80, msg.data[23:0]};
+        default: rmd_end_word = msg.data;
+      endcase
+    end
+
+    always_comb begin
+      case (chain_word)
+        3'd0:    rmd_iv_word = RmdIv[0];
+        3'd1:    rmd_iv_word = RmdIv[1];
+        3'd2:    rmd_iv_word = RmdIv[2];
+        3'd3:    rmd_iv_word = RmdIv[3];
+        default: rmd_iv_word = RmdIv[4];
+      endcase
+    end
+
+    always_comb begin
+      rmd_word = '0;
+      case (state)
+        StChain:    rmd_word = (kind == JobContinue) ? msg.data : rmd_iv_word;
+        StData:     rmd_word = (kind == JobMessage && data_ends) ? rmd_end_word : msg.data;
+        StPadStart: rmd_word = 32'h0000_0080;
+        default: begin
+          if (last_block && word_pos == WordPosW'(14)) begin
+            rmd_word = {len[28:0], 3'b000};
+          end else if (last_block && word_pos == WordPosW'(15)) begin
+            rmd_word = {28'd0, len[32:29]};
+          end
+        end
+      endcase
+    end
+  end else begin : g_no_rmd_word
+    assign rmd_word = '0;
+  end
+
+  assign next_word = keccak ? kec_word : ripemd ? rmd_word : sha_word;
 
   assign msg.ready = (need_word && out_room) || cfg.stop;
   assign job.ready = (state == StIdle && out_empty) || cfg.stop;
@@ -178,7 +240,7 @@ module gw_pad
           end
         end
         StChain: begin
-          if (emit && chain_word == 3'd7) begin
+          if (emit && chain_end) begin
             if (kind == JobMessage && len == '0) begin
               state <= StPadStart;
             end else begin
@@ -270,7 +332,7 @@ module gw_pad
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (cfg.stop),
-      .in_valid (emit),
+      .in_valid (emit && !chain_drop),
       .in_ready (out_room),
       .in_data  (out_next),
       .out_valid(out_valid),

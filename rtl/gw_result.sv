@@ -5,7 +5,8 @@
 // and we count slots as an address that loads the result base at batch start
 // and steps by one slot per command. A Keccak digest arrives as four 64-bit
 // lanes that fill the same buffer one lane at a time, and its last lane
-// starts the write.
+// starts the write. A RIPEMD-160 digest comes whole through the SHA-256
+// port, already zero-filled above its 20 bytes.
 module gw_result
   import gw_pkg::*;
 #(
@@ -42,7 +43,8 @@ module gw_result
   // Write ports. Only one hash runs in a batch, so the batch's hash picks the
   // port, and a digest waits only while the one before it is still held.
   // Batch stop takes and drops whatever is offered.
-  assign keccak = KECCAK && cfg.hash != HashSha256;
+  assign keccak = KECCAK && (RIPEMD ? cfg.hash inside {HashKeccak256, HashSha3_256}
+                                    : cfg.hash != HashSha256);
   assign write_ready = cfg.stop || !(cmd_q || beat_q);
   assign sha.ready = write_ready;
   assign kec.ready = write_ready && (keccak || cfg.stop);

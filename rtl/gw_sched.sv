@@ -5,7 +5,9 @@
 // registers and add them on a two-lane adder as they arrive, so the half
 // carries cw.lo and cw.hi come out with W. Chaining words pass through to
 // gw_round between entries whenever gw_round was ready for them in the cycle
-// before, which holds because it stays ready until it has all eight.
+// before, which holds because it stays ready until it has all eight. A
+// RIPEMD-160 block computes no schedule: its 16 words go into the window and
+// gw_round reads them by index until it releases the block.
 module gw_sched
   import gw_pkg::*;
 #(
@@ -75,8 +77,14 @@ module gw_sched
   logic chain_due_q;
   logic chain_open_q;
   logic window_write_q;
+  logic block_valid_q;
 
   logic sched_on;
+  logic ripemd;
+  logic block_full;
+  logic window_we;
+  logic [RamAddrW-1:0] window_raddr;
+  logic [31:0] window_wdata;
   logic msg_word;
   logic chain_word;
   logic load;
@@ -89,14 +97,16 @@ module gw_sched
   lanes_t add_sum;
 
   assign sched_on = round_q >= 6'(SchedStartRound);
+  assign ripemd = RIPEMD && cfg.hash == HashRipemd160;
 
   // Block words. The ready comes from our own flops only, so it must not
   // look at the word kind: while chaining words are due it waits for
   // gw_round, and otherwise a word is taken whenever a round has room.
   assign msg_word = blk.valid && (blk.kind == BlkMsgWord);
   assign chain_word = blk.valid && (blk.kind == BlkChainWord);
-  assign load = msg_word && (state_q == StLoad) && !cfg.stop;
-  assign blk.ready = cfg.stop || ((state_q == StLoad) && (!chain_due_q || chain_open_q));
+  assign load = msg_word && (state_q == StLoad) && !block_valid_q && !cfg.stop;
+  assign blk.ready = cfg.stop ||
+      ((state_q == StLoad) && !block_valid_q && (!chain_due_q || chain_open_q));
 
   // Chaining words are due from reset and after the last block of an entry,
   // until gw_round's chaining ready falls after the eighth
@@ -106,7 +116,8 @@ module gw_sched
       chain_open_q <= 1'b0;
     end else begin
       chain_open_q <= sched.chain_ready;
-      if (advance && (round_q == 6'(RoundRows - 1)) && last_q) begin
+      if ((advance && (round_q == 6'(RoundRows - 1)) || sched.release_block && block_valid_q) &&
+          last_q) begin
         chain_due_q <= 1'b1;
       end else if (chain_open_q && !sched.chain_ready) begin
         chain_due_q <= 1'b0;
@@ -155,7 +166,7 @@ module gw_sched
     if (!rst_n || cfg.stop) begin
       window_write_q <= 1'b0;
     end else begin
-      window_write_q <= load || (state_q == StCarry);
+      window_write_q <= (load && !ripemd) || (state_q == StCarry);
     end
   end
 
@@ -165,11 +176,11 @@ module gw_sched
     .FORCE_MACRO(1'b1)
   ) u_window (
     .clk  (clk),
-    .we   (window_write_q),
+    .we   (window_we),
     .waddr(RamAddrW'(round_q[WindowW-1:0])),
-    .wdata(sched.w),
+    .wdata(window_wdata),
     .re   (1'b1),
-    .raddr(RamAddrW'(read_index)),
+    .raddr(window_raddr),
     .rdata(window_word)
   );
 
@@ -201,8 +212,10 @@ module gw_sched
     end else begin
       unique case (state_q)
         StLoad: begin
-          if (load) begin
+          if (load && !ripemd) begin
             state_q <= StOut;
+          end else if (load || block_valid_q && sched.release_block) begin
+            round_q <= block_full ? '0 : round_q + 6'd1;
           end
         end
         StTakeW2: state_q <= StAddW7;
@@ -251,7 +264,33 @@ module gw_sched
 
   assign empty = (state_q == StLoad) && (round_q == '0);
 
-  assign sched.block_valid = 1'b0;
-  assign sched.word = '0;
+  // RIPEMD-160 block. Message words go straight into the window at their
+  // index, and round_q counts them. Reads are made only while the block is
+  // held and writes only while it is not, so the two never meet.
+  assign block_full = block_valid_q || (round_q == 6'(WindowWords - 1));
+
+  if (RIPEMD) begin : g_rmd_block
+    always_ff @(posedge clk) begin
+      if (!rst_n || cfg.stop) begin
+        block_valid_q <= 1'b0;
+      end else if (block_valid_q) begin
+        block_valid_q <= !sched.release_block;
+      end else begin
+        block_valid_q <= load && ripemd && block_full;
+      end
+    end
+
+    assign window_we = ripemd ? load : window_write_q;
+    assign window_wdata = ripemd ? blk.word : sched.w;
+    assign window_raddr = ripemd ? RamAddrW'(sched.index) : RamAddrW'(read_index);
+  end else begin : g_sha_window
+    assign block_valid_q = 1'b0;
+    assign window_we = window_write_q;
+    assign window_wdata = sched.w;
+    assign window_raddr = RamAddrW'(read_index);
+  end
+
+  assign sched.block_valid = block_valid_q && !cfg.stop;
+  assign sched.word = window_word;
 
 endmodule

@@ -8,6 +8,7 @@ module gw_pad_chk
     input logic rst_n,
     input logic stop,
     input logic keccak,
+    input logic ripemd,
 
     input logic             job_valid,
     input logic             job_ready,
@@ -65,6 +66,7 @@ module gw_pad_chk
   logic         kec_fire;
   logic         out_valid;
   logic         out_ready;
+  logic   [3:0] chain_words;
 
   assign flags     = '{blk_first, blk_last, blk_cont, blk_batch_last, blk_slot};
   assign kec_flags = '{kec_first, kec_last, kec_cont, kec_batch_last, kec_slot};
@@ -72,6 +74,7 @@ module gw_pad_chk
   assign kec_fire  = kec_valid && kec_ready;
   assign out_valid = blk_valid || kec_valid;
   assign out_ready = keccak ? kec_ready : blk_ready;
+  assign chain_words = ripemd ? 4'(RmdChainWords) : 4'd8;
 
   // Block structure as seen on the output
   always_ff @(posedge clk) begin
@@ -123,6 +126,8 @@ module gw_pad_chk
   assert property (@(posedge clk) disable iff (!rst_n) blk_valid |-> !keccak);
   a_port_keccak :
   assert property (@(posedge clk) disable iff (!rst_n) kec_valid |-> keccak);
+  a_one_hash :
+  assert property (@(posedge clk) disable iff (!rst_n) !(keccak && ripemd));
 
   // Keccak blocks: 34 message words with steady flags, and bit 7 of byte 135
   // set in the last block
@@ -136,15 +141,16 @@ module gw_pad_chk
   assert property (@(posedge clk) disable iff (!rst_n || stop)
     kec_fire && kec_last && kec_words == KecLastWord |-> kec_word[31]);
 
-  // Eight chaining words open every job, only at a block boundary
+  // Eight chaining words (five for RIPEMD-160) open every job, only at a
+  // block boundary
   a_chain_place :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
-    blk_fire && blk_kind == BlkChainWord |-> block_words == 5'd0 && chain_count < 4'd8
+    blk_fire && blk_kind == BlkChainWord |-> block_words == 5'd0 && chain_count < chain_words
                                              && blk_first);
   a_chain_count :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
     blk_fire && blk_kind == BlkMsgWord && block_words == 5'd0
-    |-> chain_count == (blk_first ? 4'd8 : 4'd0));
+    |-> chain_count == (blk_first ? chain_words : 4'd0));
   a_chain_flags :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
     blk_fire && chain_count != 4'd0 |-> flags == prev_flags);
@@ -207,6 +213,7 @@ bind gw_pad gw_pad_chk #(
     .rst_n         (rst_n),
     .stop          (cfg.stop),
     .keccak        (keccak),
+    .ripemd        (ripemd),
     .job_valid     (job.valid),
     .job_ready     (job.ready),
     .msg_valid     (msg.valid),

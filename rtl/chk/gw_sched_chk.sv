@@ -5,6 +5,7 @@ module gw_sched_chk
   input logic        clk,
   input logic        rst_n,
   input logic        stop,
+  input logic        ripemd,
   input logic        blk_valid,
   input logic        blk_ready,
   input blk_kind_e   blk_kind,
@@ -35,7 +36,11 @@ module gw_sched_chk
   input logic        empty,
   input logic        window_write,
   input logic [ 3:0] window_waddr,
-  input logic [ 3:0] window_raddr
+  input logic [ 3:0] window_raddr,
+  input logic        block_valid,
+  input logic [ 3:0] block_index,
+  input logic [31:0] block_word,
+  input logic        release_block
 );
 
   localparam int unsigned BlockWords = 16;
@@ -50,19 +55,24 @@ module gw_sched_chk
   logic [5:0] next_round;
   logic [3:0] chain_count_q;
   logic written_q;
+  logic [3:0] chain_last;
+  logic [BlockWords-1:0][31:0] block_q;
+  logic [3:0] index_q;
+  logic read_q;
 
   assign msg_fire = blk_valid && blk_ready && (blk_kind == BlkMsgWord) && !stop;
   assign chain_in = blk_valid && blk_ready && (blk_kind == BlkChainWord) && !stop;
   assign chain_fire = chain_valid && chain_ready && !stop;
   assign advance = sched_valid && sched_ready;
   assign next_round = sched_round + 6'd1;
+  assign chain_last = ripemd ? 4'(RmdChainWords - 1) : 4'(ChainWords - 1);
 
   // Chaining words passed on since the entry began
   always_ff @(posedge clk) begin
     if (!rst_n || stop) begin
       chain_count_q <= '0;
     end else if (chain_fire) begin
-      chain_count_q <= (chain_count_q == 4'(ChainWords - 1)) ? '0 : chain_count_q + 4'd1;
+      chain_count_q <= (chain_count_q == chain_last) ? '0 : chain_count_q + 4'd1;
     end
   end
 
@@ -81,11 +91,20 @@ module gw_sched_chk
   always_ff @(posedge clk) begin
     if (!rst_n || stop) begin
       loads_q <= '0;
-    end else if (advance && (sched_round == 6'(RoundRows - 1))) begin
+    end else if (advance && (sched_round == 6'(RoundRows - 1)) || release_block && block_valid) begin
       loads_q <= '0;
     end else if (msg_fire) begin
       loads_q <= loads_q + 5'd1;
     end
+  end
+
+  // Copy of a RIPEMD-160 block, to check reads by index
+  always_ff @(posedge clk) begin
+    if (msg_fire && ripemd) begin
+      block_q[loads_q[3:0]] <= blk_word;
+    end
+    index_q <= block_index;
+    read_q <= block_valid && !stop;
   end
 
   default clocking cb @(posedge clk);
@@ -111,7 +130,8 @@ module gw_sched_chk
 
   // Window loads
   a_load_count :
-  assert property (msg_fire |-> (loads_q < 5'(BlockWords)) && (loads_q == 5'(sched_round)))
+  assert property (msg_fire && !ripemd |->
+      (loads_q < 5'(BlockWords)) && (loads_q == 5'(sched_round)))
   else $error("message word taken outside rounds 0 to 15");
 
   a_window_full :
@@ -130,8 +150,8 @@ module gw_sched_chk
 
   a_chain_ready_held :
   assert property (chain_ready && !stop ##1 !chain_ready && !stop |->
-      $past(chain_fire) && ($past(chain_count_q) == 4'(ChainWords - 1)))
-  else $error("gw_round dropped its chaining ready before the eighth word");
+      $past(chain_fire) && ($past(chain_count_q) == $past(chain_last)))
+  else $error("gw_round dropped its chaining ready before the last chaining word");
 
   a_chain_between_blocks :
   assert property (chain_valid |-> empty && (loads_q == '0))
@@ -166,6 +186,29 @@ module gw_sched_chk
       (sched_w2 == '0) && (sched_w7 == '0) && (sched_w15 == '0) && (sched_w16 == '0) &&
       (sched_cw_lo == '0) && (sched_cw_hi == '0))
   else $error("schedule inputs not zero in rounds 0 to 15");
+
+  // RIPEMD-160 blocks are held whole and read by index
+  a_rmd_quiet :
+  assert property (ripemd |-> !sched_valid && !window_write)
+  else $error("schedule record in a RIPEMD-160 batch");
+
+  a_block_load :
+  assert property (msg_fire && ripemd |-> !block_valid && (loads_q < 5'(BlockWords)))
+  else $error("message word taken while a RIPEMD-160 block is held");
+
+  a_block_full :
+  assert property ($rose(block_valid) |-> ripemd && (loads_q == 5'(BlockWords)))
+  else $error("RIPEMD-160 block offered before its 16 words");
+
+  a_block_held :
+  assert property (block_valid && !release_block ##1 !stop |-> block_valid &&
+      $stable(sched_first) && $stable(sched_last) && $stable(sched_cont) &&
+      $stable(sched_batch_last) && $stable(sched_slot))
+  else $error("RIPEMD-160 block dropped before its release");
+
+  a_block_word :
+  assert property (read_q && block_valid |-> block_word == block_q[index_q])
+  else $error("RIPEMD-160 word read by index does not match the block");
 
   // Batch stop
   a_stop_quiet :
@@ -212,5 +255,10 @@ bind gw_sched gw_sched_chk u_gw_sched_chk (
   .empty           (empty),
   .window_write    (window_write_q),
   .window_waddr    (round_q[3:0]),
-  .window_raddr    (read_index)
+  .window_raddr    (read_index),
+  .ripemd          (ripemd),
+  .block_valid     (sched.block_valid),
+  .block_index     (sched.index),
+  .block_word      (sched.word),
+  .release_block   (sched.release_block)
 );
