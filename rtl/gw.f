@@ -28,6 +28,7 @@ rtl/gw_rdma_align.sv
 rtl/gw_rdma.sv
 rtl/gw_pad.sv
 rtl/gw_sched.sv
+rtl/gw_round_rmd.sv
 rtl/gw_round.sv
 rtl/gw_result.sv
 rtl/gw_keccak_seq.sv

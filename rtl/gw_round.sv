@@ -6,7 +6,8 @@
 // rotate, which leaves H_in in the working registers and H_out in the
 // chaining registers for the finalization record. The last block of an entry
 // hands H_out to gw_result, and the next entry loads no chaining word until
-// gw_result has taken it.
+// gw_result has taken it. In a RIPEMD-160 batch gw_round_rmd sequences the
+// steps of both lines on the same flops and adders.
 module gw_round
   import gw_pkg::*;
 #(
@@ -23,6 +24,7 @@ module gw_round
 );
 
   localparam int unsigned StateWords = 8;
+  localparam int unsigned RmdChainBase = 3;
   localparam int unsigned LaneW = CellW + CarryW;
   localparam int unsigned Lanes = 2;
   localparam logic [4:0] RoundNewEStep = 5'd7;
@@ -96,6 +98,31 @@ module gw_round
   logic digest_owed_q;
   logic sched_ready_q;
 
+  // RIPEMD-160 mode
+  logic ripemd;
+  logic block_start;
+  logic chain_last;
+  logic rmd_row_valid;
+  row_rec_t rmd_rec;
+  logic rmd_block_end;
+  logic rmd_csa_load;
+  logic rmd_csa_add;
+  logic rmd_cpa_split;
+  logic rmd_cpa_carry;
+  logic rmd_cpa_direct;
+  logic [31:0] rmd_term_word;
+  logic [31:0] rmd_load_carry_word;
+  logic [31:0] rmd_cpa_x_word;
+  logic [31:0] rmd_cpa_y_word;
+  logic [31:0] rmd_f_word;
+  logic rmd_load_f;
+  logic rmd_load_s;
+  logic rmd_load_t;
+  logic rmd_init;
+  logic rmd_feed_shift;
+  logic rmd_feed_rotate;
+  data_t rmd_digest;
+
   logic [31:0] a;
   logic [31:0] b;
   logic [31:0] c;
@@ -130,6 +157,7 @@ module gw_round
   logic chain_fire;
   logic final_carry;
   logic rotate;
+  row_rec_t sha_rec;
   row_rec_t rec;
 
   // Working state names
@@ -148,13 +176,15 @@ module gw_round
   assign majority = (a & b) ^ (a & c) ^ (b & c);
   assign round_k = ShaK[round_q];
 
+  assign ripemd = RIPEMD && cfg.hash == HashRipemd160;
+
   // Round micro-steps: new_e from d, h, S1, Ch, K, W, then new_a from h, S1,
   // Ch, K, S0, Maj, W. W goes last in each sum to give gw_sched time.
   always_comb begin
     term = TermD;
     csa_op = CsaHold;
     cpa_op = CpaNone;
-    if (state_q == StRound) begin
+    if ((state_q == StRound) && !ripemd) begin
       case (step_q)
         5'd0: csa_op = CsaLoad;
         5'd1: begin
@@ -214,11 +244,15 @@ module gw_round
     end else if (state_q == StFinal) begin
       cpa_op = step_q[0] ? CpaCarry : CpaSplit;
     end
+    if (ripemd) begin
+      csa_op = rmd_csa_load ? CsaLoad : rmd_csa_add ? CsaAdd : CsaHold;
+      cpa_op = rmd_cpa_split ? CpaSplit : rmd_cpa_carry ? CpaCarry : CpaNone;
+    end
   end
 
   // A round waits at a W step until gw_sched has the word
-  assign step_stall = (state_q == StRound) && (term == TermW) && (csa_op != CsaHold) &&
-      !sched.valid;
+  assign step_stall = (state_q == StRound) && !ripemd && (term == TermW) &&
+      (csa_op != CsaHold) && !sched.valid;
 
   always_comb begin
     unique case (term)
@@ -231,6 +265,9 @@ module gw_round
       TermSigma0: term_word = big_sigma0;
       TermMaj: term_word = majority;
     endcase
+    if (ripemd) begin
+      term_word = rmd_term_word;
+    end
   end
 
   assign term_lanes = to_lanes(term_word);
@@ -239,7 +276,10 @@ module gw_round
   // into the accumulator with the low carry in the high lane, and the second
   // pass then adds it in, so no stage chains the two lanes.
   always_comb begin
-    if ((state_q == StFinal) && (cpa_op == CpaSplit)) begin
+    if (ripemd && rmd_cpa_direct) begin
+      cpa_x = to_lanes(rmd_cpa_x_word);
+      cpa_y = to_lanes(rmd_cpa_y_word);
+    end else if ((state_q == StFinal) && (cpa_op == CpaSplit)) begin
       cpa_x = to_lanes(chain_q[0]);
       cpa_y = to_lanes(work_q[0]);
     end else begin
@@ -265,7 +305,7 @@ module gw_round
     end else if (!step_stall) begin
       if (csa_op == CsaLoad) begin
         csa_sum_q <= term_lanes;
-        csa_carry_q <= '0;
+        csa_carry_q <= ripemd ? to_lanes(rmd_load_carry_word) : '0;
       end else if (csa_op == CsaAdd) begin
         for (int i = 0; i < Lanes; i++) begin
           csa_sum_q[i] <= csa_sum_q[i] ^ csa_carry_q[i] ^ term_lanes[i];
@@ -281,10 +321,10 @@ module gw_round
   end
 
   // Handshakes
-  assign row_valid = !cfg.stop && (state_q inside {StRoundOut, StFinalOut});
+  assign row_valid = !cfg.stop && (state_q inside {StRoundOut, StFinalOut} || rmd_row_valid);
   assign row_fire = row_valid && row.ready;
   assign round_fire = row_fire && (state_q == StRoundOut);
-  assign final_fire = row_fire && (state_q == StFinalOut);
+  assign final_fire = row_fire && (state_q == StFinalOut) || rmd_block_end;
 
   assign sched.chain_ready = cfg.stop || ((state_q inside {StIdle, StChain}) && !digest_owed_q);
   assign chain_fire = sched.chain_valid && sched.chain_ready && !cfg.stop;
@@ -305,6 +345,11 @@ module gw_round
   assign final_carry = (state_q == StFinal) && (cpa_op == CpaCarry);
   assign rotate = final_carry || (state_q == StCopy);
 
+  // A SHA-256 block starts with its first schedule record, a RIPEMD-160
+  // block once gw_sched holds all its words
+  assign block_start = (state_q == StWait) && (ripemd ? sched.block_valid : sched.valid);
+  assign chain_last = chain_count_q == (ripemd ? 3'(RmdChainWords - 1) : 3'(StateWords - 1));
+
   // Sequencing
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.stop) begin
@@ -316,8 +361,8 @@ module gw_round
       unique case (state_q)
         StIdle, StChain: begin
           if (chain_fire) begin
-            chain_count_q <= chain_count_q + 3'd1;
-            state_q <= (chain_count_q == 3'(StateWords - 1)) ? StWait : StChain;
+            chain_count_q <= (ripemd && chain_last) ? '0 : chain_count_q + 3'd1;
+            state_q <= chain_last ? StWait : StChain;
           end
         end
         StCopy: begin
@@ -327,13 +372,17 @@ module gw_round
           end
         end
         StWait: begin
-          if (sched.valid) begin
+          if (block_start) begin
             state_q <= StRound;
             step_q <= '0;
           end
         end
         StRound: begin
-          if (!step_stall) begin
+          if (ripemd) begin
+            if (rmd_block_end) begin
+              state_q <= last_q ? StIdle : StWait;
+            end
+          end else if (!step_stall) begin
             step_q <= step_q + 5'd1;
             if (step_q == RoundLastStep) begin
               state_q <= StRoundOut;
@@ -364,7 +413,7 @@ module gw_round
 
   // Block flags, taken from the first schedule record of the block
   always_ff @(posedge clk) begin
-    if ((state_q == StWait) && sched.valid) begin
+    if (block_start) begin
       first_q <= sched.first;
       last_q <= sched.last;
       cont_q <= sched.cont;
@@ -390,6 +439,23 @@ module gw_round
         work_q[i] <= work_q[i+1];
       end
       work_q[StateWords-1] <= chain_fire ? sched.chain_word : chain_q[0];
+    end else if (rmd_init) begin
+      for (int i = 0; i < RmdChainWords; i++) begin
+        work_q[i] <= chain_q[RmdChainBase+i];
+      end
+      for (int i = RmdChainWords; i < StateWords; i++) begin
+        work_q[i] <= chain_q[RmdChainBase+i-RmdChainWords];
+      end
+    end else if (rmd_load_t) begin
+      // Lines swap, and the stepped line becomes (E, T, B, ROL(C, 10), D)
+      for (int i = 0; i < StateWords - RmdChainWords; i++) begin
+        work_q[i] <= work_q[RmdChainWords+i];
+      end
+      work_q[3] <= chain_q[0];
+      work_q[4] <= chain_q[1];
+      work_q[5] <= work_q[4];
+      work_q[6] <= cpa_word;
+      work_q[7] <= work_q[1];
     end
   end
 
@@ -410,12 +476,44 @@ module gw_round
       end else begin
         chain_q[StateWords-1] <= chain_q[0];
       end
+    end else if (rmd_init) begin
+      chain_q[0] <= chain_q[StateWords-2];
+      chain_q[1] <= chain_q[StateWords-1];
+    end else if (rmd_load_t) begin
+      chain_q[0] <= {work_q[2][21:0], work_q[2][31:22]};
+      chain_q[1] <= work_q[3];
+    end else if (rmd_feed_shift || rmd_feed_rotate) begin
+      // Only h0..h4 turn, because chain_q[0..1] still hold the right line
+      for (int i = RmdChainBase; i < StateWords - 1; i++) begin
+        chain_q[i] <= chain_q[i+1];
+      end
+      chain_q[StateWords-1] <= rmd_feed_shift ? cpa_word : chain_q[RmdChainBase];
     end
   end
 
   // New words and carries
   always_ff @(posedge clk) begin
-    if (cpa_op == CpaCarry) begin
+    if (ripemd) begin
+      if (rmd_load_f) begin
+        new_a_q <= rmd_f_word;
+      end
+      if (rmd_load_s) begin
+        new_e_q <= cpa_word;
+        carry_q[RmdRecCsLo] <= cpa_carry_lo;
+        carry_q[RmdRecCsHi] <= cpa_carry_hi;
+      end
+      if (rmd_load_t) begin
+        carry_q[RmdRecCtLo] <= cpa_carry_lo;
+        carry_q[RmdRecCtHi] <= cpa_carry_hi;
+      end
+      if (rmd_feed_shift) begin
+        for (int i = 0; i < RecCarries - 2; i++) begin
+          carry_q[i] <= carry_q[i+2];
+        end
+        carry_q[RecCarries-2] <= cpa_carry_lo;
+        carry_q[RecCarries-1] <= cpa_carry_hi;
+      end
+    end else if (cpa_op == CpaCarry) begin
       if (state_q == StFinal) begin
         for (int i = 0; i < RecCarries - 2; i++) begin
           carry_q[i] <= carry_q[i+2];
@@ -436,42 +534,43 @@ module gw_round
 
   // Row record
   always_comb begin
-    rec = '0;
-    rec.ctrl.final_row = (state_q == StFinalOut);
-    rec.ctrl.round = round_q;
-    rec.ctrl.first = first_q;
-    rec.ctrl.last = last_q;
-    rec.ctrl.cont = cont_q;
-    rec.ctrl.batch_last = batch_last_q;
-    rec.ctrl.slot = slot_q;
+    sha_rec = '0;
+    sha_rec.ctrl.final_row = (state_q == StFinalOut);
+    sha_rec.ctrl.round = round_q;
+    sha_rec.ctrl.first = first_q;
+    sha_rec.ctrl.last = last_q;
+    sha_rec.ctrl.cont = cont_q;
+    sha_rec.ctrl.batch_last = batch_last_q;
+    sha_rec.ctrl.slot = slot_q;
     for (int i = 0; i < StateWords; i++) begin
-      rec.word[RecA+i] = work_q[i];
+      sha_rec.word[RecA+i] = work_q[i];
     end
     if (state_q == StFinalOut) begin
       for (int i = 0; i < StateWords; i++) begin
-        rec.word[RecHOut+i] = chain_q[i];
+        sha_rec.word[RecHOut+i] = chain_q[i];
       end
       for (int i = 0; i < RecCarries; i++) begin
-        rec.carry[i] = carry_q[i];
+        sha_rec.carry[i] = carry_q[i];
       end
     end else begin
-      rec.word[RecW] = sched.w;
-      rec.word[RecK] = round_k;
-      rec.word[RecNewA] = new_a_q;
-      rec.word[RecNewE] = new_e_q;
-      rec.word[RecW2] = sched.w2;
-      rec.word[RecW7] = sched.w7;
-      rec.word[RecW15] = sched.w15;
-      rec.word[RecW16] = sched.w16;
-      rec.carry[RecCeLo] = carry_q[RecCeLo];
-      rec.carry[RecCeHi] = carry_q[RecCeHi];
-      rec.carry[RecCaLo] = carry_q[RecCaLo];
-      rec.carry[RecCaHi] = carry_q[RecCaHi];
-      rec.carry[RecCwLo] = sched.cw_lo;
-      rec.carry[RecCwHi] = sched.cw_hi;
+      sha_rec.word[RecW] = sched.w;
+      sha_rec.word[RecK] = round_k;
+      sha_rec.word[RecNewA] = new_a_q;
+      sha_rec.word[RecNewE] = new_e_q;
+      sha_rec.word[RecW2] = sched.w2;
+      sha_rec.word[RecW7] = sched.w7;
+      sha_rec.word[RecW15] = sched.w15;
+      sha_rec.word[RecW16] = sched.w16;
+      sha_rec.carry[RecCeLo] = carry_q[RecCeLo];
+      sha_rec.carry[RecCeHi] = carry_q[RecCeHi];
+      sha_rec.carry[RecCaLo] = carry_q[RecCaLo];
+      sha_rec.carry[RecCaHi] = carry_q[RecCaHi];
+      sha_rec.carry[RecCwLo] = sched.cw_lo;
+      sha_rec.carry[RecCwHi] = sched.cw_hi;
     end
   end
 
+  assign rec = ripemd ? rmd_rec : sha_rec;
   assign row.valid = row_valid;
   assign row.rec = rec;
 
@@ -497,6 +596,9 @@ module gw_round
         digest.data[(4*i+j)*8+:8] = chain_q[i][31-8*j-:8];
       end
     end
+    if (ripemd) begin
+      digest.data = rmd_digest;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -509,7 +611,91 @@ module gw_round
 
   assign empty = (state_q == StIdle) && !digest_owed_q;
 
-  assign sched.index = '0;
-  assign sched.release_block = 1'b0;
+  // RIPEMD-160 step sequencer
+  if (RIPEMD) begin : g_rmd
+    logic [StateWords-1:0][31:0] work_words;
+    logic [StateWords-1:0][31:0] chain_words;
+    logic [RecCarries-1:0][CarryW-1:0] carry_words;
+
+    for (genvar i = 0; i < StateWords; i++) begin : g_word
+      assign work_words[i] = work_q[i];
+      assign chain_words[i] = chain_q[i];
+    end
+
+    for (genvar i = 0; i < RecCarries; i++) begin : g_carry
+      assign carry_words[i] = carry_q[i];
+    end
+
+    // h0' first, each word little-endian, zero above the 20 bytes
+    always_comb begin
+      rmd_digest = '0;
+      for (int i = 0; i < RmdChainWords; i++) begin
+        rmd_digest[32*i+:32] = chain_q[RmdChainBase+i];
+      end
+    end
+
+    gw_round_rmd u_rmd (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .stop           (cfg.stop),
+      .start          (ripemd && block_start),
+      .row_ready      (row.ready),
+      .sched_word     (sched.word),
+      .first          (first_q),
+      .last           (last_q),
+      .cont           (cont_q),
+      .batch_last     (batch_last_q),
+      .slot           (slot_q),
+      .work           (work_words),
+      .chain          (chain_words),
+      .f_word_q       (new_a_q),
+      .s_word_q       (new_e_q),
+      .carry          (carry_words),
+      .row_valid      (rmd_row_valid),
+      .rec            (rmd_rec),
+      .block_end      (rmd_block_end),
+      .index          (sched.index),
+      .release_block  (sched.release_block),
+      .csa_load       (rmd_csa_load),
+      .csa_add        (rmd_csa_add),
+      .cpa_split      (rmd_cpa_split),
+      .cpa_carry      (rmd_cpa_carry),
+      .cpa_direct     (rmd_cpa_direct),
+      .term_word      (rmd_term_word),
+      .load_carry_word(rmd_load_carry_word),
+      .cpa_x_word     (rmd_cpa_x_word),
+      .cpa_y_word     (rmd_cpa_y_word),
+      .f_word         (rmd_f_word),
+      .load_f         (rmd_load_f),
+      .load_s         (rmd_load_s),
+      .load_t         (rmd_load_t),
+      .init           (rmd_init),
+      .feed_shift     (rmd_feed_shift),
+      .feed_rotate    (rmd_feed_rotate)
+    );
+  end else begin : g_no_rmd
+    assign rmd_row_valid = 1'b0;
+    assign rmd_rec = '0;
+    assign rmd_block_end = 1'b0;
+    assign rmd_csa_load = 1'b0;
+    assign rmd_csa_add = 1'b0;
+    assign rmd_cpa_split = 1'b0;
+    assign rmd_cpa_carry = 1'b0;
+    assign rmd_cpa_direct = 1'b0;
+    assign rmd_term_word = '0;
+    assign rmd_load_carry_word = '0;
+    assign rmd_cpa_x_word = '0;
+    assign rmd_cpa_y_word = '0;
+    assign rmd_f_word = '0;
+    assign rmd_load_f = 1'b0;
+    assign rmd_load_s = 1'b0;
+    assign rmd_load_t = 1'b0;
+    assign rmd_init = 1'b0;
+    assign rmd_feed_shift = 1'b0;
+    assign rmd_feed_rotate = 1'b0;
+    assign rmd_digest = '0;
+    assign sched.index = '0;
+    assign sched.release_block = 1'b0;
+  end
 
 endmodule
