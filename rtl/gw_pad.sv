@@ -129,7 +129,7 @@ module gw_pad
   logic chain_end;
   logic chain_drop;
 
-  assign chain_drop = ripemd && chain_word > 3'(RmdChainWords - 1);
+  assign chain_drop = ripemd && (state == StChain) && chain_word > 3'(RmdChainWords - 1);
   assign chain_end  = !ripemd ? chain_word == 3'd7
                     : (kind == JobContinue) ? msg.last
                     : chain_word == 3'(RmdChainWords - 1);
