@@ -6,6 +6,7 @@ module gw_round_chk
   input logic        rst_n,
   input logic        start,
   input logic        stop,
+  input logic        ripemd,
   input logic        sched_valid,
   input logic        sched_ready,
   input logic [ 5:0] sched_round,
@@ -23,7 +24,8 @@ module gw_round_chk
 
   localparam int unsigned StateWords = 8;
   localparam int unsigned MaxTerms = 7;
-  localparam logic [6:0] FinalIndex = 7'(RoundRows);
+  localparam logic [7:0] FinalIndex = 8'(RoundRows);
+  localparam int unsigned RmdLines = 5;
 
   typedef logic [MaxTerms-1:0][31:0] terms_t;
 
@@ -51,7 +53,7 @@ module gw_round_chk
   logic digest_fire;
   logic is_final;
   logic final_last;
-  logic [6:0] row_index_q;
+  logic [7:0] row_index_q;
   logic entry_open_q;
   logic digest_owed_q;
   slot_t digest_count_q;
@@ -152,6 +154,85 @@ module gw_round_chk
     end
   end
 
+  // RIPEMD-160 records: four step-lines and a tail per step row, then the
+  // feed-forward record
+  logic [2:0] rmd_line_q;
+  logic [5:0] rmd_row_q;
+  logic [6:0] rmd_step;
+  logic rmd_right;
+  logic [2:0] rmd_func;
+  logic [31:0] rmd_b;
+  logic [31:0] rmd_c;
+  logic [31:0] rmd_d;
+  logic [31:0] rmd_f;
+  logic [1:0][31:0] last_t_q;
+  logic [RmdChainWords-1:0][31:0] rmd_result_q;
+  logic rmd_step_ok;
+  logic rmd_tail_ok;
+  logic rmd_feed_ok;
+
+  assign rmd_step = {rmd_row_q, rmd_line_q[1]};
+  assign rmd_right = rmd_line_q[0];
+  assign rmd_func = rmd_right ? 3'd4 - 3'(rmd_step >> 4) : 3'(rmd_step >> 4);
+  assign rmd_b = row_rec.word[RmdRecB];
+  assign rmd_c = row_rec.word[RmdRecC];
+  assign rmd_d = row_rec.word[RmdRecD];
+
+  always_comb begin
+    case (rmd_func)
+      3'd0: rmd_f = rmd_b ^ rmd_c ^ rmd_d;
+      3'd1: rmd_f = (rmd_b & rmd_c) | (~rmd_b & rmd_d);
+      3'd2: rmd_f = (rmd_b | ~rmd_c) ^ rmd_d;
+      3'd3: rmd_f = (rmd_b & rmd_d) | (rmd_c & ~rmd_d);
+      default: rmd_f = rmd_b ^ (rmd_c | ~rmd_d);
+    endcase
+  end
+
+  always_comb begin
+    rmd_step_ok = (row_rec.ctrl.func == rmd_func) && (row_rec.word[RmdRecF] == rmd_f) &&
+        (row_rec.carry[RmdRecCsLo] <= 3'd3) && (row_rec.carry[RmdRecCsHi] <= 3'd3) && (row_rec.carry[RmdRecCtLo] <= 3'd1) &&
+        (row_rec.carry[RmdRecCtHi] <= 3'd1) && (row_rec.carry[RecCarries-1:RmdRecCtHi+1] == '0);
+    rmd_tail_ok = (row_rec.ctrl.func == '0) && (row_rec.ctrl.split == '0) &&
+        (row_rec.carry == '0) && (row_rec.word[RecWords-1:RmdRecD+1] == '0) &&
+        (row_rec.word[3:2] == '0) && ((rmd_row_q == '0) || (row_rec.word == '0));
+    rmd_feed_ok = (row_rec.ctrl.func == '0) && (row_rec.ctrl.split == '0) &&
+        (row_rec.word[RmdRecLeftT] == last_t_q[0]) && (row_rec.word[RmdRecRightT] == last_t_q[1]) &&
+        (row_rec.word[RecWords-1:RmdRecRightT+1] == '0) &&
+        (row_rec.carry[RecCarries-1:2*RmdChainWords] == '0);
+    for (int i = 0; i < 2 * RmdChainWords; i++) begin
+      rmd_feed_ok &= row_rec.carry[i] <= 3'd2;
+    end
+    for (int i = RmdRecD + 1; i < RecWords; i++) begin
+      rmd_step_ok &= row_rec.word[i] == '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop) begin
+      rmd_line_q <= '0;
+      rmd_row_q <= '0;
+    end else if (row_fire && ripemd) begin
+      if (is_final) begin
+        rmd_line_q <= '0;
+        rmd_row_q <= '0;
+      end else if (rmd_line_q == 3'(RmdLines - 1)) begin
+        rmd_line_q <= '0;
+        rmd_row_q <= rmd_row_q + 6'd1;
+      end else begin
+        rmd_line_q <= rmd_line_q + 3'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_fire && ripemd && (rmd_line_q < 3'(RmdLines - 1)) && !is_final) begin
+      last_t_q[rmd_right] <= row_rec.word[RmdRecT];
+    end
+    if (row_fire && ripemd && is_final && row_rec.ctrl.last) begin
+      rmd_result_q <= row_rec.word[RmdChainWords-1:0];
+    end
+  end
+
   // Rows of the current block and the digest of the last entry
   always_ff @(posedge clk) begin
     if (!rst_n || stop) begin
@@ -160,7 +241,7 @@ module gw_round_chk
       digest_owed_q <= 1'b0;
     end else begin
       if (row_fire) begin
-        row_index_q <= is_final ? '0 : row_index_q + 7'd1;
+        row_index_q <= is_final ? '0 : row_index_q + 8'd1;
         entry_open_q <= !(is_final && row_rec.ctrl.last);
       end
       if (row_fire && final_last) begin
@@ -212,13 +293,13 @@ module gw_round_chk
   else $error("row record changed before it was taken");
 
   a_sched_with_row :
-  assert property (row_valid && !is_final |->
+  assert property (!ripemd && row_valid && !is_final |->
       sched_valid && (sched_round == row_rec.ctrl.round) && !sched_ready)
   else $error("round record without its schedule record");
 
   // The schedule record is released from a flop in the cycle after its row
   a_sched_after_row :
-  assert property (!stop |-> sched_ready == $past(row_fire && !is_final && !stop))
+  assert property (!stop && !ripemd |-> sched_ready == $past(row_fire && !is_final && !stop))
   else $error("schedule record not released exactly once after its row");
 
   a_chain_idle :
@@ -228,17 +309,18 @@ module gw_round_chk
 
   // Round counter
   a_row_index :
-  assert property (row_index_q <= FinalIndex)
+  assert property (!ripemd |-> row_index_q <= FinalIndex)
   else $error("row index out of range");
 
   a_row_order :
-  assert property (row_valid |->
+  assert property (row_valid && !ripemd |->
       (is_final == (row_index_q == FinalIndex)) &&
-      (is_final ? (row_rec.ctrl.round == '0) : (7'(row_rec.ctrl.round) == row_index_q)))
+      (is_final ? (row_rec.ctrl.round == '0) : (8'(row_rec.ctrl.round) == row_index_q)))
   else $error("row out of order");
 
   a_round_step :
-  assert property (row_valid && (row_index_q != '0) |-> !prev_ctrl_q.final_row &&
+  assert property (row_valid && !ripemd && (row_index_q != '0) |-> !prev_ctrl_q.final_row &&
+      (prev_ctrl_q.func == '0) && (prev_ctrl_q.split == '0) &&
       (is_final ? (prev_ctrl_q.round == 6'(RoundRows - 1)) :
                   (row_rec.ctrl.round == prev_ctrl_q.round + 6'd1)))
   else $error("round did not rise by one");
@@ -253,16 +335,16 @@ module gw_round_chk
 
   // Record contents
   a_round_sums :
-  assert property (row_valid && !is_final |-> new_e_ok && new_a_ok && sched_ok &&
+  assert property (!ripemd && row_valid && !is_final |-> new_e_ok && new_a_ok && sched_ok &&
       (row_rec.word[RecK] == ShaK[row_rec.ctrl.round]) && (row_rec.carry[15:6] == '0))
   else $error("round record does not add up");
 
   a_round_chain :
-  assert property (row_valid && !is_final |-> chain_ok)
+  assert property (!ripemd && row_valid && !is_final |-> chain_ok)
   else $error("round record does not follow the previous row");
 
   a_final_sums :
-  assert property (row_valid && is_final |-> final_ok)
+  assert property (!ripemd && row_valid && is_final |-> final_ok)
   else $error("finalization record does not add up");
 
   // One digest per entry, after its finalization row
@@ -284,7 +366,7 @@ module gw_round_chk
   else $error("digest changed before it was taken");
 
   a_digest_content :
-  assert property (digest_valid |-> digest_word == result_q)
+  assert property (!ripemd && digest_valid |-> digest_word == result_q)
   else $error("digest is not the entry's H_out");
 
   a_digest_slot :
@@ -294,6 +376,37 @@ module gw_round_chk
   a_block_done :
   assert property (block_done == $past(row_fire && is_final && !stop))
   else $error("block_done not one pulse per block");
+
+  // RIPEMD-160 records
+  a_rmd_order :
+  assert property (row_valid && ripemd |->
+      (is_final == (rmd_row_q == 6'(RmdStepRows))) &&
+      (row_rec.ctrl.round == rmd_row_q) && (is_final -> (rmd_line_q == '0)))
+  else $error("RIPEMD-160 record out of order");
+
+  a_rmd_step :
+  assert property (row_valid && ripemd && !is_final && (rmd_line_q < 3'(RmdLines - 1)) |->
+      rmd_step_ok)
+  else $error("RIPEMD-160 step record inconsistent");
+
+  a_rmd_tail :
+  assert property (row_valid && ripemd && !is_final && (rmd_line_q == 3'(RmdLines - 1)) |->
+      rmd_tail_ok)
+  else $error("RIPEMD-160 tail record not as specified");
+
+  a_rmd_feed :
+  assert property (row_valid && ripemd && is_final |-> rmd_feed_ok)
+  else $error("RIPEMD-160 feed-forward record inconsistent");
+
+  a_rmd_sched_idle :
+  assert property (ripemd |-> !sched_ready || stop)
+  else $error("schedule record taken in a RIPEMD-160 batch");
+
+  a_rmd_digest :
+  assert property (ripemd && digest_valid |->
+      (digest_data[DataW-1:32*RmdChainWords] == '0) &&
+      (digest_data[32*RmdChainWords-1:0] == rmd_result_q))
+  else $error("RIPEMD-160 digest is not the entry's h0' to h4'");
 
   // Batch stop
   a_stop_quiet :
@@ -311,6 +424,7 @@ bind gw_round gw_round_chk u_gw_round_chk (
   .rst_n       (rst_n),
   .start       (cfg.start),
   .stop        (cfg.stop),
+  .ripemd      (ripemd),
   .sched_valid (sched.valid),
   .sched_ready (sched.ready),
   .sched_round (sched.round),
