@@ -504,6 +504,120 @@ busy bank stop only that lane, and the same rows are taken at 0.994 groups a
 cycle (``make test``, ``mult_lanes``). In the default build the lanes go
 straight to the bank queues.
 
+RIPEMD-160 mode of the hash core
+--------------------------------
+
+In a build with ``RIPEMD`` a RIPEMD-160 batch runs on the SHA-256 core.
+gw_round keeps its flops, its carry-save accumulator and its two-lane
+carry-propagate adder, and gw_round_rmd adds the step sequencer, the
+rotator, the five functions and the tables of ``r``, ``r'``, ``s`` and
+``s'``. With ``RIPEMD`` 0 all of this sits in generate blocks that are not
+built, and the SHA-256 logic is unchanged.
+
+State
+~~~~~
+
+The ten line words, the five chaining words, ``S`` and ``F`` fit in the
+eighteen words of the SHA-256 state. The line being stepped is always in
+``work_q[0..4]``, and the lines swap at the end of every step, so both use
+the same operand wiring.
+
+====================================  ========================================
+register                              holds in a RIPEMD-160 block
+====================================  ========================================
+``work_q[0..4]``                      ``A`` to ``E`` of the line whose step
+                                      runs next
+``work_q[5..7]``, ``chain_q[0..1]``   ``A`` to ``E`` of the other line
+``chain_q[3..7]``                     ``h0`` to ``h4``, then ``h0'`` to
+                                      ``h4'`` after the feed-forward
+``new_e_q``                           ``S`` of the last step
+``new_a_q``                           ``F`` of the last step
+``carry_q``                           ``cs`` and ``ct`` in slots 0 to 3, or
+                                      the ten feed-forward carries
+====================================  ========================================
+
+The five chaining words shift in through ``chain_q`` and ``work_q`` as the
+SHA-256 words do. At the start of each block one cycle copies
+``chain_q[3..7]`` into both lines.
+
+Steps
+~~~~~
+
+A step starts in the cycle after gw_decomp takes the record before it. Its
+word index goes to gw_sched as soon as the step counters move, so ``X[r]``
+is on ``sched.word`` by the second cycle.
+
+=====  ===========================================================
+cycle  work
+=====  ===========================================================
+0      load the accumulator with ``A`` and ``F``, keep ``F``
+1      add ``X[r]``
+2      add ``K``
+3      first carry-propagate pass
+4      second pass gives ``S``, ``cs.lo`` and ``cs.hi``
+5      first pass of ``ROL(S, s) + E``, straight on the adder
+6      second pass gives ``T`` and ``ct``, and the lines swap
+=====  ===========================================================
+
+The stepped line lands in the other line's place as ``(E, T, B, ROL(C, 10),
+D)``, so the record reads ``T``, ``B`` and ``D`` from there and ``C`` by
+turning ``ROL(C, 10)`` back by 10 bits. The record is on offer from cycle 7,
+which is 8 cycles after the previous take against the 9 that gw_decomp
+leaves at one group a cycle. The record stays put until it is taken, and
+``X`` shows only in the step-lines that introduce their word.
+
+After the right line's odd step, which ends a row, the tail record goes on
+offer at once while the left line's next step computes behind it. Its words
+are ``h0`` to ``h4`` from ``chain_q`` in row 0 and zero otherwise, so it
+needs no adder.
+
+Feed-forward
+~~~~~~~~~~~~
+
+After the right line's step 79 the five sums are formed in the order
+``h4'``, ``h0'``, ``h1'``, ``h2'``, ``h3'``, which uses ``h0`` to ``h4`` in
+turn. Each takes four cycles (load the chaining word and one line word, add
+the other, two passes), and the result shifts into ``chain_q[7]`` while
+``chain_q[3..7]`` shifts down, with the carries shifting through
+``carry_q`` as in the SHA-256 finalization. One more turn of
+``chain_q[3..7]`` leaves ``h0'`` in ``chain_q[3]``. The feed-forward record
+holds the five words, both lines' ``T_79`` (``B`` of each line) and the ten
+carries. It is ready 22 cycles after step 79 is taken, about 4 cycles after
+gw_decomp could take it in BabyBear, which is 0.2% of a block.
+
+The next block of the entry starts from ``chain_q[3..7]`` as it stands. After
+the entry's last block the digest goes to gw_result as ``h0'`` to ``h4'``,
+each little-endian, with bits 255 to 160 zero, and the next entry's
+chaining words wait until gw_result has taken it, as for SHA-256.
+
+Block reads
+~~~~~~~~~~~
+
+gw_sched computes no schedule in a RIPEMD-160 batch. It writes the block's
+16 words into window addresses 0 to 15 as gw_pad delivers them, counting
+them in ``round_q``, and raises ``block_valid`` with the block's flags after
+the 16th. While ``block_valid`` is high ``sched.word`` is the window entry
+that ``sched.index`` named in the cycle before, one read a cycle. Writes
+happen only before ``block_valid`` rises, so a read never meets a write.
+
+gw_round pulses ``release_block`` when gw_decomp takes the record of the
+right line's step 79, since no step reads a word after that. gw_sched then
+takes the next block's words at once, and the tail, the feed-forward and
+row 40 leave far more than the 16 cycles this needs. After the release of an
+entry's last block the chaining words are due again, five this time.
+
+Padding
+~~~~~~~
+
+gw_pad cuts a RIPEMD-160 message into blocks as for SHA-256 and adds the
+same ``0x80`` and zeros, but keeps the stream's byte order in every word,
+so ``X[i]`` is bytes ``4 i`` to ``4 i + 3`` read little-endian. The bit
+length goes low word first, in words 14 and 15 of the last block. A message
+job opens with the five IV words and a continuation with the first five
+words of its chaining-state read. Any further words of that read are
+dropped up to its last word, so the chaining state works whether gw_desc
+fetches 20 bytes or 32. Continuation blocks pass through unpadded.
+
 Memories
 --------
 
