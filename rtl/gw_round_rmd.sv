@@ -99,6 +99,15 @@ module gw_round_rmd
       4'd7, 4'd15, 4'd13, 4'd9, 4'd6, 4'd12, 4'd14, 4'd14, 4'd11, 4'd8,
       4'd7, 4'd7, 4'd5, 4'd15, 4'd15, 4'd13, 4'd11, 4'd9, 4'd9, 4'd8
   };
+  // Tables padded to the full counter range, so no read falls outside
+  localparam int unsigned StepCodes = 1 << StepW;
+  localparam logic [StepCodes-1:0][3:0] OrderLeftAll = (4 * StepCodes)'(OrderLeft);
+  localparam logic [StepCodes-1:0][3:0] OrderRightAll = (4 * StepCodes)'(OrderRight);
+  localparam logic [StepCodes-1:0][3:0] ShiftLeftAll = (4 * StepCodes)'(ShiftLeft);
+  localparam logic [StepCodes-1:0][3:0] ShiftRightAll = (4 * StepCodes)'(ShiftRight);
+  localparam logic [7:0][31:0] KLeftAll = 256'(RmdKLeft);
+  localparam logic [7:0][31:0] KRightAll = 256'(RmdKRight);
+
   // Steps that introduce their word to the trace, as step-line bits
   localparam logic [15:0] IntroLeft = 16'b0001_0101_0101_1111;
   localparam logic [15:0] IntroRight = 16'b0000_0101_0101_0111;
@@ -158,10 +167,10 @@ module gw_round_rmd
   // Step constants
   assign round_index = 3'(step_q >> 4);
   assign func = right_q ? 3'd4 - round_index : round_index;
-  assign shift = right_q ? ShiftRight[step_q] : ShiftLeft[step_q];
+  assign shift = right_q ? ShiftRightAll[step_q] : ShiftLeftAll[step_q];
   assign split = 2'(3'd4 - {1'b0, shift[1:0]});
-  assign round_k = right_q ? RmdKRight[round_index] : RmdKLeft[round_index];
-  assign index = right_q ? OrderRight[step_q] : OrderLeft[step_q];
+  assign round_k = right_q ? KRightAll[round_index] : KLeftAll[round_index];
+  assign index = right_q ? OrderRightAll[step_q] : OrderLeftAll[step_q];
   assign introduces = (step_q < StepW'(16)) &&
       (right_q ? IntroRight[step_q[3:0]] : IntroLeft[step_q[3:0]]);
 
