@@ -659,6 +659,81 @@ module gw_mult_formal
     end
   end
 
+  // Lane buffers at the drain and in a clean count. The drain condition
+  // leaves the lane buffers out. That is safe because, once the group buffer
+  // is empty, an increment held in a lane buffer always has its lane's queue
+  // occupied in some bank, so the banks' busy term is still set.
+  logic [LkpLanes-1:0] lane_queued_somewhere;
+  logic                drain_ready;
+  logic                count_clean;
+
+  always_comb begin
+    lane_queued_somewhere = '0;
+    for (int bank = 0; bank < MultBanks; bank++) begin
+      lane_queued_somewhere = lane_queued_somewhere | u_dut.queued[bank];
+    end
+  end
+
+  assign drain_ready = state == StDrain && !u_dut.pend_valid && u_dut.lane_sent == '0
+      && u_dut.bank_busy == '0;
+  assign count_clean = state == StCount && !u_dut.end_pending && !u_dut.dirty;
+
+  for (genvar lane = 0; lane < LkpLanes; lane++) begin : g_held_blocked
+    always_comb begin
+      if (rst_n) begin
+        i_held_blocked : assert (!(state == StDrain && u_dut.held_valid[lane] != '0)
+            || lane_queued_somewhere[lane]);
+      end
+    end
+  end
+
+  // The age bits have no reset, so only the valid entries of a lane are
+  // ordered. Without this the step may start from a cycle of ages among
+  // ready entries, where no entry is oldest and the lane stalls.
+  if (LaneDepth > 2) begin : g_held_order
+    function automatic int unsigned pair_of(int unsigned first, int unsigned second);
+      return first * LaneDepth - first * (first + 1) / 2 + second - first - 1;
+    endfunction
+
+    for (genvar lane = 0; lane < LkpLanes; lane++) begin : g_lane
+      logic ordered;
+
+      always_comb begin
+        ordered = 1'b1;
+        for (int first = 0; first < LaneDepth; first++) begin
+          for (int second = first + 1; second < LaneDepth; second++) begin
+            for (int third = second + 1; third < LaneDepth; third++) begin
+              logic first_second;
+              logic second_third;
+              logic first_third;
+              first_second = u_dut.g_buffer.g_lane[lane].held_age[pair_of(first, second)];
+              second_third = u_dut.g_buffer.g_lane[lane].held_age[pair_of(second, third)];
+              first_third  = u_dut.g_buffer.g_lane[lane].held_age[pair_of(first, third)];
+              if (u_dut.held_valid[lane][first] && u_dut.held_valid[lane][second]
+                  && u_dut.held_valid[lane][third] && first_second == second_third
+                  && first_third != first_second) begin
+                ordered = 1'b0;
+              end
+            end
+          end
+        end
+      end
+
+      always_comb begin
+        if (rst_n) begin
+          i_held_order : assert (ordered);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_drain_held : assert (!drain_ready || u_dut.held_valid == '0);
+      a_clean_held : assert (!count_clean || u_dut.held_valid == '0);
+    end
+  end
+
   // Warm starts
   logic [MultBanks-1:0] banks_idle;
   logic [MultBanks-1:0] banks_clear;

@@ -38,12 +38,14 @@ module gw_mult_chk
     // Internals
     input logic                                    encoding_pass,
     input logic                                    counting,
+    input logic                                    draining,
     input logic      [ LkpLanes-1:0]               lane_pending,
     input logic                                    group_buffered,
     input logic      [ LkpLanes-1:0]               lane_sent,
     input logic      [MultBanks-1:0][LkpLanes-1:0] push,
     input logic      [MultBanks-1:0][LkpLanes-1:0] queued,
     input logic      [MultBanks-1:0][LkpLanes-1:0] grant,
+    input logic      [MultBanks-1:0]               bank_busy,
     input logic      [ LkpLanes-1:0]               lane_go,
     input logic      [ LkpLanes-1:0][   HeldW-1:0] held_valid,
     input logic      [ LkpLanes-1:0][   HeldW-1:0] held_pick,
@@ -422,6 +424,11 @@ module gw_mult_chk
   a_held_empty :
   assert property (@(posedge clk) disable iff (!rst_n) !(empty && held_valid != '0));
 
+  // Lane buffers empty once the drain condition holds
+  a_held_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(draining && !group_buffered && lane_sent == '0 && bank_busy == '0 && held_valid != '0));
+
   // Clearing after reset. A batch stop during the pass still takes and drops
   // events.
   a_clearing_blocks :
@@ -504,12 +511,14 @@ bind gw_mult gw_mult_chk #(
     .empty         (empty),
     .encoding_pass (state == MultEncode),
     .counting      (state == MultCount || state == MultDrain),
+    .draining      (state == MultDrain),
     .lane_pending  (LANE_DEPTH == 0 ? (pend_valid ? pend_keep & ~lane_sent : '0) : lane_held),
     .group_buffered(pend_valid),
     .lane_sent     (lane_sent),
     .push          (push),
     .queued        (queued),
     .grant         (grant),
+    .bank_busy     (bank_busy),
     .lane_go       (lane_go),
     .held_valid    (held_valid),
     .held_pick     (held_pick),
