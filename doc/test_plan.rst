@@ -909,11 +909,17 @@ against the unchanged unit. m09 changes only the reset value of gw_desc's
 the partition of the state register, where its reset value meets StIdle and
 is never used.
 
-Removing the lane buffers' term from gw_mult's drain condition is also
-equivalent, so no test can catch it and it has no row. An increment can
-wait in a lane buffer while every bank is idle only in the cycle after it
-was loaded. In any later cycle it waits because its queue at the bank is
-full, or because an older entry of the same lane went to another bank one
-cycle earlier, and either way that bank is busy. The drain looks at the
-buffers two cycles after the last group at the earliest, so the bank term
-already covers them. ``mult_lanes`` passes with the term removed.
+gw_mult's drain condition has no term for the lane buffers, and the
+``lanes`` task proves that none is needed. An increment can wait in a lane
+buffer while every bank is idle only in the cycle after it was loaded, and
+the drain looks two cycles after the last group at the earliest, so no
+simulation could tell such a term apart and we removed it instead of
+keeping an untested one. ``a_drain_held`` asserts that the lane buffers are
+empty whenever gw_mult drains with the group buffer empty and every bank
+idle, and ``a_clean_held`` does the same for the clean counting state that
+``empty`` reports. The induction rests on ``i_held_blocked``, by which a
+lane that still holds an increment in the drain has another queued at some
+bank. It also needs ``i_held_order``, because the age bits have no reset
+and the step could otherwise start from a cycle of ages in which no entry
+is oldest and the lane never moves. The checker runs the drain property as
+``a_held_drain`` in every simulation.

@@ -691,8 +691,8 @@ module gw_mult_formal
   // ordered. Without this the step may start from a cycle of ages among
   // ready entries, where no entry is oldest and the lane stalls.
   if (LaneDepth > 2) begin : g_held_order
-    function automatic int unsigned pair_of(int unsigned first, int unsigned second);
-      return first * LaneDepth - first * (first + 1) / 2 + second - first - 1;
+    function automatic int unsigned pair_of(int unsigned lower, int unsigned upper);
+      return lower * LaneDepth - lower * (lower + 1) / 2 + upper - lower - 1;
     endfunction
 
     for (genvar lane = 0; lane < LkpLanes; lane++) begin : g_lane
@@ -700,18 +700,17 @@ module gw_mult_formal
 
       always_comb begin
         ordered = 1'b1;
-        for (int first = 0; first < LaneDepth; first++) begin
-          for (int second = first + 1; second < LaneDepth; second++) begin
-            for (int third = second + 1; third < LaneDepth; third++) begin
-              logic first_second;
-              logic second_third;
-              logic first_third;
-              first_second = u_dut.g_buffer.g_lane[lane].held_age[pair_of(first, second)];
-              second_third = u_dut.g_buffer.g_lane[lane].held_age[pair_of(second, third)];
-              first_third  = u_dut.g_buffer.g_lane[lane].held_age[pair_of(first, third)];
-              if (u_dut.held_valid[lane][first] && u_dut.held_valid[lane][second]
-                  && u_dut.held_valid[lane][third] && first_second == second_third
-                  && first_third != first_second) begin
+        for (int low = 0; low < LaneDepth; low++) begin
+          for (int mid = low + 1; mid < LaneDepth; mid++) begin
+            for (int high = mid + 1; high < LaneDepth; high++) begin
+              logic low_mid;
+              logic mid_high;
+              logic low_high;
+              low_mid  = u_dut.g_buffer.g_lane[lane].held_age[pair_of(low, mid)];
+              mid_high = u_dut.g_buffer.g_lane[lane].held_age[pair_of(mid, high)];
+              low_high = u_dut.g_buffer.g_lane[lane].held_age[pair_of(low, high)];
+              if (u_dut.held_valid[lane][low] && u_dut.held_valid[lane][mid]
+                  && u_dut.held_valid[lane][high] && low_mid == mid_high && low_high != low_mid) begin
                 ordered = 1'b0;
               end
             end

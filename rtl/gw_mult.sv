@@ -372,7 +372,10 @@ module gw_mult
     );
   end
 
-  assign pipe_idle = !pend_valid && lane_sent == '0 && bank_busy == '0 && lane_held == '0;
+  // The lane buffers need no term of their own. Once the group buffer is
+  // empty, a lane that still holds an increment has another of its
+  // increments queued at some bank, and that bank is busy.
+  assign pipe_idle = !pend_valid && lane_sent == '0 && bank_busy == '0;
 
   // Encoding and flush reads. The bank outputs are the request and the table
   // beat, and the position counts entries. Encoding reads one entry a cycle,
