@@ -659,6 +659,80 @@ module gw_mult_formal
     end
   end
 
+  // Lane buffers at the drain and in a clean count. The drain condition
+  // leaves the lane buffers out. That is safe because, once the group buffer
+  // is empty, an increment held in a lane buffer always has its lane's queue
+  // occupied in some bank, so the banks' busy term is still set.
+  logic [LkpLanes-1:0] lane_queued_somewhere;
+  logic                drain_ready;
+  logic                count_clean;
+
+  always_comb begin
+    lane_queued_somewhere = '0;
+    for (int bank = 0; bank < MultBanks; bank++) begin
+      lane_queued_somewhere = lane_queued_somewhere | u_dut.queued[bank];
+    end
+  end
+
+  assign drain_ready = state == StDrain && !u_dut.pend_valid && u_dut.lane_sent == '0
+      && u_dut.bank_busy == '0;
+  assign count_clean = state == StCount && !u_dut.end_pending && !u_dut.dirty;
+
+  for (genvar lane = 0; lane < LkpLanes; lane++) begin : g_held_blocked
+    always_comb begin
+      if (rst_n) begin
+        i_held_blocked : assert (!(state == StDrain && u_dut.held_valid[lane] != '0)
+            || lane_queued_somewhere[lane]);
+      end
+    end
+  end
+
+  // The age bits have no reset, so only the valid entries of a lane are
+  // ordered. Without this the step may start from a cycle of ages among
+  // ready entries, where no entry is oldest and the lane stalls.
+  if (LaneDepth > 2) begin : g_held_order
+    function automatic int unsigned pair_of(int unsigned lower, int unsigned upper);
+      return lower * LaneDepth - lower * (lower + 1) / 2 + upper - lower - 1;
+    endfunction
+
+    for (genvar lane = 0; lane < LkpLanes; lane++) begin : g_lane
+      logic ordered;
+
+      always_comb begin
+        ordered = 1'b1;
+        for (int low = 0; low < LaneDepth; low++) begin
+          for (int mid = low + 1; mid < LaneDepth; mid++) begin
+            for (int high = mid + 1; high < LaneDepth; high++) begin
+              logic low_mid;
+              logic mid_high;
+              logic low_high;
+              low_mid  = u_dut.g_buffer.g_lane[lane].held_age[pair_of(low, mid)];
+              mid_high = u_dut.g_buffer.g_lane[lane].held_age[pair_of(mid, high)];
+              low_high = u_dut.g_buffer.g_lane[lane].held_age[pair_of(low, high)];
+              if (u_dut.held_valid[lane][low] && u_dut.held_valid[lane][mid]
+                  && u_dut.held_valid[lane][high] && low_mid == mid_high && low_high != low_mid) begin
+                ordered = 1'b0;
+              end
+            end
+          end
+        end
+      end
+
+      always_comb begin
+        if (rst_n) begin
+          i_held_order : assert (ordered);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_drain_held : assert (!drain_ready || u_dut.held_valid == '0);
+      a_clean_held : assert (!count_clean || u_dut.held_valid == '0);
+    end
+  end
+
   // Warm starts
   logic [MultBanks-1:0] banks_idle;
   logic [MultBanks-1:0] banks_clear;
