@@ -185,7 +185,8 @@ module gw_desc
   );
 
   gw_desc_check #(
-      .KECCAK(KECCAK)
+      .KECCAK(KECCAK),
+      .RIPEMD(RIPEMD)
   ) u_check (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -270,7 +271,9 @@ module gw_desc
                   && results == entries[15:0] && wr_idle && all_empty && !run_fault;
 
   // Run pass
-  gw_desc_run u_run (
+  gw_desc_run #(
+      .RIPEMD(RIPEMD)
+  ) u_run (
       .clk       (clk),
       .rst_n     (rst_n),
       .run       (state == StRun),

@@ -12,7 +12,8 @@
 module gw_desc_check
   import gw_pkg::*;
 #(
-    parameter bit KECCAK = 1'b0
+    parameter bit KECCAK = 1'b0,
+    parameter bit RIPEMD = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -58,7 +59,11 @@ module gw_desc_check
     output logic      [15:0] tag
 );
 
-  localparam int unsigned BlockW = 17;
+  // A RIPEMD-160 block makes only 41 rows, so its entries need one more bit
+  // of blocks than SHA-256 ones before they are sure to overflow the height.
+  localparam int unsigned EntryBlockW = RIPEMD ? 17 : 16;
+  localparam int unsigned MessageByteW = EntryBlockW + 6;
+  localparam int unsigned BlockW = EntryBlockW + 1;
   localparam int unsigned UnitW = 19;
   localparam int unsigned AccW = 24;
   localparam int unsigned StrideW = HeightW + 3;
@@ -168,10 +173,11 @@ module gw_desc_check
   assign count_ok = !beat_err && beat_type == DescBatchStart && beat_start.count[15:1] != '0;
 
   // The hash steers other units while they are idle, so unlike the other
-  // fields it is reset. A build without the Keccak path only runs SHA-256.
+  // fields it is reset. A build without the later paths only runs SHA-256.
   logic keccak_batch;
+  logic ripemd_batch;
 
-  if (KECCAK) begin : g_hash
+  if (KECCAK || RIPEMD) begin : g_hash
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         hash <= HashSha256;
@@ -183,7 +189,8 @@ module gw_desc_check
     assign hash = HashSha256;
   end
 
-  assign keccak_batch = hash == HashKeccak256 || hash == HashSha3_256;
+  assign keccak_batch = KECCAK && (hash == HashKeccak256 || hash == HashSha3_256);
+  assign ripemd_batch = RIPEMD && hash == HashRipemd160;
 
   always_ff @(posedge clk) begin
     if (header_beat) begin
@@ -259,12 +266,13 @@ module gw_desc_check
       : chain_addr[AddrW-1:SlotLowW+5] == result_base[AddrW-1:SlotLowW+5];
 
   // Blocks of L bytes are (L + 72) / 64, that is L / 64 + 1, plus one more
-  // when L mod 64 is 56 or above. Counts past 16 bits only saturate.
+  // when L mod 64 is 56 or above. Longer messages only saturate.
   blocks_t msg_blocks;
   logic    msg_tail_block;
 
   assign msg_tail_block = msg_len[5:0] >= 6'd56;
-  assign msg_blocks = blocks_t'(msg_len[21:6]) + (msg_tail_block ? blocks_t'(2) : blocks_t'(1));
+  assign msg_blocks = blocks_t'(msg_len[MessageByteW-1:6])
+                      + (msg_tail_block ? blocks_t'(2) : blocks_t'(1));
 
   // Stage 1: field checks
   logic          s1_valid;
@@ -282,7 +290,6 @@ module gw_desc_check
   logic          s1_chain_near;
   logic   [15:0] s1_chain_slot;
   logic          s1_entry;
-  logic          s1_hash_code;
   logic          s1_hash_build;
   logic          s1_kec_cont;
   logic          s1_kec_msg;
@@ -307,9 +314,9 @@ module gw_desc_check
     s1_field <= beat_start.field == FieldReserved
                 || (beat_start.field == FieldGoldilocks && beat_start.encoding == EncMontgomery);
     s1_entry <= !header_beat && (beat_type == DescMessage || beat_type == DescContinue);
-    s1_hash_code <= beat_start.hash == HashRipemd160;
-    s1_hash_build <= !KECCAK
-                     && (beat_start.hash == HashKeccak256 || beat_start.hash == HashSha3_256);
+    s1_hash_build <= (!KECCAK
+                      && (beat_start.hash == HashKeccak256 || beat_start.hash == HashSha3_256))
+                     || (!RIPEMD && beat_start.hash == HashRipemd160);
     s1_kec_cont <= keccak_batch && !header_beat && beat_type == DescContinue;
     s1_kec_msg <= keccak_batch && !header_beat && beat_type == DescMessage;
 
@@ -353,14 +360,18 @@ module gw_desc_check
     s1_chain_near <= beat_type == DescContinue && chain_near;
     s1_chain_slot <= chain_low[SlotLowW-1:0];
 
-    // Blocks of a SHA-256 entry, or x = L >> 3 of a Keccak message. A message
-    // of 2^22 bytes or more overflows every height, so x needs only 19 bits.
+    // Blocks of a SHA-256 or RIPEMD-160 entry, or x = L >> 3 of a Keccak
+    // message. A Keccak message of 2^22 bytes or more overflows every height,
+    // so x needs only 19 bits.
     if (beat_type == DescContinue) begin
-      s1_units <= units_t'(beat_blocks[15:0]);
-      s1_huge  <= beat_blocks[31:16] != '0;
-    end else begin
-      s1_units <= keccak_batch ? msg_len[21:3] : units_t'(msg_blocks);
+      s1_units <= units_t'(beat_blocks[EntryBlockW-1:0]);
+      s1_huge  <= beat_blocks[31:EntryBlockW] != '0;
+    end else if (keccak_batch) begin
+      s1_units <= msg_len[21:3];
       s1_huge  <= msg_len[32:22] != '0;
+    end else begin
+      s1_units <= units_t'(msg_blocks);
+      s1_huge  <= msg_len[32:MessageByteW] != '0;
     end
   end
 
@@ -416,8 +427,6 @@ module gw_desc_check
         s2_reason <= MalChainRegion;
       end else if (s1_header && stride_bad) begin
         s2_reason <= MalStride;
-      end else if (s1_header && s1_hash_code) begin
-        s2_reason <= MalHashCode;
       end else if (s1_header && s1_hash_build) begin
         s2_reason <= MalHashBuild;
       end else if (s1_kec_cont) begin
@@ -472,23 +481,37 @@ module gw_desc_check
 
   // Row total, in one carry-propagate add as an entry enters stage 2, where
   // the total is compared with the height. A SHA-256 entry adds 65 rows per
-  // block. In a Keccak batch every add is 10 units, and the tail of a message
-  // takes the adder in the next cycle, while the intake pauses, with its own
-  // comparison after it. A continuation there is malformed, so its rows never
-  // count.
+  // block and a RIPEMD-160 entry 41, as 32 + 8 + 1. In a Keccak batch every
+  // add is 10 units, and the tail of a message takes the adder in the next
+  // cycle, while the intake pauses, with its own comparison after it. A
+  // continuation there is malformed, so its rows never count.
   logic   [AccW-1:0] total;
   logic              total_over;
   logic   [  AccW:0] total_next;
   logic   [AccW-1:0] add_high;
+  logic   [AccW-1:0] add_middle;
   logic   [AccW-1:0] add_low;
   units_t            add_units;
   logic              entry_add;
 
   assign entry_add = s1_valid && s1_entry && !s1_err;
   assign add_units = tail_valid ? units_t'(tail_units) : entry_add ? s1_units : '0;
-  assign add_high = keccak_batch ? AccW'({add_units, 3'd0}) : AccW'({add_units, 6'd0});
-  assign add_low = keccak_batch ? AccW'({add_units, 1'd0}) : AccW'(add_units);
-  assign total_next = {1'b0, total} + (AccW + 1)'(add_high) + (AccW + 1)'(add_low);
+
+  always_comb begin
+    add_high   = AccW'({add_units, 6'd0});
+    add_middle = '0;
+    add_low    = AccW'(add_units);
+    if (keccak_batch) begin
+      add_high = AccW'({add_units, 3'd0});
+      add_low  = AccW'({add_units, 1'd0});
+    end else if (ripemd_batch) begin
+      add_high   = {add_units, 5'd0};
+      add_middle = AccW'({add_units, 3'd0});
+    end
+  end
+
+  assign total_next = {1'b0, total} + (AccW + 1)'(add_high) + (AccW + 1)'(add_middle)
+                      + (AccW + 1)'(add_low);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin

@@ -9,7 +9,9 @@
 // reads of an entry go out while gw_pad still works on the previous job.
 module gw_desc_run
   import gw_pkg::*;
-(
+#(
+    parameter bit RIPEMD = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -35,8 +37,9 @@ module gw_desc_run
   // A batch that runs has passed the height check, so no entry has more than
   // 2^22 / 65 SHA-256 blocks or 2^22 / 170 Keccak blocks. A message is then
   // below 2^22 bytes and a continuation below 2^16 blocks, and we keep only
-  // those bits of the length field.
-  localparam int unsigned SizeW = 22;
+  // those bits of the length field. RIPEMD-160 entries, at 2^22 / 41 blocks,
+  // take one bit more.
+  localparam int unsigned SizeW = RIPEMD ? 23 : 22;
   localparam int unsigned BlocksW = 17;
 
   logic                   take;

@@ -55,7 +55,8 @@ module gw_regs
 
   // ID: the build's hashes sit beside the instance number
   localparam logic [31:0] IdValue = {IdMagic, IdVersion, 5'd0, 3'(INSTANCE_ID)}
-                                    | (32'd1 << IdHashSha256) | (32'(KECCAK) << IdHashKeccak);
+                                    | (32'd1 << IdHashSha256) | (32'(KECCAK) << IdHashKeccak)
+                                    | (32'(RIPEMD) << IdHashRipemd);
 
   typedef logic [WordAddrW-1:0] word_addr_t;
 

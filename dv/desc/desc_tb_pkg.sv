@@ -285,7 +285,7 @@ package desc_tb_pkg;
       if (field == 3 || (field == 2 && d[7])) return 7;
       if (d[4] && (word(d, 2) % 64 != 0 || longint'(word(d, 2)) < longint'(height) * cell_bytes))
         return 9;
-      if (hash == ReservedHashCode) return 10;
+      if (hash == ReservedHashCode) return 11;
       if (is_keccak(hash) && !keccak_build) return 11;
       return 0;
     endfunction

@@ -3,6 +3,7 @@ module gw_desc_chk
   import gw_pkg::*;
 #(
     parameter bit KECCAK = 1'b0,
+    parameter bit RIPEMD = 1'b0,
     parameter int unsigned NumUnits = 9,
     localparam int unsigned BatchShapeW = 6 + HeightW + 32
 ) (
@@ -288,15 +289,18 @@ module gw_desc_chk
 
   // A batch runs a hash of the build
   assert property (@(posedge clk) disable iff (!rst_n)
-    cfg_active |-> cfg_hash != HashRipemd160 && (KECCAK || cfg_hash == HashSha256));
+    cfg_active |-> cfg_hash == HashSha256
+                   || (KECCAK && (cfg_hash == HashKeccak256 || cfg_hash == HashSha3_256))
+                   || (RIPEMD && cfg_hash == HashRipemd160));
 
-  // The record's reason belongs to a malformed batch, and reason 11 only to a
-  // build without the Keccak path. Overflow and malformed records carry no
-  // response.
+  // The record's reason belongs to a malformed batch, reason 10 is never
+  // given, and reason 11 only by a build that lacks a path. Overflow and
+  // malformed records carry no response.
   assert property (@(posedge clk) disable iff (!rst_n)
     cpl_valid && cpl_record.status == StatusMalformed
       |-> cpl_record.err_reason >= MalType && cpl_record.err_reason <= MalKecCont
-          && !(KECCAK && cpl_record.err_reason == MalHashBuild));
+          && cpl_record.err_reason != MalHashCode
+          && !(KECCAK && RIPEMD && cpl_record.err_reason == MalHashBuild));
   assert property (@(posedge clk) disable iff (!rst_n)
     cpl_valid && cpl_record.status != StatusMalformed |-> cpl_record.err_reason == MalNone);
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -305,10 +309,18 @@ module gw_desc_chk
 
   // Real rows: whole blocks of the batch's hash within the height, and none
   // for a batch that failed
+  function automatic int unsigned hash_block_rows(hash_e hash);
+    case (hash)
+      HashSha256:    return BlockRows;
+      HashRipemd160: return RmdBlockRows;
+      default:       return KecBlockRows;
+    endcase
+  endfunction
+
   assert property (@(posedge clk) disable iff (!rst_n)
     cpl_valid && cpl_record.status == StatusOk && cfg_active
       |-> cpl_record.real_rows <= cfg_height
-          && 32'(cpl_record.real_rows) % (cfg_hash == HashSha256 ? BlockRows : KecBlockRows) == 0);
+          && 32'(cpl_record.real_rows) % hash_block_rows(cfg_hash) == 0);
   assert property (@(posedge clk) disable iff (!rst_n)
     cpl_valid && cpl_record.status != StatusOk |-> cpl_record.real_rows == '0);
 
@@ -325,6 +337,7 @@ endmodule
 
 bind gw_desc gw_desc_chk #(
     .KECCAK  (KECCAK),
+    .RIPEMD  (RIPEMD),
     .NumUnits(NumUnits)
 ) u_gw_desc_chk (
     .clk(clk),

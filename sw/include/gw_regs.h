@@ -40,6 +40,7 @@
 /* Hashes the build has */
 #define GW_ID_SHA256          (1u << 3)
 #define GW_ID_KECCAK          (1u << 4)
+#define GW_ID_RIPEMD          (1u << 5)
 
 /* CTRL */
 #define GW_CTRL_ENABLE        (1u << 0)
@@ -126,6 +127,7 @@ static inline int gw_ring_full(uint32_t head, uint32_t tail, unsigned log2)
 #define GW_MAL_FIELD_ENC      0x07u
 #define GW_MAL_CHAIN_REGION   0x08u
 #define GW_MAL_STRIDE         0x09u
+/* Never reported since RIPEMD-160 took hash code 3 */
 #define GW_MAL_HASH_CODE      0x0Au
 #define GW_MAL_HASH_BUILD     0x0Bu
 #define GW_MAL_KECCAK_CONT    0x0Cu
@@ -135,6 +137,7 @@ static inline int gw_ring_full(uint32_t head, uint32_t tail, unsigned log2)
 #define GW_ROW_CELLS          392u
 #define GW_BLOCK_ROWS         65u
 #define GW_KECCAK_BLOCK_ROWS  170u
+#define GW_RIPEMD_BLOCK_ROWS  41u
 #define GW_KECCAK_RATE_BYTES  136u
 #define GW_LKP_ENTRIES        824u
 #define GW_HEIGHT_MIN         64u
@@ -143,7 +146,7 @@ static inline int gw_ring_full(uint32_t head, uint32_t tail, unsigned log2)
 #define GW_CONT_BLOCKS_MAX    (1u << 26)
 #define GW_RESULT_SLOT_BYTES  32u
 
-/* Blocks of a message of len bytes, after SHA-256 padding */
+/* Blocks of a message of len bytes, after SHA-256 or RIPEMD-160 padding */
 static inline uint64_t gw_msg_blocks(uint64_t len)
 {
   return (len + 72u) / 64u;
@@ -192,6 +195,7 @@ static inline uint64_t gw_keccak_msg_blocks(uint64_t len)
 #define GW_HASH_SHA256        0u
 #define GW_HASH_KECCAK256     1u
 #define GW_HASH_SHA3_256      2u
+#define GW_HASH_RIPEMD160     3u
 
 struct gw_batch_start {
   uint32_t layout;
