@@ -13,11 +13,12 @@ VLT     := $(wildcard rtl/lint/*.vlt)
 MACROS  := $(basename $(notdir $(shell cat $(MACRO_F))))
 
 # Tops to check, each written as top:-Gname=value:...
-LINT_TOPS ?= gw_top gw_top:-GINSTANCE_ID=7 gw_top:-GKECCAK=1 \
+GW_BUILDS := gw_top gw_top:-GKECCAK=1 gw_top:-GRIPEMD=1 gw_top:-GKECCAK=1:-GRIPEMD=1
+LINT_TOPS ?= $(GW_BUILDS) gw_top:-GINSTANCE_ID=7 \
              gw_ram_sp:-GDEPTH=16:-GWIDTH=32 gw_ram_sp:-GDEPTH=64:-GWIDTH=256 \
              gw_ram_1r1w:-GDEPTH=32:-GWIDTH=46 gw_ram_1r1w:-GDEPTH=128:-GWIDTH=40
 RTL_FILES := $(shell cat $(RTL_F))
-ELAB_TOPS ?= $(if $(filter rtl/gw_top.sv,$(RTL_FILES)),gw_top gw_top:-GKECCAK=1,$(LINT_TOPS))
+ELAB_TOPS ?= $(if $(filter rtl/gw_top.sv,$(RTL_FILES)),$(GW_BUILDS),$(LINT_TOPS))
 
 SLANG_FLAGS   := -q -Wextra -Werror
 SIM_FLAGS     := --binary --timing --assert --x-assign unique --x-initial unique $(VLT)
@@ -75,7 +76,7 @@ elab:
 # Ready paths between units: at most one boundary and no macro pin each. Each
 # build is written as name:readies:-Gname=value:..., where readies is how many
 # the build has between its units and at its ports.
-READY_BUILDS ?= default:35 keccak:35:-GKECCAK=1
+READY_BUILDS ?= default:35 keccak:35:-GKECCAK=1 ripemd:35:-GRIPEMD=1 full:35:-GKECCAK=1:-GRIPEMD=1
 
 .PHONY: ready-paths
 ready-paths:

@@ -3,7 +3,8 @@ module gw_harness
   import gw_pkg::*;
 #(
     parameter int unsigned INSTANCES = 1,
-    parameter bit KECCAK = 1'b0
+    parameter bit KECCAK = 1'b0,
+    parameter bit RIPEMD = 1'b0
 ) (
     input  logic clk,
     input  logic i0_rst_n,
@@ -110,7 +111,8 @@ module gw_harness
 
   gw_top #(
       .INSTANCE_ID(0),
-      .KECCAK(KECCAK)
+      .KECCAK(KECCAK),
+      .RIPEMD(RIPEMD)
   ) u_top0 (
       .clk(clk),
       .rst_n(i0_rst_n),
@@ -168,7 +170,8 @@ module gw_harness
   if (INSTANCES > 1) begin : g_second
     gw_top #(
         .INSTANCE_ID(1),
-        .KECCAK(KECCAK)
+        .KECCAK(KECCAK),
+        .RIPEMD(RIPEMD)
     ) u_top1 (
         .clk(clk),
         .rst_n(i1_rst_n),

@@ -11,8 +11,9 @@ CHK_F     ?= rtl/chk/gw_chk.f
 VLT       ?= rtl/lint/verilator.vlt
 
 # Harness builds: top1 and top2 hold one and two gw_top of the default build,
-# topk1 and topk2 the same with the Keccak path (KECCAK 1). A test names its
-# build in top_<name>_BUILD, and top1 is the default.
+# topk1 and topk2 the same with the Keccak path (KECCAK 1), topr1 one with the
+# RIPEMD-160 path (RIPEMD 1), and topf1 and topf2 the full build with both
+# paths. A test names its build in top_<name>_BUILD, and top1 is the default.
 TOP_SOURCES ?= -f $(RTL_F) -f $(MACRO_F) -f $(CHK_F)
 TOP_RTL     := $(wildcard $(shell cat $(RTL_F) $(MACRO_F) $(CHK_F) 2>/dev/null)) dv/top/gw_harness.sv
 TOP_CPP     := dv/top/harness.cpp dv/top/tests.cpp
@@ -22,12 +23,18 @@ TOP_VFLAGS  := --cc --exe --build -j $(VERIF_JOBS) --assert --x-assign unique --
                -Wno-fatal --top-module gw_harness $(wildcard $(VLT)) dv/top/gw_harness.vlt
 
 # Verilator's own make does not see the model library, so the old binary goes
-# first to force the link.
+# first to force the link. The letters of the build name give its paths and
+# the digit its instances.
+top_instances = $(subst k,,$(subst r,,$(subst f,,$1)))
+top_keccak    = $(if $(findstring k,$1)$(findstring f,$1),1,0)
+top_ripemd    = $(if $(findstring r,$1)$(findstring f,$1),1,0)
+
 $(VERIF_BUILD)/top%/Vgw_harness: $(MODEL_LIB) $(TOP_CPP) dv/top/harness.h $(TOP_RTL) $(TOP_EXTRA)
 	rm -f $@
-	$(VERILATOR) $(TOP_VFLAGS) --Mdir $(@D) -GINSTANCES=$(subst k,,$*) -GKECCAK=$(if $(findstring k,$*),1,0) \
+	$(VERILATOR) $(TOP_VFLAGS) --Mdir $(@D) -GINSTANCES=$(call top_instances,$*) \
+	  -GKECCAK=$(call top_keccak,$*) -GRIPEMD=$(call top_ripemd,$*) \
 	  $(TOP_SOURCES) dv/top/gw_harness.sv $(abspath $(TOP_CPP) $(TOP_EXTRA)) \
-	  -CFLAGS "$(TOP_CFLAGS) -DGW_KECCAK_BUILD=$(if $(findstring k,$*),1,0)" \
+	  -CFLAGS "$(TOP_CFLAGS) -DGW_KECCAK_BUILD=$(call top_keccak,$*) -DGW_RIPEMD_BUILD=$(call top_ripemd,$*)" \
 	  -LDFLAGS "$(abspath $(MODEL_LIB)) -lcrypto"
 
 # Every test has its own fixed seed. The acceptance runs in CI are sized to
