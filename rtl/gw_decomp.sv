@@ -5,7 +5,10 @@
 // indices are formed in the same cycle straight into the output registers.
 // Groups 0 to 20 read the record in place on the row interface, and we take
 // the record at group 21 after keeping only the words, carries and control
-// fields that the later groups use. In a Keccak batch each group arrives
+// fields that the later groups use. In a RIPEMD-160 batch a row takes five
+// records (four step-lines and the block groups) or one (the feed-forward
+// row), each read in place for its first group and taken at its second, and
+// a second table builds their groups. In a Keccak batch each group arrives
 // instead as a group operation from gw_keccak, through a one-entry skid, and
 // names its own table entry and operands.
 module gw_decomp
@@ -48,10 +51,17 @@ module gw_decomp
     RecA, RecB, RecC, RecE, RecF, RecG, RecW2, RecW15
   };
 
+  // A RIPEMD-160 record's later groups read record words 0, 1 and 4 to 6,
+  // which the SHA-256 copy already keeps in the slots of A, B, E, F and G
+  localparam int unsigned KeptLineB = KeptE;
+  localparam int unsigned KeptLineC = KeptF;
+  localparam int unsigned KeptLineD = KeptG;
+  localparam int unsigned KeptOut4 = KeptE;
+
   typedef logic [WordW-1:0] word_t;
 
   // Packed groups: four words as halves, or the control lanes
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     QuadZero,
     QuadWords0,
     QuadWords4,
@@ -59,7 +69,8 @@ module gw_decomp
     QuadWords12,
     QuadBigSigma,
     QuadSmallSigma,
-    QuadControl
+    QuadControl,
+    QuadOut4
   } quad_sel_e;
 
   // Nibble operands of limb groups
@@ -92,8 +103,21 @@ module gw_decomp
     OpdBigSigma1Part,
     OpdSmallSigma0Part,
     OpdSmallSigma1Part,
-    OpdOperation
+    OpdOperation,
+    OpdSecondKey
   } opd_sel_e;
+
+  // RIPEMD-160 names of the kept words
+  localparam opd_sel_e OpdS = OpdA;
+  localparam opd_sel_e OpdT = OpdB;
+  localparam opd_sel_e OpdLineB = OpdE;
+  localparam opd_sel_e OpdLineC = OpdF;
+  localparam opd_sel_e OpdLineD = OpdG;
+  localparam opd_sel_e OpdH1 = OpdE;
+  localparam opd_sel_e OpdH2 = OpdF;
+  localparam opd_sel_e OpdH3 = OpdG;
+  localparam opd_sel_e OpdLeftT = OpdF;
+  localparam opd_sel_e OpdRightT = OpdG;
 
   typedef enum logic [2:0] {
     LimbPass,
@@ -250,6 +274,88 @@ module gw_decomp
     endcase
   endfunction
 
+  // RIPEMD-160 step-lines. Group m of a step-line reads its step record in
+  // place for m = 0 and the kept words after that.
+  function automatic group_entry_t step_entry(logic [3:0] member, logic [2:0] func,
+                                              logic [1:0] split);
+    case (member)
+      4'd0: return packed_words(QuadWords0);
+      4'd1: return first_function_entry(func);
+      4'd2: return limbs(OpdS);
+      4'd3: return second_function_entry(func);
+      4'd4: return limbs(OpdT);
+      4'd5: return split == 2'd0 ? bitwise(LimbXor, OpdS, OpdZero) : split_lo(OpdS, split);
+      4'd6: return split == 2'd0 ? ZeroEntry : split_hi(OpdS, split);
+      4'd7: return split_lo(OpdLineC, 2'd2);
+      4'd8: return split_hi(OpdLineC, 2'd2);
+      4'd9: return carries(OpdCarryLo, 8'h0f);
+      default: return ZeroEntry;
+    endcase
+  endfunction
+
+  function automatic group_entry_t first_function_entry(logic [2:0] func);
+    case (func)
+      3'd0: return bitwise(LimbXor, OpdLineB, OpdLineC);
+      3'd1: return bitwise(LimbAnd, OpdLineB, OpdLineC);
+      3'd2: return bitwise(LimbAndNot, OpdLineB, OpdLineC);
+      3'd3: return bitwise(LimbAnd, OpdLineB, OpdLineD);
+      default: return bitwise(LimbAndNot, OpdLineC, OpdLineD);
+    endcase
+  endfunction
+
+  // f1, f3 and f5 key their second group on the first group's limbs, or on
+  // their complement
+  function automatic group_entry_t second_function_entry(logic [2:0] func);
+    case (func)
+      3'd0: return bitwise(LimbXor, OpdSecondKey, OpdLineD);
+      3'd1: return bitwise(LimbAndNot, OpdLineB, OpdLineD);
+      3'd2: return bitwise(LimbXor, OpdSecondKey, OpdLineD);
+      3'd3: return bitwise(LimbAndNot, OpdLineD, OpdLineC);
+      default: return bitwise(LimbXor, OpdSecondKey, OpdLineB);
+    endcase
+  endfunction
+
+  function automatic group_entry_t ripemd_entry(logic [GroupIdxW-1:0] group, logic final_row,
+                                                logic [2:0] func, logic [1:0] split);
+    if (final_row) begin
+      case (group)
+        6'd0: return packed_words(QuadWords0);
+        6'd1: return carries(OpdCarryLo, 8'hff);
+        6'd2: return packed_words(QuadOut4);
+        6'd3: return carries(OpdCarryHi, 8'h03);
+        6'd5: return bitwise(LimbXor, OpdLeftT, OpdZero);
+        6'd7: return bitwise(LimbXor, OpdRightT, OpdZero);
+        6'd48: return packed_words(QuadControl);
+        default: return ZeroEntry;
+      endcase
+    end
+    case (group)
+      6'd40: return packed_words(QuadWords0);
+      6'd41: return limbs(OpdH1);
+      6'd42: return limbs(OpdH2);
+      6'd43: return limbs(OpdH3);
+      6'd48: return packed_words(QuadControl);
+      default: begin
+        if (group < GroupIdxW'(RmdTailGroup)) begin
+          return step_entry(step_member(group), func, split);
+        end
+        return ZeroEntry;
+      end
+    endcase
+  endfunction
+
+  // Group of a step row within its step-line
+  function automatic logic [3:0] step_member(logic [GroupIdxW-1:0] group);
+    if (group >= 6'd30) begin
+      return 4'(group - 6'd30);
+    end else if (group >= 6'd20) begin
+      return 4'(group - 6'd20);
+    end else if (group >= 6'd10) begin
+      return 4'(group - 6'd10);
+    end
+    return 4'(group);
+  endfunction
+
   // Keccak group operations
   function automatic group_entry_t operation_entry(gop_kind_e kind, logic [1:0] shift);
     case (kind)
@@ -279,6 +385,9 @@ module gw_decomp
   logic                 load;
   logic                 row_done;
   logic                 row_take;
+  logic                 record_first;
+  logic                 record_take;
+  logic                 record_done;
 
   // Keccak operation skid
   typedef struct packed {
@@ -295,7 +404,7 @@ module gw_decomp
   operation_t operation;
   kec_ctl_t   operation_ctl;
 
-  assign keccak = KECCAK && cfg.hash != HashSha256;
+  assign keccak = KECCAK && (cfg.hash == HashKeccak256 || cfg.hash == HashSha3_256);
 
   if (KECCAK) begin : g_operation
     operation_t operation_in;
@@ -343,14 +452,45 @@ module gw_decomp
     assign operation_ctl   = '0;
   end
 
+  // Record boundaries. A SHA-256 row is one record. A RIPEMD-160 step row
+  // starts a record at groups 0, 10, 20, 30 and 40, and a feed-forward row at
+  // group 0 only, which ctrl_q tells from group 1 on.
+  logic ripemd;
+
+  if (RIPEMD) begin : g_ripemd_records
+    logic line_first;
+    logic line_take;
+    logic line_done;
+
+    assign ripemd = cfg.hash == HashRipemd160;
+    assign line_first = group_idx == 6'd10 || group_idx == 6'd20 || group_idx == 6'd30
+                        || group_idx == 6'd40;
+    assign line_take = group_idx == 6'd11 || group_idx == 6'd21 || group_idx == 6'd31
+                       || group_idx == 6'd41;
+    assign line_done = group_idx == 6'd9 || group_idx == 6'd19 || group_idx == 6'd29
+                       || group_idx == 6'd39;
+    assign record_first = group_idx == '0 || (ripemd && !ctrl_q.final_row && line_first);
+    assign record_take = ripemd ? group_idx == 6'd1 || (!ctrl_q.final_row && line_take)
+                                : group_idx == TakeGroup;
+    assign record_done = row_done || (ripemd && !ctrl_q.final_row && line_done);
+  end else begin : g_sha_records
+    assign ripemd = 1'b0;
+    assign record_first = group_idx == '0;
+    assign record_take = group_idx == TakeGroup;
+    assign record_done = row_done;
+  end
+
   // No ready while in reset, and every record is taken and dropped during a
   // batch stop. Otherwise ready depends only on our own registers, and gw_round
   // holds the record steady until it is taken.
-  assign row.ready = rst_n && (cfg.stop || (!keccak && !taken_q && group_idx == TakeGroup));
-  assign row_done  = group_idx == LastGroup;
-  assign row_take  = row.valid && row.ready && !cfg.stop;
+  assign row.ready = rst_n && (cfg.stop || (!keccak && !taken_q && record_take));
+  assign row_done = group_idx == LastGroup;
+  assign row_take = row.valid && row.ready && !cfg.stop;
   assign cur_valid = keccak ? operation_valid : (taken_q || row.valid);
-  assign keep      = !taken_q && group_idx == '0;
+
+  // A RIPEMD-160 record starting mid-row must not load ctrl_q from an idle
+  // interface, because ctrl_q itself places the record boundaries there.
+  assign keep = !taken_q && record_first && (!ripemd || row.valid);
 
   always_ff @(posedge clk) begin
     if (!rst_n || cfg.stop) begin
@@ -360,7 +500,7 @@ module gw_decomp
       if (load) begin
         group_idx <= row_done ? '0 : group_idx + 1'b1;
       end
-      if (load && row_done) begin
+      if (load && record_done) begin
         taken_q <= 1'b0;
       end else if (row_take) begin
         taken_q <= 1'b1;
@@ -368,7 +508,7 @@ module gw_decomp
     end
   end
 
-  // The copy follows the interface until group 0 goes out
+  // The copy follows the interface until the record's first group goes out
   always_ff @(posedge clk) begin
     if (keep) begin
       for (int i = 0; i < KeptWords; i++) begin
@@ -424,7 +564,8 @@ module gw_decomp
   assign majority          = (word_a & word_b) | (word_c & (word_a ^ word_b));
 
   // A round record has six carries, and lanes 6 and 7 of its carry group
-  // must read zero whatever the record holds in those slots.
+  // must read zero whatever the record holds in those slots. Likewise a
+  // RIPEMD-160 step has four carries and a feed-forward row ten.
   always_comb begin
     for (int lane = 0; lane < GroupCells; lane++) begin
       carry_lo[NibbleW*lane+:NibbleW] = NibbleW'(carry_q[lane]);
@@ -433,14 +574,22 @@ module gw_decomp
     if (!ctrl_q.final_row) begin
       carry_lo[WordW-1-:2*NibbleW] = '0;
     end
+    if (ripemd && !ctrl_q.final_row) begin
+      carry_lo[WordW-1-:4*NibbleW] = '0;
+    end
+    if (ripemd && ctrl_q.final_row) begin
+      carry_hi[WordW-1-:6*NibbleW] = '0;
+    end
   end
 
+  // RIPEMD-160 rows put the row number where SHA-256 rows have the round, and
+  // keep lane 3 at zero
   always_comb begin
     control           = '0;
     control[CtlReal]  = cell_t'(1'b1);
-    control[CtlRound] = ctrl_q.final_row ? cell_t'(FinalRound) : cell_t'(ctrl_q.round);
+    control[CtlRound] = ctrl_q.final_row && !ripemd ? cell_t'(FinalRound) : cell_t'(ctrl_q.round);
     control[CtlFinal] = cell_t'(ctrl_q.final_row);
-    control[CtlSched] = cell_t'(!ctrl_q.final_row && ctrl_q.round >= 6'd16);
+    control[CtlSched] = cell_t'(!ripemd && !ctrl_q.final_row && ctrl_q.round >= 6'd16);
     control[CtlFirst] = cell_t'(ctrl_q.first);
     control[CtlLast]  = cell_t'(ctrl_q.last);
     control[CtlCont]  = cell_t'(ctrl_q.cont);
@@ -465,9 +614,45 @@ module gw_decomp
   word_t        opd_p;
   word_t        opd_q;
 
+  // Operands and packed words that only RIPEMD-160 rows select. They sit in
+  // the default arms of the shared selects, so a build without the path keeps
+  // exactly its own selects.
+  group_t       ripemd_quad;
+  word_t        ripemd_p;
+
+  if (RIPEMD) begin : g_ripemd_operands
+    word_t second_key;
+
+    // First function group of f1, and the complement of that of f3 and f5
+    always_comb begin
+      case (ctrl_q.func)
+        3'd0:    second_key = keep_q[KeptLineB] ^ keep_q[KeptLineC];
+        3'd2:    second_key = keep_q[KeptLineB] | ~keep_q[KeptLineC];
+        default: second_key = keep_q[KeptLineC] | ~keep_q[KeptLineD];
+      endcase
+    end
+
+    always_comb begin
+      case (cur_entry.p)
+        OpdLineC:     ripemd_p = keep_q[KeptLineC];
+        OpdLineD:     ripemd_p = keep_q[KeptLineD];
+        OpdSecondKey: ripemd_p = second_key;
+        default:      ripemd_p = '0;
+      endcase
+    end
+
+    assign ripemd_quad = cur_entry.quad == QuadOut4
+                         ? group_t'({{3 * WordW{1'b0}}, keep_q[KeptOut4]}) : '0;
+  end else begin : g_sha_operands
+    assign ripemd_quad = '0;
+    assign ripemd_p    = '0;
+  end
+
   always_comb begin
     if (keccak) begin
       cur_entry = operation_entry(operation.kind, operation.shift);
+    end else if (ripemd) begin
+      cur_entry = ripemd_entry(group_idx, ctrl_q.final_row, ctrl_q.func, ctrl_q.split);
     end else if (ctrl_q.final_row) begin
       cur_entry = final_entry(group_idx);
     end else begin
@@ -484,7 +669,7 @@ module gw_decomp
       QuadBigSigma:   cur_quad = group_t'({majority, choose, big_sigma1, big_sigma0});
       QuadSmallSigma: cur_quad = group_t'({{2 * WordW{1'b0}}, small_sigma1, small_sigma0});
       QuadControl:    cur_quad = keccak ? keccak_control : control;
-      default:        cur_quad = '0;
+      default:        cur_quad = ripemd_quad;
     endcase
   end
 
@@ -502,7 +687,7 @@ module gw_decomp
       OpdBigSigma1Part:   opd_p = big_sigma1_part;
       OpdSmallSigma0Part: opd_p = small_sigma0_part;
       OpdSmallSigma1Part: opd_p = small_sigma1_part;
-      default:            opd_p = '0;
+      default:            opd_p = ripemd_p;
     endcase
   end
 

@@ -7,6 +7,7 @@ module gw_decomp_chk
     input logic                      stop,
     input field_e                    field,
     input logic                      keccak,
+    input logic                      ripemd,
     input logic                      row_valid,
     input logic                      row_ready,
     input row_rec_t                  row_rec,
@@ -32,6 +33,7 @@ module gw_decomp_chk
     // Pipeline internals
     input logic                      taken,
     input logic     [ GroupIdxW-1:0] group_idx,
+    input logic                      record_first,
     input logic                      cur_final,
     input logic                      cur_batch_last,
     input logic                      load,
@@ -56,6 +58,31 @@ module gw_decomp_chk
       return 8'h3f;
     end
     return (group[0] && group < LastGroup) ? '1 : '0;
+  endfunction
+
+  // RIPEMD-160 rows: lookups on the odd groups of each step-line, four carries
+  // at its end, and in the feed-forward row the carries and both T_79 groups
+  function automatic logic [LkpLanes-1:0] ripemd_lanes(logic [GroupIdxW-1:0] group,
+                                                       logic final_row);
+    if (final_row) begin
+      case (group)
+        6'd1, 6'd5, 6'd7: return '1;
+        6'd3: return 8'h03;
+        default: return '0;
+      endcase
+    end
+    if (group >= GroupIdxW'(RmdTailGroup)) begin
+      return '0;
+    end
+    if (group == 6'd9 || group == 6'd19 || group == 6'd29 || group == 6'd39) begin
+      return 8'h0f;
+    end
+    return group[0] ? '1 : '0;
+  endfunction
+
+  function automatic logic ripemd_take_group(logic [GroupIdxW-1:0] group, logic final_row);
+    return group == 6'd1 || (!final_row && (group == 6'd11 || group == 6'd21 || group == 6'd31
+                                            || group == 6'd41));
   endfunction
 
   // Keccak rows: zero groups at 6, 13, 20, 27, 34 and 41, control at 48
@@ -90,6 +117,7 @@ module gw_decomp_chk
   logic                 lkp_final;
   logic                 lkp_batch_last;
   logic                 lkp_keccak;
+  logic                 lkp_ripemd;
   gop_kind_e            lkp_kind;
   logic                 lkp_op_last;
   logic [GroupIdxW-1:0] row_groups;
@@ -104,6 +132,7 @@ module gw_decomp_chk
       lkp_final      <= cur_final;
       lkp_batch_last <= cur_batch_last;
       lkp_keccak     <= keccak;
+      lkp_ripemd     <= ripemd;
       lkp_kind       <= op_kind;
       lkp_op_last    <= op_last;
     end
@@ -148,14 +177,16 @@ module gw_decomp_chk
       lkp_last
   ));
 
-  // Groups 0 to 20 read the record in place
+  // A SHA-256 record is read in place for groups 0 to 20 and a RIPEMD-160
+  // record for its first group
   a_row_held :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
-    !keccak && !taken && group_idx != '0 |-> row_valid);
+    !keccak && !taken && !record_first |-> row_valid);
 
   a_take_group :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
-    row_valid && row_ready |-> group_idx == GroupIdxW'(21));
+    row_valid && row_ready |-> (ripemd ? ripemd_take_group(group_idx, cur_final)
+                                       : group_idx == GroupIdxW'(21)));
 
   a_cell_mask :
   assert property (@(posedge clk) disable iff (!rst_n) cell_valid |-> cell_mask == '1);
@@ -178,15 +209,26 @@ module gw_decomp_chk
 
   // Lookups
   a_lookup_sent :
-  assert property (@(posedge clk) disable iff (!rst_n || stop) load && !keccak && lookup_lanes(
+  assert property (@(posedge clk) disable iff (!rst_n || stop) load && !keccak && !ripemd
+                                                               && lookup_lanes(
       group_idx, cur_final
   ) != '0 |-> has_lkp);
 
   a_lookup_lanes :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
-    lkp_valid && !lkp_keccak |-> lkp_lane_valid == lookup_lanes(
+    lkp_valid && !lkp_keccak && !lkp_ripemd |-> lkp_lane_valid == lookup_lanes(
       lkp_group, lkp_final
   ));
+
+  // The first group of a RIPEMD-160 record loads before ctrl_q has its row
+  // kind, but that group makes no lookup in either kind
+  a_ripemd_lookup_sent :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    load && ripemd && !record_first && ripemd_lanes(group_idx, cur_final) != '0 |-> has_lkp);
+
+  a_ripemd_lookup_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    lkp_valid && lkp_ripemd |-> lkp_lane_valid == ripemd_lanes(lkp_group, lkp_final));
 
   a_lookup_last :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
@@ -282,10 +324,43 @@ module gw_decomp_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     empty |-> !cell_valid && !lkp_valid && !taken && group_idx == '0 && (!op_valid || gop_valid));
 
+  // RIPEMD-160 records leave their unused words and carries zero
+  a_ripemd_step_words :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    row_valid && ripemd && !row_rec.ctrl.final_row
+      |-> row_rec.word[RecWords-1:RmdRecD+1] == '0
+          && row_rec.carry[RecCarries-1:RmdRecCtHi+1] == '0);
+
+  a_ripemd_final_words :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    row_valid && ripemd && row_rec.ctrl.final_row
+      |-> row_rec.word[RecWords-1:RmdRecRightT+1] == '0 && row_rec.carry[RecCarries-1:10] == '0
+          && row_rec.ctrl.round == 6'(RmdStepRows));
+
+  a_ripemd_step_row :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    row_valid && ripemd && !row_rec.ctrl.final_row |-> row_rec.ctrl.round < 6'(RmdStepRows));
+
+  for (genvar func = 0; func < 5; func++) begin : g_ripemd_function
+    c_ripemd_function :
+    cover property (@(posedge clk) disable iff (!rst_n || stop)
+      row_valid && row_ready && ripemd && !cur_final && row_rec.ctrl.func == 3'(func));
+  end
+
+  for (genvar split = 0; split < 4; split++) begin : g_ripemd_split
+    c_ripemd_split :
+    cover property (@(posedge clk) disable iff (!rst_n || stop)
+      row_valid && row_ready && ripemd && group_idx < GroupIdxW'(RmdTailGroup)
+        && row_rec.ctrl.split == 2'(split));
+  end
+
+  c_ripemd_final :
+  cover property (@(posedge clk) disable iff (!rst_n || stop) lkp_valid && lkp_ripemd && lkp_last);
+
   // Rounds 0 to 15 carry no schedule words
   a_early_schedule :
   assert property (@(posedge clk) disable iff (!rst_n || stop)
-    row_valid && !row_rec.ctrl.final_row && row_rec.ctrl.round < 6'd16
+    row_valid && !ripemd && !row_rec.ctrl.final_row && row_rec.ctrl.round < 6'd16
       |-> row_rec.word[RecW2] == '0 && row_rec.word[RecW7] == '0 && row_rec.word[RecW15] == '0
         && row_rec.word[RecW16] == '0 && row_rec.carry[RecCwLo] == '0
         && row_rec.carry[RecCwHi] == '0);
@@ -298,6 +373,7 @@ bind gw_decomp gw_decomp_chk u_gw_decomp_chk (
     .stop          (cfg.stop),
     .field         (cfg.field),
     .keccak        (keccak),
+    .ripemd        (ripemd),
     .row_valid     (row.valid),
     .row_ready     (row.ready),
     .row_rec       (row.rec),
@@ -322,6 +398,7 @@ bind gw_decomp gw_decomp_chk u_gw_decomp_chk (
     .empty         (empty),
     .taken         (taken_q),
     .group_idx     (group_idx),
+    .record_first  (record_first),
     .cur_final     (ctrl_q.final_row),
     .cur_batch_last(ctrl_q.batch_last),
     .load          (load),
