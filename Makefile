@@ -182,7 +182,9 @@ mutants:
 # Synthesis, timing and layout with the stock OpenROAD flow, outside CI. Every
 # run has a work folder of its own under build/flow, and synthesis reruns from
 # scratch because the flow does not track changes to syn/config.mk.
-#   SYNTH_RUNS  flat (the figure that counts), units (per-unit breakdown), or both
+#   SYNTH_RUNS  flat (the figure that counts), units (per-unit breakdown),
+#               keccak, ripemd and full (the flat runs of the builds with the
+#               Keccak path, the RIPEMD-160 path and both), or any of them
 #   PNR_TOPS    gw_top, or units for every unit of gw_top as its own top, or
 #               a list of tops
 #   GW_KECCAK   1 lays the tops out as the Keccak build elaborates them, in
@@ -191,7 +193,7 @@ FLOW_HOME  ?= /opt/orfs/flow
 PYTHON     ?= python3
 STA        ?= sta
 NUM_CORES  ?= 2
-SYNTH_RUNS ?= flat units keccak
+SYNTH_RUNS ?= flat units keccak ripemd full
 PNR_TOPS   ?= gw_top
 GW_UNITS   := gw_regs gw_desc gw_rdma gw_pad gw_sched gw_round gw_result gw_decomp gw_mult gw_tile gw_fenc gw_wdma
 GW_KECCAK  ?= 0
@@ -212,22 +214,32 @@ UNITS_HOME := $(FLOW_DIR)/units
 UNITS_RPT  := $(UNITS_HOME)/reports/asap7/gw_top/base
 KECCAK_HOME := $(FLOW_DIR)/gw_top_keccak
 KECCAK_RPT  := $(KECCAK_HOME)/reports/asap7/gw_top/base
+RIPEMD_HOME := $(FLOW_DIR)/gw_top_ripemd
+RIPEMD_RPT  := $(RIPEMD_HOME)/reports/asap7/gw_top/base
+FULL_HOME  := $(FLOW_DIR)/gw_top_full
+FULL_RPT   := $(FULL_HOME)/reports/asap7/gw_top/base
 NETLIST    := $(FLAT_OUT)/1_2_yosys.v
 
-.PHONY: synth synth-flat synth-units sta pnr gate
+.PHONY: synth synth-flat synth-units synth-keccak synth-ripemd synth-full sta pnr gate
 
 synth:
 	@$(MAKE) --no-print-directory -j3 $(addprefix synth-,$(SYNTH_RUNS))
 	@$(PYTHON) syn/report.py $(if $(filter flat,$(SYNTH_RUNS)),--flat $(FLAT_RPT)/synth_stat.txt) \
 	  $(if $(filter units,$(SYNTH_RUNS)),--units $(UNITS_RPT)/synth_stat.txt) \
-	  $(if $(filter keccak,$(SYNTH_RUNS)),--keccak $(KECCAK_RPT)/synth_stat.txt)
+	  $(if $(filter keccak,$(SYNTH_RUNS)),--keccak $(KECCAK_RPT)/synth_stat.txt) \
+	  $(if $(filter ripemd,$(SYNTH_RUNS)),--ripemd $(RIPEMD_RPT)/synth_stat.txt) \
+	  $(if $(filter full,$(SYNTH_RUNS)),--full $(FULL_RPT)/synth_stat.txt)
 
 synth-flat: WORK_HOME := $(FLAT_HOME)
 synth-units: WORK_HOME := $(UNITS_HOME)
 synth-units: FLOW_ARGS := GW_KEEP_UNITS=1
 synth-keccak: WORK_HOME := $(KECCAK_HOME)
 synth-keccak: FLOW_ARGS := GW_KECCAK=1
-synth-flat synth-units synth-keccak:
+synth-ripemd: WORK_HOME := $(RIPEMD_HOME)
+synth-ripemd: FLOW_ARGS := GW_RIPEMD=1
+synth-full: WORK_HOME := $(FULL_HOME)
+synth-full: FLOW_ARGS := GW_KECCAK=1 GW_RIPEMD=1
+synth-flat synth-units synth-keccak synth-ripemd synth-full:
 	@mkdir -p $(WORK_HOME)
 	@$(FLOW) WORK_HOME=$(WORK_HOME) $(FLOW_ARGS) clean_synth > /dev/null
 	@echo "synthesis ($(@:synth-%=%)) started, log in $(WORK_HOME)/synth.log"
@@ -242,7 +254,8 @@ sta:
 	@mkdir -p $(FLOW_DIR)/sta
 	@libs="$$($(FLOW) WORK_HOME=$(FLAT_HOME) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')"; \
 	  status=0; \
-	  for home in $(FLAT_HOME) $(if $(wildcard $(KECCAK_HOME)/results/asap7/gw_top/base/1_2_yosys.v),$(KECCAK_HOME)); do \
+	  for home in $(FLAT_HOME) $(foreach home,$(KECCAK_HOME) $(RIPEMD_HOME) $(FULL_HOME), \
+	                $(if $(wildcard $(home)/results/asap7/gw_top/base/1_2_yosys.v),$(home))); do \
 	    name=$$(basename $$home); echo "timing of $$name"; \
 	    GW_LIBS="$$libs" GW_NETLIST=$$home/results/asap7/gw_top/base/1_2_yosys.v \
 	    GW_SDC=$(abspath syn/constraint.sdc) GW_REPORT=$(FLOW_DIR)/sta/$$name.rpt \

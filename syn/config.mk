@@ -15,7 +15,9 @@ export SYNTH_HDL_FRONTEND = slang
 # GW_KECCAK=1 elaborates the top as the build with the Keccak-256 and SHA3-256
 # path does. gw_top and the units with a KECCAK parameter take KECCAK=1, and
 # gw_mult takes the lane buffer depth that gw_top gives it in that build.
-# Every other unit elaborates the same in both builds.
+# GW_RIPEMD=1 likewise gives RIPEMD=1 to gw_top and the units with a RIPEMD
+# parameter, and both together make the full build. Every other unit
+# elaborates the same in every build.
 GW_KECCAK ?= 0
 GW_KECCAK_PARAMS := KECCAK=1
 ifeq ($(DESIGN_NAME),gw_mult)
@@ -23,8 +25,12 @@ GW_KECCAK_PARAMS := LANE_DEPTH=4
 else ifeq ($(filter gw_top gw_regs gw_desc gw_pad gw_result gw_decomp,$(DESIGN_NAME)),)
 GW_KECCAK_PARAMS :=
 endif
+GW_RIPEMD ?= 0
+GW_RIPEMD_PARAMS := $(if $(filter gw_top gw_regs gw_desc gw_pad gw_sched gw_round gw_result \
+                      gw_decomp,$(DESIGN_NAME)),RIPEMD=1)
 export SYNTH_SLANG_ARGS = -D SYNTHESIS --allow-toplevel-iface-ports \
-  $(if $(filter 1,$(GW_KECCAK)),$(addprefix -G ,$(GW_KECCAK_PARAMS)))
+  $(if $(filter 1,$(GW_KECCAK)),$(addprefix -G ,$(GW_KECCAK_PARAMS))) \
+  $(if $(filter 1,$(GW_RIPEMD)),$(addprefix -G ,$(GW_RIPEMD_PARAMS)))
 # Without -noabc the adders map to slow ripple chains
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=

@@ -8,6 +8,7 @@ import sys
 TOP = "gw_top"
 CELL_LIMIT = 50000
 KECCAK_BUDGET = 5000
+RIPEMD_BUDGET = 3500
 MACRO_BYTE_LIMIT = 64 * 1024
 
 # Area targets per unit, in standard cells. They guide the breakdown and
@@ -179,6 +180,8 @@ def main():
     parser.add_argument("--flat", help="statistics of the flat run")
     parser.add_argument("--units", help="statistics of the run with units kept")
     parser.add_argument("--keccak", help="statistics of the flat run with the Keccak path")
+    parser.add_argument("--ripemd", help="statistics of the flat run with the RIPEMD-160 path")
+    parser.add_argument("--full", help="statistics of the flat run with every path")
     args = parser.parse_args()
     failures = []
 
@@ -201,21 +204,30 @@ def main():
     else:
         failures.append("no flat run, so the cell and SRAM limits are not judged")
 
-    if args.keccak:
+    # Builds with later paths are reported against the limit and judged only
+    # on their SRAM
+    builds = [
+        (args.keccak, "with the Keccak path", "Keccak", KECCAK_BUDGET),
+        (args.ripemd, "with the RIPEMD-160 path", "RIPEMD-160", RIPEMD_BUDGET),
+        (args.full, "with every path", None, None),
+    ]
+    for path, build, share_name, budget in builds:
+        if not path:
+            continue
         try:
-            cells, flops, macros, macro_bytes = flat_figures(args.keccak)
+            cells, flops, macros, macro_bytes = flat_figures(path)
             bytes_ok = macro_bytes <= MACRO_BYTE_LIMIT
             over = "at or over the limit" if cells >= CELL_LIMIT else "under the limit"
-            print(f"flat synthesis with the Keccak path: {cells} standard cells ({flops} flops), "
+            print(f"flat synthesis {build}: {cells} standard cells ({flops} flops), "
                   f"{over} of {CELL_LIMIT} (reported, the default build is judged)")
-            if args.flat:
+            if args.flat and share_name:
                 share = cells - flat_figures(args.flat)[0]
-                print(f"Keccak share: {share} standard cells, budget {KECCAK_BUDGET}: "
-                      f"{'within' if share <= KECCAK_BUDGET else 'over'}")
-            print(f"SRAM macros with the Keccak path: {macros}, {macro_bytes} bytes, "
+                print(f"{share_name} share: {share} standard cells, budget {budget}: "
+                      f"{'within' if share <= budget else 'over'}")
+            print(f"SRAM macros {build}: {macros}, {macro_bytes} bytes, "
                   f"limit {MACRO_BYTE_LIMIT}: {'pass' if bytes_ok else 'FAIL'}")
             if not bytes_ok:
-                failures.append(f"{macro_bytes} bytes of SRAM macros with the Keccak path, "
+                failures.append(f"{macro_bytes} bytes of SRAM macros {build}, "
                                 f"the limit is {MACRO_BYTE_LIMIT}")
         except ReportError as error:
             failures.append(str(error))
