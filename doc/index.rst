@@ -630,3 +630,44 @@ rows ahead of the data.            formed. A 49-beat row is cut into bursts
 =================================  ==========================================
 
 The DR numbers refer to Design review.
+
+RIPEMD-160 rows in gw_decomp
+----------------------------
+
+In a RIPEMD-160 batch gw_round hands gw_decomp one record per step-line, so
+a step row is five records and the feed-forward row is one. Each record is
+read in place on the row interface for its first group, which holds four
+record words as halves, exactly like group 0 of a SHA-256 row. The words
+that its later groups need go into the keep flops that SHA-256 rows already
+use, and we take the record when its second group loads. At one group a
+cycle, gw_round then has nine cycles after a step record, or eight after a
+block-groups record, to offer the next record before gw_decomp reaches its
+first group.
+
+=============  ========================  ===========================  ==========
+record         first group, in place     kept for later groups        taken at
+=============  ========================  ===========================  ==========
+step-line i    10 i (S, T, F, X)         S, T, B, C, D, cs, ct,       10 i + 1
+                                         function, split of S
+block groups   40 (h0, h4)               h1, h2, h3                   41
+feed-forward   0 (h0' to h3')            h4', left and right T_79,    1
+                                         c0 to c4
+=============  ========================  ===========================  ==========
+
+A second group table, keyed by the group, the row kind, the step's function
+and its split of S, picks each group's operation and operands. The second
+function group of f1, f3 and f5 is keyed on the limbs of the first one or
+their complement, which we form again from the kept B, C and D rather than
+keep. A split of 0 turns the two split groups of S into an XOR of S against
+zero and a zero group. The control group carries the row number in lane 1
+and zero in lane 3. Operands and packed words that only RIPEMD-160 rows use
+sit in generate blocks behind the default arms of the shared selects, so a
+build without the path keeps its own selects unchanged.
+
+gw_desc takes hash code 3 in a build with ``RIPEMD`` 1 and rejects it with
+reason 11 otherwise. Reason 10 is no longer given. The row total adds 41 rows
+per block as three shifted copies of the block count (32 + 8 + 1) in the
+same carry-propagate add. A RIPEMD-160 entry of up to 2^17 blocks, or a message of
+up to 2^23 bytes, can still fit the height, so that build keeps one more bit
+of entry size in the check pass and the run pass. A continuation's
+chaining-state read stays 32 bytes, and gw_pad uses the first 20.
