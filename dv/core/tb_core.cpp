@@ -1,5 +1,6 @@
 // Testbench for gw_sched, gw_round and gw_result against a row model of the trace layout
 #define OPENSSL_SUPPRESS_DEPRECATED
+#include <openssl/ripemd.h>
 #include <openssl/sha.h>
 
 #include <array>
@@ -43,6 +44,9 @@ enum : int { kA = 0, kE = 4, kW = 8, kK_ = 9, kNewA = 10, kNewE = 11 };
 enum : int { kW2 = 12, kW7 = 13, kW15 = 14, kW16 = 15, kHIn = 0, kHOut = 8 };
 enum : int { kCeLo = 0, kCeHi = 1, kCaLo = 2, kCaHi = 3, kCwLo = 4, kCwHi = 5 };
 
+constexpr unsigned kHashSha256 = 0;
+constexpr unsigned kHashRipemd160 = 3;
+
 // Bit positions of row_rec_t
 constexpr int kCtrlBits = 32;
 constexpr int kWordBase = kCtrlBits;
@@ -56,9 +60,15 @@ uint32_t small_sigma1(uint32_t x) { return rotr(x, 17) ^ rotr(x, 19) ^ (x >> 10)
 uint32_t choose(uint32_t e, uint32_t f, uint32_t g) { return (e & f) ^ (~e & g); }
 uint32_t majority(uint32_t a, uint32_t b, uint32_t c) { return (a & b) ^ (a & c) ^ (b & c); }
 
+// Record kinds, for the consumer that paces itself like the decomposer
+enum class Kind { kSha, kStep, kTail, kFeed };
+
 struct RowRecord {
+  Kind kind = Kind::kSha;
   uint32_t word[16] = {};
   uint32_t carry[16] = {};
+  unsigned func = 0;
+  unsigned split = 0;
   bool final_row = false;
   unsigned round = 0;
   bool first = false;
@@ -168,6 +178,143 @@ State model_block(const State& h_in, const Words& m, const Flags& flags,
   return h_out;
 }
 
+// RIPEMD-160 tables (Dobbertin, Bosselaers and Preneel)
+using Chain = std::array<uint32_t, 5>;
+
+constexpr Chain kRmdIv = {0x67452301, 0xefcdab89, 0x98badcfe, 0x10325476, 0xc3d2e1f0};
+constexpr uint32_t kRmdKLeft[5] = {0x00000000, 0x5a827999, 0x6ed9eba1, 0x8f1bbcdc, 0xa953fd4e};
+constexpr uint32_t kRmdKRight[5] = {0x50a28be6, 0x5c4dd124, 0x6d703ef3, 0x7a6d76e9, 0x00000000};
+
+constexpr int kRmdWordLeft[80] = {
+    0, 1,  2,  3,  4,  5,  6,  7,  8, 9,  10, 11, 12, 13, 14, 15, 7,  4,  13, 1,
+    10, 6,  15, 3,  12, 0,  9,  5,  2, 14, 11, 8,  3,  10, 14, 4,  9,  15, 8,  1,
+    2,  7,  0,  6,  13, 11, 5,  12, 1, 9,  11, 10, 0,  8,  12, 4,  13, 3,  7,  15,
+    14, 5,  6,  2,  4,  0,  5,  9,  7, 12, 2,  10, 14, 1,  3,  8,  11, 6,  15, 13};
+constexpr int kRmdWordRight[80] = {
+    5,  14, 7,  0, 9, 2,  11, 4,  13, 6,  15, 8,  1,  10, 3,  12, 6,  11, 3,  7,
+    0,  13, 5,  10, 14, 15, 8,  12, 4, 9,  1,  2,  15, 5,  1,  3,  7,  14, 6,  9,
+    11, 8,  12, 2,  10, 0,  4,  13, 8, 6,  4,  1,  3,  11, 15, 0,  5,  12, 2,  13,
+    9,  7,  10, 14, 12, 15, 10, 4,  1, 5,  8,  7,  6,  2,  13, 14, 0,  3,  9,  11};
+constexpr int kRmdShiftLeft[80] = {
+    11, 14, 15, 12, 5,  8,  7,  9,  11, 13, 14, 15, 6,  7,  9,  8,  7,  6,  8,  13,
+    11, 9,  7,  15, 7,  12, 15, 9,  11, 7,  13, 12, 11, 13, 6,  7,  14, 9,  13, 15,
+    14, 8,  13, 6,  5,  12, 7,  5,  11, 12, 14, 15, 14, 15, 9,  8,  9,  14, 5,  6,
+    8,  6,  5,  12, 9,  15, 5,  11, 6,  8,  13, 12, 5,  12, 13, 14, 11, 8,  5,  6};
+constexpr int kRmdShiftRight[80] = {
+    8,  9,  9,  11, 13, 15, 15, 5,  7,  7,  8,  11, 14, 14, 12, 6,  9,  13, 15, 7,
+    12, 8,  9,  11, 7,  7,  12, 7,  6,  15, 13, 11, 9,  7,  15, 11, 8,  6,  6,  14,
+    12, 13, 5,  14, 13, 13, 7,  5,  15, 5,  8,  11, 14, 14, 6,  14, 6,  9,  12, 9,
+    12, 5,  15, 8,  8,  5,  12, 9,  12, 5,  14, 6,  8,  13, 6,  5,  15, 13, 11, 11};
+
+// Step-lines that introduce a word, as the trace layout lists them
+constexpr int kIntroLeft[] = {0, 1, 2, 3, 4, 6, 8, 10, 12};
+constexpr int kIntroRight[] = {0, 1, 2, 4, 6, 8, 10};
+
+uint32_t rotl(uint32_t x, int n) { return n == 0 ? x : (x << n) | (x >> (32 - n)); }
+
+uint32_t rmd_function(unsigned f, uint32_t b, uint32_t c, uint32_t d) {
+  switch (f) {
+    case 0: return b ^ c ^ d;
+    case 1: return (b & c) | (~b & d);
+    case 2: return (b | ~c) ^ d;
+    case 3: return (b & d) | (c & ~d);
+    default: return b ^ (c | ~d);
+  }
+}
+
+struct Line {
+  uint32_t a, b, c, d, e;
+};
+
+// Words of the block's 41 rows in record order; returns the next chaining state
+Chain model_rmd_block(const Chain& h, const Words& x, const Flags& flags,
+                      std::vector<RowRecord>& rows) {
+  auto stamp = [&](RowRecord& r, unsigned row) {
+    r.round = row;
+    r.first = flags.first;
+    r.last = flags.last;
+    r.cont = flags.cont;
+    r.batch_last = flags.batch_last;
+    r.slot = flags.slot;
+  };
+
+  Line line[2] = {{h[0], h[1], h[2], h[3], h[4]}, {h[0], h[1], h[2], h[3], h[4]}};
+  bool seen[16] = {};
+  for (unsigned k = 0; k < 40; k++) {
+    for (int n = 0; n < 4; n++) {
+      const int side = n & 1;
+      const int j = 2 * int(k) + (n >> 1);
+      const int round = j / 16;
+      const unsigned func = side == 0 ? round : 4 - round;
+      const int word = side == 0 ? kRmdWordLeft[j] : kRmdWordRight[j];
+      const int shift = side == 0 ? kRmdShiftLeft[j] : kRmdShiftRight[j];
+      const uint32_t constant = side == 0 ? kRmdKLeft[round] : kRmdKRight[round];
+      Line& l = line[side];
+
+      RowRecord r;
+      r.kind = Kind::kStep;
+      const uint32_t f = rmd_function(func, l.b, l.c, l.d);
+      const bool intro = !seen[word];
+      seen[word] = true;
+      const uint32_t x_cell = intro ? x[word] : 0;
+      HalfSum s = half_sum({l.a, f, x[word], constant});
+      HalfSum t = half_sum({rotl(s.sum, shift), l.e});
+      r.word[0] = s.sum;
+      r.word[1] = t.sum;
+      r.word[2] = f;
+      r.word[3] = x_cell;
+      r.word[4] = l.b;
+      r.word[5] = l.c;
+      r.word[6] = l.d;
+      r.carry[0] = s.carry_lo;
+      r.carry[1] = s.carry_hi;
+      r.carry[2] = t.carry_lo;
+      r.carry[3] = t.carry_hi;
+      r.func = func;
+      r.split = (32 - shift) % 4;
+      stamp(r, k);
+      rows.push_back(r);
+      l = {l.e, t.sum, l.b, rotl(l.c, 10), l.d};
+    }
+
+    RowRecord tail;
+    tail.kind = Kind::kTail;
+    if (k == 0) {
+      tail.word[0] = h[0];
+      tail.word[1] = h[4];
+      tail.word[4] = h[1];
+      tail.word[5] = h[2];
+      tail.word[6] = h[3];
+    }
+    stamp(tail, k);
+    rows.push_back(tail);
+  }
+
+  const Line& left = line[0];
+  const Line& right = line[1];
+  const uint32_t terms[5][3] = {{h[1], left.c, right.d},
+                                {h[2], left.d, right.e},
+                                {h[3], left.e, right.a},
+                                {h[4], left.a, right.b},
+                                {h[0], left.b, right.c}};
+  RowRecord feed;
+  feed.kind = Kind::kFeed;
+  Chain out;
+  for (int i = 0; i < 5; i++) {
+    HalfSum hs = half_sum({terms[i][0], terms[i][1], terms[i][2]});
+    out[i] = hs.sum;
+    feed.word[i] = hs.sum;
+    feed.carry[2 * i] = hs.carry_lo;
+    feed.carry[2 * i + 1] = hs.carry_hi;
+  }
+  feed.word[5] = left.b;
+  feed.word[6] = right.b;
+  feed.final_row = true;
+  stamp(feed, 40);
+  rows.push_back(feed);
+  return out;
+}
+
 Digest state_bytes(const State& s) {
   Digest d;
   for (int i = 0; i < 8; i++)
@@ -188,8 +335,9 @@ std::string hex(const Digest& d) {
 // One message or continuation entry of a batch
 struct Entry {
   std::string name;
+  bool ripemd = false;
   bool cont = false;
-  State chain{};
+  std::vector<uint32_t> chain;
   std::vector<Words> blocks;
   Digest expect{};
 };
@@ -205,7 +353,7 @@ Words block_words(const uint8_t* bytes) {
 Entry message_entry(const std::string& name, const std::vector<uint8_t>& msg) {
   Entry e;
   e.name = name;
-  e.chain = kIv;
+  e.chain.assign(kIv.begin(), kIv.end());
   std::vector<uint8_t> padded = msg;
   padded.push_back(0x80);
   while (padded.size() % 64 != 56) padded.push_back(0);
@@ -222,7 +370,7 @@ Entry continuation_entry(const std::string& name, const State& chain,
   Entry e;
   e.name = name;
   e.cont = true;
-  e.chain = chain;
+  e.chain.assign(chain.begin(), chain.end());
   SHA256_CTX ctx;
   SHA256_Init(&ctx);
   for (int i = 0; i < 8; i++) ctx.h[i] = chain[i];
@@ -234,6 +382,67 @@ Entry continuation_entry(const std::string& name, const State& chain,
   for (int i = 0; i < 8; i++) out[i] = ctx.h[i];
   e.expect = state_bytes(out);
   return e;
+}
+
+Words block_words_le(const uint8_t* bytes) {
+  Words w;
+  for (int t = 0; t < 16; t++)
+    w[t] = uint32_t(bytes[4 * t]) | (uint32_t(bytes[4 * t + 1]) << 8) |
+           (uint32_t(bytes[4 * t + 2]) << 16) | (uint32_t(bytes[4 * t + 3]) << 24);
+  return w;
+}
+
+// h0' to h4' little-endian, then 12 zero bytes
+Digest chain_bytes(const Chain& h) {
+  Digest d{};
+  for (int i = 0; i < 5; i++)
+    for (int j = 0; j < 4; j++) d[4 * i + j] = (h[i] >> (8 * j)) & 0xff;
+  return d;
+}
+
+Entry rmd_message_entry(const std::string& name, const std::vector<uint8_t>& msg) {
+  Entry e;
+  e.name = name;
+  e.ripemd = true;
+  e.chain.assign(kRmdIv.begin(), kRmdIv.end());
+  std::vector<uint8_t> padded = msg;
+  padded.push_back(0x80);
+  while (padded.size() % 64 != 56) padded.push_back(0);
+  const uint64_t bits = uint64_t(msg.size()) * 8;
+  for (int i = 0; i < 8; i++) padded.push_back((bits >> (8 * i)) & 0xff);
+  for (size_t off = 0; off < padded.size(); off += 64)
+    e.blocks.push_back(block_words_le(&padded[off]));
+  RIPEMD160(msg.data(), msg.size(), e.expect.data());
+  return e;
+}
+
+Entry rmd_continuation_entry(const std::string& name, const Chain& chain,
+                             const std::vector<std::vector<uint8_t>>& blocks) {
+  Entry e;
+  e.name = name;
+  e.ripemd = true;
+  e.cont = true;
+  e.chain.assign(chain.begin(), chain.end());
+  RIPEMD160_CTX ctx;
+  RIPEMD160_Init(&ctx);
+  ctx.A = chain[0];
+  ctx.B = chain[1];
+  ctx.C = chain[2];
+  ctx.D = chain[3];
+  ctx.E = chain[4];
+  for (const auto& b : blocks) {
+    e.blocks.push_back(block_words_le(b.data()));
+    RIPEMD160_Transform(&ctx, b.data());
+  }
+  e.expect = chain_bytes({ctx.A, ctx.B, ctx.C, ctx.D, ctx.E});
+  return e;
+}
+
+Chain rmd_prefix_state(const std::vector<uint8_t>& prefix) {
+  RIPEMD160_CTX ctx;
+  RIPEMD160_Init(&ctx);
+  for (size_t off = 0; off + 64 <= prefix.size(); off += 64) RIPEMD160_Transform(&ctx, &prefix[off]);
+  return {ctx.A, ctx.B, ctx.C, ctx.D, ctx.E};
 }
 
 State openssl_prefix_state(const std::vector<uint8_t>& prefix) {
@@ -260,7 +469,11 @@ struct Result {
 // Probabilities of valid or ready per port. A non-zero decomp_rate takes rows
 // like the decomposer, one every that many cycles with one in reserve, and
 // beat_rows holds each result beat until up to that many further rows have
-// gone, as the writer does when trace bursts were issued ahead of it.
+// gone, as the writer does when trace bursts were issued ahead of it. With
+// paced set, records are taken as the decomposer takes RIPEMD-160 records at
+// one group a cycle: each is read in place for its first group and taken
+// with its second, and the next must be valid when the last group of the
+// record before has gone.
 struct Knobs {
   double blk = 1.0;
   double row = 1.0;
@@ -268,6 +481,7 @@ struct Knobs {
   double data = 1.0;
   unsigned decomp_rate = 0;
   unsigned beat_rows = 0;
+  bool paced = false;
 };
 
 struct Options {
@@ -283,6 +497,7 @@ class Harness {
     top_->rst_n = 0;
     top_->cfg_start = 0;
     top_->cfg_stop = 0;
+    top_->cfg_hash = kHashSha256;
     top_->blk_valid = 0;
     top_->row_ready = 0;
     top_->res_cmd_ready = 0;
@@ -294,6 +509,7 @@ class Harness {
   bool failed() const { return errors_ != 0 || ctx_->gotError(); }
   uint64_t cycle() const { return cycle_; }
   unsigned bubbles() const { return bubbles_; }
+  unsigned feed_waits() const { return feed_waits_; }
   unsigned max_gap() const { return max_gap_; }
   uint64_t rows_checked() const { return rows_checked_; }
   uint64_t results_checked() const { return results_checked_; }
@@ -308,26 +524,37 @@ class Harness {
   // Queue a batch: block words in, row records and results out
   void load(const std::vector<Entry>& entries, uint64_t result_base) {
     started_ = false;
+    top_->cfg_hash = !entries.empty() && entries.front().ripemd ? kHashRipemd160 : kHashSha256;
     top_->cfg_result_base = result_base;
     top_->cfg_start = 1;
     step();
     top_->cfg_start = 0;
     for (size_t n = 0; n < entries.size(); n++) {
       const Entry& e = entries[n];
-      State h = e.chain;
+      State h{};
+      Chain rh{};
+      if (e.ripemd)
+        std::copy(e.chain.begin(), e.chain.end(), rh.begin());
+      else
+        std::copy(e.chain.begin(), e.chain.end(), h.begin());
       for (size_t k = 0; k < e.blocks.size(); k++) {
         Flags f{k == 0, k + 1 == e.blocks.size(), e.cont, n + 1 == entries.size(), unsigned(n)};
         if (k == 0)
           for (uint32_t c : e.chain) blk_q_.push_back({true, c, f});
         for (uint32_t m : e.blocks[k]) blk_q_.push_back({false, m, f});
         std::vector<RowRecord> rows;
-        h = model_block(h, e.blocks[k], f, rows);
+        if (e.ripemd)
+          rh = model_rmd_block(rh, e.blocks[k], f, rows);
+        else
+          h = model_block(h, e.blocks[k], f, rows);
         for (const auto& r : rows) row_q_.push_back(r);
       }
+
       // The model must agree with OpenSSL before it judges the design
-      if (state_bytes(h) != e.expect) {
-        printf("FAIL model digest of %s: %s, OpenSSL %s\n", e.name.c_str(),
-               hex(state_bytes(h)).c_str(), hex(e.expect).c_str());
+      const Digest model = e.ripemd ? chain_bytes(rh) : state_bytes(h);
+      if (model != e.expect) {
+        printf("FAIL model digest of %s: %s, OpenSSL %s\n", e.name.c_str(), hex(model).c_str(),
+               hex(e.expect).c_str());
         errors_++;
       }
       res_q_.push_back({result_base + 32 * n, e.expect, e.name});
@@ -413,6 +640,8 @@ class Harness {
     top_->blk_valid = 0;
     decomp_left_ = 0;
     decomp_pending_ = false;
+    first_loaded_ = false;
+    next_first_ = 0;
     started_ = false;
     since_row_ = 0;
   }
@@ -435,6 +664,8 @@ class Harness {
     r.first = rec_bits(19, 1);
     r.round = rec_bits(20, 6);
     r.final_row = rec_bits(26, 1);
+    r.split = rec_bits(27, 2);
+    r.func = rec_bits(29, 3);
     for (int k = 0; k < 16; k++) r.word[k] = rec_bits(kWordBase + 32 * k, 32);
     for (int k = 0; k < 16; k++) r.carry[k] = rec_bits(kCarryBase + 3 * k, 3);
     return r;
@@ -448,8 +679,10 @@ class Harness {
     }
     const RowRecord want = row_q_.front();
     row_q_.pop_front();
+    last_kind_ = want.kind;
     const RowRecord got = read_record();
     bool ok = got.final_row == want.final_row && got.round == want.round &&
+              got.func == want.func && got.split == want.split &&
               got.first == want.first && got.last == want.last && got.cont == want.cont &&
               got.batch_last == want.batch_last && got.slot == want.slot;
     for (int k = 0; k < 16; k++) ok = ok && got.word[k] == want.word[k];
@@ -457,13 +690,16 @@ class Harness {
     rows_checked_++;
     if (ok) return;
     errors_++;
-    printf("FAIL cycle %llu: row slot %u round %u final %d differs\n",
-           (unsigned long long)cycle_, want.slot, want.round, want.final_row);
-    printf("  ctrl got  final %d round %u first %d last %d cont %d batch_last %d slot %u\n",
-           got.final_row, got.round, got.first, got.last, got.cont, got.batch_last, got.slot);
-    printf("  ctrl want final %d round %u first %d last %d cont %d batch_last %d slot %u\n",
+    printf("FAIL cycle %llu: row slot %u round %u final %d kind %d differs\n",
+           (unsigned long long)cycle_, want.slot, want.round, want.final_row, int(want.kind));
+    printf("  ctrl got  final %d round %u first %d last %d cont %d batch_last %d slot %u"
+           " func %u split %u\n",
+           got.final_row, got.round, got.first, got.last, got.cont, got.batch_last, got.slot,
+           got.func, got.split);
+    printf("  ctrl want final %d round %u first %d last %d cont %d batch_last %d slot %u"
+           " func %u split %u\n",
            want.final_row, want.round, want.first, want.last, want.cont, want.batch_last,
-           want.slot);
+           want.slot, want.func, want.split);
     for (int k = 0; k < 16; k++)
       if (got.word[k] != want.word[k])
         printf("  word %2d got %08x want %08x\n", k, got.word[k], want.word[k]);
@@ -552,6 +788,8 @@ class Harness {
       errors_++;
     }
 
+    if (knobs_.paced) pace(row_fire);
+
     // Record gaps seen by a consumer that takes rows at the decomposer rate
     if (row_fire) {
       rows_since_cmd_++;
@@ -573,7 +811,9 @@ class Harness {
     }
     drive_blk();
 
-    if (knobs_.decomp_rate != 0) {
+    if (knobs_.paced) {
+      top_->row_ready = first_loaded_;
+    } else if (knobs_.decomp_rate != 0) {
       if (row_fire) decomp_pending_ = true;
       if (decomp_left_ > 0) decomp_left_--;
       if (decomp_left_ == 0 && decomp_pending_) {
@@ -589,6 +829,32 @@ class Harness {
     top_->res_cmd_ready = uniform() < knobs_.cmd;
     top_->res_ready =
         uniform() < knobs_.data && (rows_since_cmd_ >= beat_hold_ || row_q_.empty());
+  }
+
+  static unsigned record_groups(Kind kind) {
+    switch (kind) {
+      case Kind::kStep: return 10;
+      case Kind::kTail: return 9;
+      default: return 49;
+    }
+  }
+
+  // Waits next to a feed-forward record are counted apart from waits inside a block
+  void pace(bool row_fire) {
+    if (row_fire) {
+      first_loaded_ = false;
+      next_first_ = cycle_ + record_groups(last_kind_) - 1;
+      return;
+    }
+    if (first_loaded_ || cycle_ < next_first_) return;
+    if (top_->row_valid) {
+      first_loaded_ = true;
+    } else if (started_ && !row_q_.empty()) {
+      if (last_kind_ == Kind::kFeed || row_q_.front().kind == Kind::kFeed)
+        feed_waits_++;
+      else
+        bubbles_++;
+    }
   }
 
   VerilatedContext* ctx_;
@@ -609,6 +875,10 @@ class Harness {
   unsigned beat_hold_ = 0;
   unsigned max_gap_ = 0;
   unsigned bubbles_ = 0;
+  unsigned feed_waits_ = 0;
+  Kind last_kind_ = Kind::kSha;
+  bool first_loaded_ = false;
+  uint64_t next_first_ = 0;
   unsigned errors_ = 0;
   uint64_t rows_checked_ = 0;
   uint64_t results_checked_ = 0;
@@ -684,6 +954,97 @@ std::vector<Entry> random_batch(std::mt19937& rng, size_t count, bool with_vecto
       entries.push_back(continuation_entry(name, random_state(rng), blocks));
     } else {
       entries.push_back(message_entry(name, random_bytes(rng, rng() % 300)));
+    }
+  }
+  return entries;
+}
+
+// RIPEMD-160 test vectors (Dobbertin, Bosselaers and Preneel, appendix B)
+bool rmd_known_vectors(std::vector<Entry>& out) {
+  struct Vector {
+    const char* name;
+    const char* msg;
+    const char* digest;
+  };
+  const Vector vectors[] = {
+      {"empty", "", "9c1185a5c5e9fc54612808977ee8f548b2258d31"},
+      {"abc", "abc", "8eb208f7e05d987a9b044a8e98c6b087f15a0bfc"},
+      {"message digest", "message digest", "5d0689ef49d2fae572b881b123a85ffa21595f36"},
+      {"448-bit", "abcdbcdecdefdefgefghfghighijhijkijkljklmklmnlmnomnopnopq",
+       "12a053384a9c0c88e405a06c27dcf49ada62eb2b"},
+  };
+  bool ok = true;
+  for (const auto& v : vectors) {
+    Entry e = rmd_message_entry(v.name, bytes_of(v.msg));
+    const std::string want = std::string(v.digest) + std::string(24, '0');
+    if (hex(e.expect) != want) {
+      printf("FAIL OpenSSL digest of %s is %s\n", v.name, hex(e.expect).c_str());
+      ok = false;
+    }
+    out.push_back(e);
+  }
+  return ok;
+}
+
+// The model's first-use X cells must be the step-lines the trace layout lists
+bool rmd_intro_table() {
+  std::vector<RowRecord> rows;
+  Words x;
+  for (int i = 0; i < 16; i++) x[i] = 0x01010101u * (i + 1);
+  model_rmd_block(kRmdIv, x, Flags{true, true, false, true, 0}, rows);
+  bool want[2][80] = {};
+  for (int j : kIntroLeft) want[0][j] = true;
+  for (int j : kIntroRight) want[1][j] = true;
+  bool ok = true;
+  for (const auto& r : rows) {
+    if (r.kind != Kind::kStep) continue;
+    const size_t at = &r - rows.data();
+    const int line = int(at % 5) & 1;
+    const int j = 2 * int(r.round) + int(at % 5) / 2;
+    if ((r.word[3] != 0) != want[line][j]) {
+      printf("FAIL model X cell of %s step %d\n", line ? "right" : "left", j);
+      ok = false;
+    }
+  }
+  return ok;
+}
+
+Chain random_chain(std::mt19937& rng) {
+  Chain c;
+  for (auto& w : c) w = rng();
+  return c;
+}
+
+// Edge lengths, continuations and random entries of a RIPEMD-160 batch
+std::vector<Entry> rmd_random_batch(std::mt19937& rng, size_t count, bool with_vectors, bool& ok) {
+  std::vector<Entry> entries;
+  if (with_vectors) {
+    ok = rmd_known_vectors(entries) && ok;
+    entries.push_back(rmd_message_entry("zeros-64", std::vector<uint8_t>(64, 0x00)));
+    entries.push_back(rmd_message_entry("ones-64", std::vector<uint8_t>(64, 0xff)));
+    entries.push_back(
+        rmd_continuation_entry("cont-zero", Chain{}, {std::vector<uint8_t>(64, 0x00)}));
+    Chain ones;
+    ones.fill(0xffffffff);
+    entries.push_back(rmd_continuation_entry(
+        "cont-ones", ones, {std::vector<uint8_t>(64, 0xff), std::vector<uint8_t>(64, 0xff)}));
+    for (size_t len : {55, 56, 63, 64, 119, 120})
+      entries.push_back(rmd_message_entry("len-" + std::to_string(len), random_bytes(rng, len)));
+  }
+  while (entries.size() < count) {
+    const unsigned pick = rng() % 4;
+    const std::string name = "random-" + std::to_string(entries.size());
+    if (pick == 0) {
+      const std::vector<uint8_t> prefix = random_bytes(rng, 64 * (1 + rng() % 3));
+      std::vector<std::vector<uint8_t>> blocks(1 + rng() % 3);
+      for (auto& b : blocks) b = random_bytes(rng, 64);
+      entries.push_back(rmd_continuation_entry(name, rmd_prefix_state(prefix), blocks));
+    } else if (pick == 1) {
+      std::vector<std::vector<uint8_t>> blocks(1 + rng() % 2);
+      for (auto& b : blocks) b = random_bytes(rng, 64);
+      entries.push_back(rmd_continuation_entry(name, random_chain(rng), blocks));
+    } else {
+      entries.push_back(rmd_message_entry(name, random_bytes(rng, rng() % 300)));
     }
   }
   return entries;
@@ -783,6 +1144,69 @@ int main(int argc, char** argv) {
           ok = h.interrupt(3 + rng() % 40) && ok;
         }
         std::vector<Entry> clean = random_batch(rng, 5, false, ok);
+        h.load(clean, random_base(rng));
+        ok = h.run(knobs, 100000 + block_count(clean) * 65 * 100) && ok;
+      }
+    } else if (opt.mode == "rmd_rows") {
+      // Stalls on every port, and a SHA-256 batch between RIPEMD-160 batches
+      ok = rmd_intro_table() && ok;
+      const Knobs phases[] = {
+          {1.0, 1.0, 1.0, 1.0, 0, 0},     {0.5, 0.3, 0.5, 0.5, 0, 0},
+          {0.2, 0.9, 0.1, 0.2, 0, 0},     {1.0, 0.05, 1.0, 1.0, 0, 0},
+          {0.8, 0.6, 0.05, 0.05, 0, 0},   {1.0, 0.5, 0.5, 1.0, 0, 12},
+          {1.0, 1.0, 0.002, 0.002, 0, 0},
+      };
+      for (size_t p = 0; p < sizeof phases / sizeof phases[0] && ok; p++) {
+        std::vector<Entry> entries = p == 3 ? random_batch(rng, 6, false, ok)
+                                            : rmd_random_batch(rng, p == 0 ? 24 : 16, p < 2, ok);
+        const size_t blocks = block_count(entries);
+        h.load(entries, random_base(rng));
+        ok = h.run(phases[p], 200000 + blocks * 65 * 200) && ok;
+        printf("phase %zu: %s, %zu entries, %zu blocks, cycle %llu\n", p,
+               entries.front().ripemd ? "RIPEMD-160" : "SHA-256", entries.size(), blocks,
+               (unsigned long long)h.cycle());
+      }
+    } else if (opt.mode == "rmd_stream") {
+      // A consumer at one group a cycle must not wait inside a block, and
+      // only briefly next to a feed-forward record
+      const unsigned feed_allowance = 16;
+      std::vector<Entry> entries = rmd_random_batch(rng, 16, true, ok);
+      std::vector<uint8_t> long_message = random_bytes(rng, 4096);
+      entries.push_back(rmd_message_entry("long", long_message));
+      const size_t blocks = block_count(entries);
+      h.load(entries, random_base(rng));
+      Knobs knobs{1.0, 1.0, 0.1, 0.1, 0, 10};
+      knobs.paced = true;
+      ok = h.run(knobs, 100000 + blocks * 41 * 49 * 2) && ok;
+      printf("%zu blocks, %u cycles waited inside blocks, %u next to feed-forward records\n",
+             blocks, h.bubbles(), h.feed_waits());
+      if (h.bubbles() != 0) {
+        printf("FAIL the consumer waited %u cycles for records inside blocks\n", h.bubbles());
+        ok = false;
+      }
+      if (h.feed_waits() > feed_allowance * blocks) {
+        printf("FAIL %u cycles waited next to feed-forward records, allowance %zu\n",
+               h.feed_waits(), feed_allowance * blocks);
+        ok = false;
+      }
+    } else if (opt.mode == "rmd_stop") {
+      const Knobs knobs{0.7, 0.5, 0.3, 0.3, 0, 4};
+      for (int trial = 0; trial < 30 && ok; trial++) {
+        std::vector<Entry> broken = rmd_random_batch(rng, 6, false, ok);
+        h.load(broken, random_base(rng));
+        if (trial % 5 == 4) {
+          ok = h.advance(knobs, rng() % 3000) && ok;
+          ok = h.advance_to(knobs, rng() % 4, 100000) && ok;
+        } else {
+          ok = h.advance(knobs, rng() % (block_count(broken) * 41 * 60)) && ok;
+        }
+        if (trial % 4 == 3) {
+          h.reset(1 + rng() % 4);
+        } else {
+          ok = h.interrupt(3 + rng() % 40) && ok;
+        }
+        std::vector<Entry> clean = trial % 3 == 2 ? random_batch(rng, 4, false, ok)
+                                                  : rmd_random_batch(rng, 5, false, ok);
         h.load(clean, random_base(rng));
         ok = h.run(knobs, 100000 + block_count(clean) * 65 * 100) && ok;
       }

@@ -1,11 +1,14 @@
 // gw_sched, gw_round and gw_result with flat ports for the C++ harness
 module tb_core
   import gw_pkg::*;
-(
+#(
+  parameter bit RIPEMD = 1'b0
+) (
   input  logic        clk,
   input  logic        rst_n,
   input  logic        cfg_start,
   input  logic        cfg_stop,
+  input  logic [1:0]  cfg_hash,
   input  addr_t       cfg_result_base,
   input  logic        blk_valid,
   output logic        blk_ready,
@@ -44,7 +47,7 @@ module tb_core
   assign cfg.start = cfg_start;
   assign cfg.active = 1'b1;
   assign cfg.stop = cfg_stop;
-  assign cfg.hash = HashSha256;
+  assign cfg.hash = hash_e'(cfg_hash);
   assign cfg.layout = LayoutRowMajor;
   assign cfg.field = FieldBabyBear;
   assign cfg.encoding = EncCanonical;
@@ -80,7 +83,9 @@ module tb_core
   assign res.done = 1'b0;
   assign res.err = 1'b0;
 
-  gw_sched u_sched (
+  gw_sched #(
+    .RIPEMD(RIPEMD)
+  ) u_sched (
     .clk  (clk),
     .rst_n(rst_n),
     .cfg  (cfg),
@@ -89,7 +94,9 @@ module tb_core
     .empty(sched_empty)
   );
 
-  gw_round u_round (
+  gw_round #(
+    .RIPEMD(RIPEMD)
+  ) u_round (
     .clk       (clk),
     .rst_n     (rst_n),
     .cfg       (cfg),
@@ -106,7 +113,9 @@ module tb_core
   assign kec_digest.data = '0;
   assign kec_digest.last = 1'b0;
 
-  gw_result u_result (
+  gw_result #(
+    .RIPEMD(RIPEMD)
+  ) u_result (
     .clk  (clk),
     .rst_n(rst_n),
     .cfg  (cfg),

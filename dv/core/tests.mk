@@ -1,6 +1,7 @@
 # Hash core tests: gw_sched, gw_round and gw_result against the row model
 CORE_TESTS := core_rows core_stream core_stop
-TESTS += $(CORE_TESTS)
+CORE_RMD_TESTS := core_rmd_rows core_rmd_stream core_rmd_stop core_rmd_sha
+TESTS += $(CORE_TESTS) $(CORE_RMD_TESTS)
 
 VERILATOR ?= verilator
 BUILD ?= build
@@ -8,6 +9,12 @@ CORE_BUILD := $(BUILD)/core
 CORE_SEED_rows := 1
 CORE_SEED_stream := 2
 CORE_SEED_stop := 3
+CORE_RMD_BUILD := $(BUILD)/core_rmd
+CORE_RMD_SEED_rows := 11
+CORE_RMD_SEED_stream := 12
+CORE_RMD_SEED_stop := 13
+CORE_RMD_SEED_sha := 14
+CORE_RMD_MODE_sha := rows
 
 CORE_RTL := rtl/gw_pkg.sv rtl/if/gw_cfg_if.sv rtl/if/gw_blk_if.sv rtl/if/gw_sched_if.sv \
             rtl/if/gw_row_if.sv rtl/if/gw_digest_if.sv rtl/if/gw_kdigest_if.sv rtl/if/gw_wsrc_if.sv \
@@ -29,3 +36,16 @@ $(addprefix test-,$(CORE_TESTS)): test-core_%:
 	flock $(CORE_BUILD)/build.lock $(MAKE) --no-print-directory -f dv/core/tests.mk \
 	  BUILD=$(BUILD) VERILATOR=$(VERILATOR) $(CORE_BUILD)/sim
 	$(CORE_BUILD)/sim +mode=$* +seed=$(CORE_SEED_$*)
+
+# The build with the RIPEMD-160 path runs its own modes and the SHA-256 rows
+$(CORE_RMD_BUILD)/sim: $(CORE_RTL) $(CORE_TB) dv/core/tests.mk
+	mkdir -p $(CORE_RMD_BUILD)
+	$(VERILATOR) --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+	  --top-module tb_core -GRIPEMD=1 --Mdir $(CORE_RMD_BUILD)/obj -o ../sim \
+	  -CFLAGS "-O2 -std=c++17" -LDFLAGS -lcrypto $(CORE_RTL) $(CORE_TB)
+
+$(addprefix test-,$(CORE_RMD_TESTS)): test-core_rmd_%:
+	mkdir -p $(CORE_RMD_BUILD)
+	flock $(CORE_RMD_BUILD)/build.lock $(MAKE) --no-print-directory -f dv/core/tests.mk \
+	  BUILD=$(BUILD) VERILATOR=$(VERILATOR) $(CORE_RMD_BUILD)/sim
+	$(CORE_RMD_BUILD)/sim +mode=$(or $(CORE_RMD_MODE_$*),rmd_$*) +seed=$(CORE_RMD_SEED_$*)
