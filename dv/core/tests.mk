@@ -49,3 +49,28 @@ $(addprefix test-,$(CORE_RMD_TESTS)): test-core_rmd_%:
 	flock $(CORE_RMD_BUILD)/build.lock $(MAKE) --no-print-directory -f dv/core/tests.mk \
 	  BUILD=$(BUILD) VERILATOR=$(VERILATOR) $(CORE_RMD_BUILD)/sim
 	$(CORE_RMD_BUILD)/sim +mode=$(or $(CORE_RMD_MODE_$*),rmd_$*) +seed=$(CORE_RMD_SEED_$*)
+
+# gw_sched alone, read by index as gw_round reads it in a RIPEMD-160 batch
+SCHED_RMD_TESTS := core_rmd_sched core_rmd_sched_stop
+TESTS += $(SCHED_RMD_TESTS)
+SCHED_RMD_SIM := $(BUILD)/sched_rmd/tb_sched_rmd
+SCHED_RMD_SRC := rtl/gw_pkg.sv rtl/if/gw_cfg_if.sv rtl/if/gw_blk_if.sv rtl/if/gw_sched_if.sv \
+                 rtl/ram/gw_ram_1r1w.sv dv/macros/fakeregfile_32x46.sv rtl/gw_sched.sv \
+                 rtl/chk/gw_sched_chk.sv dv/core/tb_sched_rmd.sv
+core_rmd_sched_TEST := reads
+core_rmd_sched_stop_TEST := stop
+
+$(SCHED_RMD_SIM): $(SCHED_RMD_SRC) dv/core/tests.mk
+	mkdir -p $(dir $@)
+	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique -O2 \
+	  --Mdir $(dir $@) --top-module tb_sched_rmd -o tb_sched_rmd $(SCHED_RMD_SRC) \
+	  > $(dir $@)build.log 2>&1 || (cat $(dir $@)build.log; exit 1)
+
+$(addprefix test-,$(SCHED_RMD_TESTS)): test-%:
+	mkdir -p $(BUILD)/sched_rmd
+	flock $(BUILD)/sched_rmd/.lock $(MAKE) --no-print-directory -f dv/core/tests.mk \
+	  BUILD=$(BUILD) VERILATOR=$(VERILATOR) $(SCHED_RMD_SIM)
+	for seed in 1 2; do \
+	  $(SCHED_RMD_SIM) +test=$($*_TEST) +seed=$$seed +verilator+rand+reset+2 \
+	    +verilator+seed+$$seed || exit 1; \
+	done
