@@ -2,7 +2,8 @@
 // padding models written from the SHA-256 and FIPS 202 definitions, scenario
 // chosen by +test=<name>, seed by +seed=<n>
 module tb_gw_pad #(
-    parameter bit KECCAK = 1'b0
+    parameter bit KECCAK = 1'b0,
+    parameter bit RIPEMD = 1'b0
 );
   import gw_pkg::*;
   import tb_rdma_pkg::*;
@@ -111,7 +112,8 @@ module tb_gw_pad #(
   );
 
   gw_pad #(
-      .KECCAK(KECCAK)
+      .KECCAK(KECCAK),
+      .RIPEMD(RIPEMD)
   ) dut (
       .clk  (clk),
       .rst_n(rst_n),
@@ -210,7 +212,15 @@ module tb_gw_pad #(
   endfunction
 
   function automatic bit keccak_batch();
-    return hash != HashSha256;
+    return hash == HashKeccak256 || hash == HashSha3_256;
+  endfunction
+
+  function automatic bit ripemd_batch();
+    return hash == HashRipemd160;
+  endfunction
+
+  function automatic longint chain_words();
+    return ripemd_batch() ? longint'(RmdChainWords) : 64'd8;
   endfunction
 
   function automatic longint job_blocks(job_t j);
@@ -224,7 +234,7 @@ module tb_gw_pad #(
   endfunction
 
   function automatic longint job_words(job_t j);
-    return keccak_batch() ? 34 * job_blocks(j) : 8 + 16 * job_blocks(j);
+    return keccak_batch() ? 34 * job_blocks(j) : chain_words() + 16 * job_blocks(j);
   endfunction
 
   // Keccak padding: the message, the domain byte, zeros, and bit 7 of the
@@ -267,37 +277,45 @@ module tb_gw_pad #(
     end else if (at == len) begin
       return 8'h80;
     end else if (at >= total - 8) begin
-      return bits[6'(8*(total-1-at))+:8];
+      return ripemd_batch() ? bits[6'(8*(at-total+8))+:8] : bits[6'(8*(total-1-at))+:8];
     end
     return 8'h00;
   endfunction
 
+  // A RIPEMD-160 block's words and its chaining words from memory are little-endian
+  function automatic logic [31:0] order_word(logic [31:0] big_endian);
+    logic [31:0] swapped = {<<8{big_endian}};
+    return ripemd_batch() ? swapped : big_endian;
+  endfunction
+
   function automatic word_t expected_word(job_t j, longint index);
     word_t  w;
+    longint chain = chain_words();
     longint blocks = job_blocks(j);
-    longint block = (index < 8) ? 0 : (index - 8) / 16;
-    longint pos = 4 * (index - 8);
+    longint block = (index < chain) ? 0 : (index - chain) / 16;
+    longint pos = 4 * (index - chain);
     if (keccak_batch()) begin
       return keccak_word(j, index);
     end
-    w.kind       = (index < 8) ? BlkChainWord : BlkMsgWord;
+    w.kind       = (index < chain) ? BlkChainWord : BlkMsgWord;
     w.first      = (block == 0);
     w.last       = (block == blocks - 1);
     w.cont       = (j.kind == JobContinue);
     w.batch_last = j.batch_last && w.last;
     w.slot       = j.slot;
     if (j.kind == JobMessage) begin
-      if (index < 8) begin
-        w.word = Iv[3'(index)];
+      if (index < chain) begin
+        w.word = ripemd_batch() ? RmdIv[3'(index)] : Iv[3'(index)];
       end else begin
         for (int k = 0; k < 4; k++) begin
           w.word[8*(3-k)+:8] = padded_byte(j, pos + longint'(k));
         end
+        w.word = order_word(w.word);
       end
-    end else if (index < 8) begin
-      w.word = mem_word(j.chain_addr + addr_t'(4 * index));
+    end else if (index < chain) begin
+      w.word = order_word(mem_word(j.chain_addr + addr_t'(4 * index)));
     end else begin
-      w.word = mem_word(j.addr + addr_t'(pos));
+      w.word = order_word(mem_word(j.addr + addr_t'(pos)));
     end
     return w;
   endfunction
@@ -478,7 +496,7 @@ module tb_gw_pad #(
         fail("SHA-256 block word in a Keccak batch");
       end
       if (kec.valid && !keccak_batch()) begin
-        fail("Keccak block word in a SHA-256 batch");
+        fail("Keccak block word outside a Keccak batch");
       end
       if (blk.valid && blk.ready && !cfg.stop) begin
         check_word("blk", blk.kind, blk.word, blk.first, blk.last, blk.cont, blk.batch_last,
@@ -672,12 +690,23 @@ module tb_gw_pad #(
     if (!KECCAK && test.substr(0, 6) == "keccak") begin
       fail($sformatf("test %s needs the build with the Keccak path", test));
     end
+    if (!RIPEMD && test.substr(0, 3) == "rmd_") begin
+      fail($sformatf("test %s needs the build with the RIPEMD-160 path", test));
+    end
     case (test)
       "blocks": run_blocks();
       "stop":   run_stop();
       "keccak_blocks": run_keccak_blocks();
       "keccak_stop": begin
         hash = HashKeccak256;
+        run_stop();
+      end
+      "rmd_blocks": begin
+        hash = HashRipemd160;
+        run_blocks();
+      end
+      "rmd_stop": begin
+        hash = HashRipemd160;
         run_stop();
       end
       default: fail($sformatf("unknown test %s", test));
