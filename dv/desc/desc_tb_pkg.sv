@@ -18,20 +18,26 @@ package desc_tb_pkg;
   localparam int Sha256Code = 0;
   localparam int Keccak256Code = 1;
   localparam int Sha3Code = 2;
-  localparam int ReservedHashCode = 3;
+  localparam int Ripemd160Code = 3;
 
   localparam longint unsigned ShaBlockRows = 65;
   localparam longint unsigned KecBlockRows = 170;
+  localparam longint unsigned RmdBlockRows = 41;
   localparam longint unsigned KecRate = 136;
 
   function automatic bit is_keccak(int hash);
     return hash == Keccak256Code || hash == Sha3Code;
   endfunction
 
+  function automatic longint unsigned block_rows(int hash);
+    if (is_keccak(hash)) return KecBlockRows;
+    return hash == Ripemd160Code ? RmdBlockRows : ShaBlockRows;
+  endfunction
+
   // Rows of one message in a batch of the given hash
   function automatic longint unsigned message_rows(longint unsigned len, int hash);
     if (is_keccak(hash)) return KecBlockRows * (len / KecRate + 1);
-    return ShaBlockRows * ((len + 72) / 64);
+    return block_rows(hash) * ((len + 72) / 64);
   endfunction
 
   // Descriptor words, little-endian: word i sits in bits 32i+31:32i
@@ -236,6 +242,7 @@ package desc_tb_pkg;
     int unsigned log2;
     int unsigned model_reads  [addr48_t];
     bit          keccak_build;
+    bit          ripemd_build;
 
     function new(DescMemory memory);
       mem = memory;
@@ -285,8 +292,8 @@ package desc_tb_pkg;
       if (field == 3 || (field == 2 && d[7])) return 7;
       if (d[4] && (word(d, 2) % 64 != 0 || longint'(word(d, 2)) < longint'(height) * cell_bytes))
         return 9;
-      if (hash == ReservedHashCode) return 10;
       if (is_keccak(hash) && !keccak_build) return 11;
+      if (hash == Ripemd160Code && !ripemd_build) return 11;
       return 0;
     endfunction
 
@@ -472,7 +479,8 @@ package desc_tb_pkg;
               o.reads.push_back(rd);
             end
             o.jobs.push_back(job);
-            rows += job.cont ? ShaBlockRows * longint'(job.blocks) : message_rows(len, o.hash);
+            rows += job.cont ? block_rows(o.hash) * longint'(job.blocks) :
+                message_rows(len, o.hash);
             if (rows > 64'(o.height)) begin
               fault = 1;
               o.status = StOverflow;
@@ -817,8 +825,10 @@ package desc_tb_pkg;
     RingModel    model;
     int unsigned tail;
     int unsigned tag_next       = 32'h100;
-    // Random batches pick their hash when set, and are all SHA-256 otherwise
+    // Random batches pick their hash when set, and are all SHA-256 otherwise.
+    // ripemd_mix adds RIPEMD-160 batches to either.
     bit          hash_mix       = 1'b0;
+    bit          ripemd_mix     = 1'b0;
 
     line_t       case_lines[$];
     int unsigned case_sizes[$];
@@ -1231,38 +1241,38 @@ package desc_tb_pkg;
       add_case("overflow at the third message", b);
 
       // Reason 10 against lower reasons of the batch-start
-      b = {good_start(3, BigHeight, ReservedHashCode), make_msg(1, 48'h10), make_end(0)};
+      b = {good_start(3, BigHeight, Ripemd160Code), make_msg(1, 48'h10), make_end(0)};
       d = b[0];
       d[12] = 1'b1;
       b[0] = d;
-      add_case("reserved before hash code", b);
+      add_case("reserved before hash not built", b);
       b = {
-        make_start(0, 0, 0, 3, 63, 0, TraceBase, ResultBase, MultBase, 16'h21, ReservedHashCode),
+        make_start(0, 0, 0, 3, 63, 0, TraceBase, ResultBase, MultBase, 16'h21, Ripemd160Code),
         make_msg(1, 48'h10),
         make_end(0)
       };
-      add_case("height before hash code", b);
+      add_case("height before hash not built", b);
       b = {
         make_start(
-            0, 0, 0, 1, BigHeight, 0, TraceBase, ResultBase, MultBase, 16'h22, ReservedHashCode
+            0, 0, 0, 1, BigHeight, 0, TraceBase, ResultBase, MultBase, 16'h22, Ripemd160Code
         ),
         make_end(0)
       };
-      add_case("count before hash code", b);
+      add_case("count before hash not built", b);
       b = {
         make_start(
-            0, 3, 0, 2, BigHeight, 0, TraceBase, ResultBase, MultBase, 16'h23, ReservedHashCode
+            0, 3, 0, 2, BigHeight, 0, TraceBase, ResultBase, MultBase, 16'h23, Ripemd160Code
         ),
         make_end(0)
       };
-      add_case("field before hash code", b);
+      add_case("field before hash not built", b);
       b = {
         make_start(
-            1, 0, 0, 2, 1000, 3968, TraceBase, ResultBase, MultBase, 16'h24, ReservedHashCode
+            1, 0, 0, 2, 1000, 3968, TraceBase, ResultBase, MultBase, 16'h24, Ripemd160Code
         ),
         make_end(0)
       };
-      add_case("stride before hash code", b);
+      add_case("stride before hash not built", b);
 
       // Reason 11, or a batch that runs, against the lower reasons
       b = {
@@ -1333,6 +1343,100 @@ package desc_tb_pkg;
       add_case("Keccak batch-start inside a batch", b);
     endfunction
 
+    // RIPEMD-160 batches, each followed by a good batch. They run in a build
+    // with the RIPEMD-160 path and are malformed with reason 11 without it.
+    function void ripemd_cases();
+      line_t           b    [$];
+      longint unsigned edges[] = '{0, 55, 56, 63, 64, 119, 120, 4096};
+      longint unsigned most;
+      case_lines.delete();
+      case_sizes.delete();
+      case_names.delete();
+
+      // Messages at the block edges, each alone and exactly filling its height
+      foreach (edges[i]) begin
+        longint unsigned rows = message_rows(edges[i], Ripemd160Code);
+        int unsigned     height = rows < 64 ? 64 : int'(rows);
+        b = {good_start(3, height, Ripemd160Code), make_msg(edges[i], 48'h30), make_end(0)};
+        add_case($sformatf("RIPEMD-160 message of %0d bytes in %0d rows", edges[i], height), b);
+      end
+
+      // 41 rows a block: exact fills and one block over, found at the right entry
+      b = {good_start(3, 82, Ripemd160Code), make_msg(56, 48'h40), make_end(0)};
+      add_case("two blocks in 82 rows", b);
+      b = {good_start(3, 81, Ripemd160Code), make_msg(56, 48'h40), make_end(0)};
+      add_case("two blocks in 81 rows", b);
+      b = {
+        good_start(6, 123, Ripemd160Code),
+        make_msg(0, 48'h41),
+        make_cont(1, 48'h42, ChainBase),
+        make_msg(55, 48'h43),
+        make_msg(0, 48'h44),
+        make_end(0)
+      };
+      add_case("fourth block past 123 rows", b);
+      b = {
+        good_start(5, 123, Ripemd160Code),
+        make_msg(0, 48'h41),
+        make_cont(2, 48'h42, ChainBase + 48'h20),
+        make_msg(55, 48'h43),
+        make_end(1)
+      };
+      add_case("exact fill of 123 rows with a continuation", b);
+
+      // 102,300 blocks of 41 rows are the most below 2^22 rows
+      most = 64 * 102_300 - 72;
+      b = {good_start(3, 4_194_300, Ripemd160Code), make_msg(most + 63, 48'h50), make_end(0)};
+      add_case("exact fill of 4,194,300 rows", b);
+      b = {good_start(3, 4_194_300, Ripemd160Code), make_msg(most + 64, 48'h50), make_end(0)};
+      add_case("one block past 4,194,300 rows", b);
+
+      // Continuations are accepted, and their chaining state is checked as for SHA-256
+      b = {
+        good_start(6, BigHeight, Ripemd160Code),
+        make_cont(3, 48'h60, ChainBase + 48'h40),
+        make_msg(200, 48'h61),
+        make_cont(1, 48'h62, ChainBase + 48'h60),
+        make_msg(7, 48'h63),
+        make_end(1)
+      };
+      add_case("continuations mixed with messages", b);
+      b = {
+        good_start(4, BigHeight, Ripemd160Code),
+        make_msg(1, 48'h70),
+        make_cont(1, 48'h71, ResultBase),
+        make_end(0)
+      };
+      add_case("chaining state in the batch's own result slot", b);
+      b = {
+        good_start(3, BigHeight, Ripemd160Code), make_cont(1, 48'h72, ChainBase + 8), make_end(0)
+      };
+      add_case("unaligned chaining state", b);
+
+      // The faults ranked below reason 11 win over it
+      b = {
+        make_start(0, 0, 0, 3, 63, 0, TraceBase, ResultBase, MultBase, 16'h31, Ripemd160Code),
+        make_msg(1, 48'h10),
+        make_end(0)
+      };
+      add_case("height before hash not built", b);
+      b = {
+        make_start(0, 3, 0, 3, BigHeight, 0, TraceBase, ResultBase, MultBase, 16'h32, Ripemd160Code),
+        make_msg(1, 48'h10),
+        make_end(0)
+      };
+      add_case("field before hash not built", b);
+
+      // A RIPEMD-160 batch-start where an entry belongs
+      b = {
+        good_start(4, BigHeight, Sha256Code),
+        make_msg(3, 48'h80),
+        good_start(3, BigHeight, Ripemd160Code),
+        make_end(0)
+      };
+      add_case("RIPEMD-160 batch-start inside a batch", b);
+    endfunction
+
     function void random_fault(ref line_t b[$]);
       int unsigned n = b.size();
       int unsigned k = n > 2 ? $urandom_range(n - 2, 1) : 1;
@@ -1373,7 +1477,9 @@ package desc_tb_pkg;
         int unsigned entries = $urandom_range(room - 2 < 6 ? room - 2 : 6);
         line_t       b                                                              [$];
         int          hash = hash_mix ? $urandom_range(2) : Sha256Code;
-        int unsigned rows = is_keccak(hash) ? 32'(KecBlockRows) : 32'(ShaBlockRows);
+        int unsigned rows;
+        if (ripemd_mix && $urandom_range(1) == 0) hash = Ripemd160Code;
+        rows = 32'(block_rows(hash));
         b.push_back(
             good_start(
             entries + 2, $urandom_range(3) == 0 ? rows * $urandom_range(12, 1) : BigHeight, hash));

@@ -1,6 +1,7 @@
 // gw_regs and gw_desc against the ring model, with behavioural readers, back end and host
 module tb_desc #(
-    parameter bit KECCAK = 1'b0
+    parameter bit KECCAK = 1'b0,
+    parameter bit RIPEMD = 1'b0
 );
   import gw_pkg::*;
   import desc_tb_pkg::*;
@@ -64,7 +65,8 @@ module tb_desc #(
 
   gw_regs #(
       .INSTANCE_ID(InstanceId),
-      .KECCAK     (KECCAK)
+      .KECCAK     (KECCAK),
+      .RIPEMD     (RIPEMD)
   ) u_regs (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -100,6 +102,7 @@ module tb_desc #(
   gw_desc #(
       .INSTANCE_ID(InstanceId),
       .KECCAK     (KECCAK),
+      .RIPEMD     (RIPEMD),
       .NumUnits   (NumUnits)
   ) u_desc (
       .clk             (clk),
@@ -648,6 +651,7 @@ module tb_desc #(
     model.base = dbase;
     model.log2 = dlog2;
     model.keccak_build = KECCAK;
+    model.ripemd_build = RIPEMD;
     sb.instance_id = InstanceId;
     sb.cring_base = cbase;
     sb.cring_log2 = clog2;
@@ -1235,6 +1239,7 @@ module tb_desc #(
     id = {IdMagic, IdVersion, 8'(InstanceId)};
     id[IdHashSha256] = 1'b1;
     id[IdHashKeccak] = KECCAK;
+    id[IdHashRipemd] = RIPEMD;
     expect_reg(RegId, id, "ID with the build's hashes");
 
     host.keccak_cases();
@@ -1269,6 +1274,33 @@ module tb_desc #(
       host.post_good($urandom_range(6, 1), 1 << 22, 1'b0, $urandom_range(2, 1));
       host.post_good($urandom_range(2), BigHeight, 1'b0, Sha256Code);
       run_ring($sformatf("Keccak round %0d", round));
+      host_consume();
+    end
+  endtask
+
+  // RIPEMD-160 batches: the ID bit, reason 11 without the path, 41 rows a
+  // block at the edges, exact fills and overflows, and continuations
+  task automatic scenario_ripemd();
+    logic [31:0] id;
+    setup_rings(48'h0_4600_0000, 6, 48'h0_8a00_0000, 4);
+    id = {IdMagic, IdVersion, 8'(InstanceId)};
+    id[IdHashSha256] = 1'b1;
+    id[IdHashKeccak] = KECCAK;
+    id[IdHashRipemd] = RIPEMD;
+    expect_reg(RegId, id, "ID with the build's hashes");
+
+    host.ripemd_cases();
+    foreach (host.case_names[i]) begin
+      line_t b[$];
+      host.case_batch(i, b);
+      bad_then_good(host.case_names[i], b);
+    end
+
+    for (int round = 0; round < 8; round++) begin
+      host.post_good($urandom_range(6, 1), $urandom_range(1) != 0 ? BigHeight : 41 * 30, 1'b0,
+                     Ripemd160Code);
+      host.post_good($urandom_range(2), BigHeight, 1'b0, Sha256Code);
+      run_ring($sformatf("RIPEMD-160 round %0d", round));
       host_consume();
     end
   endtask
@@ -1381,6 +1413,11 @@ module tb_desc #(
         host.hash_mix = 1'b1;
         scenario_random();
       end
+      "ripemd": scenario_ripemd();
+      "ripemd_random": begin
+        host.ripemd_mix = 1'b1;
+        scenario_random();
+      end
       default:  sb.fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1394,7 +1431,8 @@ module tb_desc #(
     void'($value$plusargs("seed=%d", seed_value));
     verbose = $test$plusargs("verbose");
     void'($urandom(seed_value));
-    $display("tb_desc: test %s, seed %0d, KECCAK %0d", test_name, seed_value, KECCAK);
+    $display("tb_desc: test %s, seed %0d, KECCAK %0d, RIPEMD %0d", test_name, seed_value, KECCAK,
+             RIPEMD);
     run_test(test_name);
     repeat (20) @(posedge clk);
     if (withdrawals == 0) begin

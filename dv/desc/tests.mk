@@ -1,13 +1,14 @@
 # Register file and batch control: gw_regs alone, gw_regs with gw_desc against
-# the ring model in builds without and with the Keccak path, and the Keccak
-# row arithmetic of the check pass alone. The tb_desc tests of one build share
-# it.
+# the ring model in builds without and with the Keccak or the RIPEMD-160 path,
+# and the Keccak row arithmetic of the check pass alone. The tb_desc tests of
+# one build share it.
 VERILATOR ?= verilator
 BUILD     ?= build
 
 DESC_TESTS := desc_regs desc_regs_split desc_batches desc_errors desc_random desc_keccak \
               desc_keccak_off desc_keccak_random desc_rows
-TESTS += $(DESC_TESTS)
+DESC_RMD_TESTS := desc_rmd desc_rmd_off desc_rmd_random desc_rmd_batches
+TESTS += $(DESC_TESTS) $(DESC_RMD_TESTS)
 
 DESC_DIR   := $(BUILD)/desc
 DESC_VLT   := rtl/lint/verilator.vlt rtl/lint/desc.vlt
@@ -20,6 +21,7 @@ DESC_RTL   := rtl/gw_pkg.sv $(DESC_IF) rtl/gw_regs.sv rtl/gw_desc_fetch.sv \
 DESC_TB    := dv/desc/desc_tb_pkg.sv dv/desc/tb_desc.sv
 DESC_SIM   := $(DESC_DIR)/tb_desc/sim
 DESC_K_SIM := $(DESC_DIR)/tb_desc_keccak/sim
+DESC_R_SIM := $(DESC_DIR)/tb_desc_ripemd/sim
 ROWS_SIM   := $(DESC_DIR)/tb_desc_rows/sim
 REGS_SIM   := $(DESC_DIR)/tb_regs/sim
 
@@ -29,6 +31,14 @@ desc_random_RUNS        := 1 2 3
 desc_keccak_RUNS        := 4
 desc_keccak_off_RUNS    := 4
 desc_keccak_random_RUNS := 5 6
+desc_rmd_RUNS           := 7
+desc_rmd_off_RUNS       := 7
+desc_rmd_random_RUNS    := 8 9
+desc_rmd_batches_RUNS   := 1
+desc_rmd_TEST           := ripemd
+desc_rmd_off_TEST       := ripemd
+desc_rmd_random_TEST    := ripemd_random
+desc_rmd_batches_TEST   := batches
 
 $(DESC_SIM): $(DESC_RTL) $(DESC_TB) $(DESC_VLT)
 	mkdir -p $(DESC_DIR)
@@ -52,7 +62,7 @@ $(REGS_SIM): rtl/gw_pkg.sv rtl/if/gw_ctl_if.sv rtl/gw_regs.sv rtl/chk/gw_regs_ch
 	$(VERILATOR) $(DESC_FLAGS) --Mdir $(DESC_DIR)/tb_regs -o sim --top-module tb_regs \
 	  rtl/gw_pkg.sv rtl/if/gw_ctl_if.sv rtl/gw_regs.sv rtl/chk/gw_regs_chk.sv dv/desc/tb_regs.sv
 
-.PHONY: $(addprefix test-,$(DESC_TESTS))
+.PHONY: $(addprefix test-,$(DESC_TESTS) $(DESC_RMD_TESTS))
 
 # The tests run in parallel, so each shared build is made under a lock
 test-desc_regs test-desc_regs_split:
@@ -91,3 +101,25 @@ test-desc_rows:
 	flock $(DESC_DIR)/.rows.lock $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
 	  $(ROWS_SIM)
 	$(ROWS_SIM) +seed=7
+
+$(DESC_R_SIM): $(DESC_RTL) $(DESC_TB) $(DESC_VLT)
+	mkdir -p $(DESC_DIR)
+	$(VERILATOR) $(DESC_FLAGS) --Mdir $(DESC_DIR)/tb_desc_ripemd -o sim --top-module tb_desc \
+	  -GRIPEMD=1 $(DESC_RTL) $(DESC_TB)
+
+# RIPEMD-160 batches without the path are malformed with reason 11
+test-desc_rmd_off:
+	mkdir -p $(DESC_DIR)
+	flock $(DESC_DIR)/.lock $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
+	  $(DESC_SIM)
+	@for seed in $(desc_rmd_off_RUNS); do \
+	  $(DESC_SIM) +test=$(desc_rmd_off_TEST) +seed=$$seed || exit 1; \
+	done
+
+test-desc_rmd test-desc_rmd_random test-desc_rmd_batches: test-%:
+	mkdir -p $(DESC_DIR)
+	flock $(DESC_DIR)/.ripemd.lock $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
+	  $(DESC_R_SIM)
+	@for seed in $($*_RUNS); do \
+	  $(DESC_R_SIM) +test=$($*_TEST) +seed=$$seed || exit 1; \
+	done
