@@ -150,14 +150,16 @@ module tb_sched_rmd;
     end
   end
 
-  // Chaining words out, in order. As gw_round does, the ready is held from
-  // its rise until the fifth word has been taken.
+  // Chaining words out, in order. As gw_round does, the ready rises only
+  // between entries, with no block held, and is held until the fifth word.
   int unsigned chain_taken;
+  bit          entry_chained;
 
   always @(posedge clk) begin
     if (!rst_n || stopping) begin
       sched.chain_ready <= 1'b0;
       chain_taken <= 0;
+      entry_chained <= 1'b0;
     end else if (sched.chain_ready) begin
       if (sched.chain_valid) begin
         if (chains.size() == 0) begin
@@ -170,9 +172,14 @@ module tb_sched_rmd;
         end
         chain_taken <= chain_taken == RmdChainWords - 1 ? 0 : chain_taken + 1;
         sched.chain_ready <= chain_taken != RmdChainWords - 1;
+        entry_chained <= chain_taken == RmdChainWords - 1;
       end
     end else begin
-      sched.chain_ready <= chance(chain_pct);
+      if (released && !sched.release_block && blocks.size() != 0 && blocks[0].first) begin
+        sched.chain_ready <= !entry_chained && chance(chain_pct);
+      end else begin
+        entry_chained <= entry_chained && released;
+      end
     end
   end
 
@@ -279,7 +286,7 @@ module tb_sched_rmd;
           sched.release_block <= 1'b1;
           released <= 1'b1;
           blocks_done++;
-          gap_open <= blocks.size() != 0 && blk_pct == 100;
+          gap_open <= blocks.size() != 0 && !blocks[0].first && blk_pct == 100;
           gap <= 0;
         end else begin
           hold <= hold - 1;
