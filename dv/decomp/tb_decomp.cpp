@@ -1,6 +1,7 @@
 // Row decomposer testbench: SHA-256 row records in, cells and lookups checked
-// against the trace layout and its within-block constraints, and in the build
-// with the Keccak path, Keccak group operations against the operations table.
+// against the trace layout and its within-block constraints, and in the builds
+// with the Keccak or RIPEMD-160 path, their group operations or records too.
+#include <openssl/ripemd.h>
 #include <openssl/sha.h>
 
 #include <array>
@@ -91,6 +92,8 @@ struct Record {
   bool cont = false;
   bool batch_last = false;
   uint16_t slot = 0;
+  unsigned func = 0;
+  unsigned split = 0;
 };
 
 // Sum of words by 16-bit halves, with the carry out of each half
@@ -515,7 +518,7 @@ Row expected_row(const Record& rec) {
 // ---------------------------------------------------------------------------
 // Keccak group operations and the groups the operations table makes of them
 
-enum : unsigned { kHashSha256 = 0, kHashKeccak256 = 1, kHashSha3_256 = 2 };
+enum : unsigned { kHashSha256 = 0, kHashKeccak256 = 1, kHashSha3_256 = 2, kHashRipemd160 = 3 };
 enum : unsigned { kGopZero, kGopLimbs, kGopXor, kGopAndNot, kGopSplitLo, kGopSplitHi, kGopControl };
 
 struct KecControl {
@@ -601,6 +604,323 @@ std::vector<Operation> keccak_rows(std::mt19937_64& rng, unsigned rows) {
   }
   if (!ops.empty()) ops.back().last = true;
   return ops;
+}
+
+// ---------------------------------------------------------------------------
+// RIPEMD-160 records and the rows the layout makes of them
+
+constexpr std::array<uint32_t, 5> kRmdIv = {0x67452301, 0xefcdab89, 0x98badcfe, 0x10325476, 0xc3d2e1f0};
+constexpr uint32_t kRmdConstant[2][5] = {{0x00000000, 0x5a827999, 0x6ed9eba1, 0x8f1bbcdc, 0xa953fd4e},
+                                         {0x50a28be6, 0x5c4dd124, 0x6d703ef3, 0x7a6d76e9, 0x00000000}};
+constexpr int kRmdOrder[2][80] = {
+    {0,  1, 2,  3,  4,  5,  6,  7,  8,  9,  10, 11, 12, 13, 14, 15, 7,  4,  13, 1,
+     10, 6, 15, 3,  12, 0,  9,  5,  2,  14, 11, 8,  3,  10, 14, 4,  9,  15, 8,  1,
+     2,  7, 0,  6,  13, 11, 5,  12, 1,  9,  11, 10, 0,  8,  12, 4,  13, 3,  7,  15,
+     14, 5, 6,  2,  4,  0,  5,  9,  7,  12, 2,  10, 14, 1,  3,  8,  11, 6,  15, 13},
+    {5,  14, 7,  0,  9,  2,  11, 4,  13, 6,  15, 8,  1,  10, 3,  12, 6,  11, 3,  7,
+     0,  13, 5,  10, 14, 15, 8,  12, 4,  9,  1,  2,  15, 5,  1,  3,  7,  14, 6,  9,
+     11, 8,  12, 2,  10, 0,  4,  13, 8,  6,  4,  1,  3,  11, 15, 0,  5,  12, 2,  13,
+     9,  7,  10, 14, 12, 15, 10, 4,  1,  5,  8,  7,  6,  2,  13, 14, 0,  3,  9,  11}};
+constexpr unsigned kRmdRotate[2][80] = {
+    {11, 14, 15, 12, 5,  8,  7,  9,  11, 13, 14, 15, 6,  7,  9,  8,  7,  6,  8,  13,
+     11, 9,  7,  15, 7,  12, 15, 9,  11, 7,  13, 12, 11, 13, 6,  7,  14, 9,  13, 15,
+     14, 8,  13, 6,  5,  12, 7,  5,  11, 12, 14, 15, 14, 15, 9,  8,  9,  14, 5,  6,
+     8,  6,  5,  12, 9,  15, 5,  11, 6,  8,  13, 12, 5,  12, 13, 14, 11, 8,  5,  6},
+    {8,  9,  9,  11, 13, 15, 15, 5,  7,  7,  8,  11, 14, 14, 12, 6,  9,  13, 15, 7,
+     12, 8,  9,  11, 7,  7,  12, 7,  6,  15, 13, 11, 9,  7,  15, 11, 8,  6,  6,  14,
+     12, 13, 5,  14, 13, 13, 7,  5,  15, 5,  8,  11, 14, 14, 6,  14, 6,  9,  12, 9,
+     12, 5,  15, 8,  8,  5,  12, 9,  12, 5,  14, 6,  8,  13, 6,  5,  15, 13, 11, 11}};
+
+using Chain = std::array<uint32_t, 5>;
+
+uint32_t rotl(uint32_t x, unsigned n) { return n == 0 ? x : (x << n) | (x >> (32 - n)); }
+
+uint32_t rmd_function(unsigned f, uint32_t b, uint32_t c, uint32_t d) {
+  switch (f) {
+    case 0: return b ^ c ^ d;
+    case 1: return (b & c) | (~b & d);
+    case 2: return (b | ~c) ^ d;
+    case 3: return (b & d) | (c & ~d);
+    default: return b ^ (c | ~d);
+  }
+}
+
+Limbs lanes_of(const Group& g) {
+  Limbs l{};
+  for (int j = 0; j < kLanes; j++) l[j] = g.cell[j];
+  return l;
+}
+
+Limbs complement(const Limbs& l) {
+  Limbs r{};
+  for (int j = 0; j < kLanes; j++) r[j] = 15 - l[j];
+  return r;
+}
+
+Group zero_xor_lookup(const Limbs& l) { return bitwise_lookup(Op::kXor, l, Limbs{}); }
+
+// The ten groups of one step-line, from the step's own words
+void step_line_groups(const Record& rec, Row& row, int base) {
+  const auto& w = rec.word;
+  const Limbs b = limbs_of(w[4]), c = limbs_of(w[5]), d = limbs_of(w[6]);
+  const Limbs s = limbs_of(w[0]);
+  Group f1, f2;
+  switch (rec.func) {
+    case 0:
+      f1 = bitwise_lookup(Op::kXor, b, c);
+      f2 = bitwise_lookup(Op::kXor, lanes_of(f1), d);
+      break;
+    case 1:
+      f1 = bitwise_lookup(Op::kAnd, b, c);
+      f2 = bitwise_lookup(Op::kAndNot, b, d);
+      break;
+    case 2:
+      f1 = bitwise_lookup(Op::kAndNot, b, c);
+      f2 = bitwise_lookup(Op::kXor, complement(lanes_of(f1)), d);
+      break;
+    case 3:
+      f1 = bitwise_lookup(Op::kAnd, b, d);
+      f2 = bitwise_lookup(Op::kAndNot, d, c);
+      break;
+    default:
+      f1 = bitwise_lookup(Op::kAndNot, c, d);
+      f2 = bitwise_lookup(Op::kXor, complement(lanes_of(f1)), b);
+      break;
+  }
+
+  row[base] = packed_halves(w[0], w[1], w[2], w[3]);
+  row[base + 1] = f1;
+  row[base + 2] = plain_limbs(s);
+  row[base + 3] = f2;
+  row[base + 4] = plain_limbs(limbs_of(w[1]));
+  if (rec.split == 0) {
+    row[base + 5] = zero_xor_lookup(s);
+  } else {
+    row[base + 5] = split_lookup(s, rec.split);
+    row[base + 6] = plain_limbs(split_of(s, rec.split).hi);
+  }
+  row[base + 7] = split_lookup(c, 2);
+  row[base + 8] = plain_limbs(split_of(c, 2).hi);
+  row[base + 9] = carry_lookup({rec.carry[0], rec.carry[1], rec.carry[2], rec.carry[3], 0, 0, 0, 0}, 0x0f);
+}
+
+Group rmd_control(const Record& rec) {
+  Group g;
+  g.cell[0] = 1;
+  g.cell[1] = rec.final_row ? 40 : rec.round;
+  g.cell[2] = rec.final_row;
+  g.cell[4] = rec.first;
+  g.cell[5] = rec.last;
+  g.cell[6] = rec.cont;
+  g.cell[7] = rec.slot;
+  return g;
+}
+
+// Step rows from four step records and a tail record, and the feed-forward row
+Row rmd_step_row(const Record* steps, const Record& tail) {
+  Row row{};
+  for (int i = 0; i < 4; i++) step_line_groups(steps[i], row, 10 * i);
+  const auto& w = tail.word;
+  row[40] = packed_halves(w[0], w[1], 0, 0);
+  row[41] = plain_limbs(limbs_of(w[4]));
+  row[42] = plain_limbs(limbs_of(w[5]));
+  row[43] = plain_limbs(limbs_of(w[6]));
+  row[48] = rmd_control(tail);
+  return row;
+}
+
+Row rmd_feed_row(const Record& rec) {
+  Row row{};
+  const auto& w = rec.word;
+  const auto& c = rec.carry;
+  row[0] = packed_halves(w[0], w[1], w[2], w[3]);
+  row[1] = carry_lookup({c[0], c[1], c[2], c[3], c[4], c[5], c[6], c[7]}, 0xff);
+  row[2] = packed_halves(w[4], 0, 0, 0);
+  row[3] = carry_lookup({c[8], c[9], 0, 0, 0, 0, 0, 0}, 0x03);
+  row[5] = zero_xor_lookup(limbs_of(w[5]));
+  row[7] = zero_xor_lookup(limbs_of(w[6]));
+  row[48] = rmd_control(rec);
+  return row;
+}
+
+// Appends one block's 201 records, four step records and a tail record for
+// each step row and then the feed-forward record. Returns the next chaining state.
+Chain rmd_block_records(const Chain& h, const BlockWords& x, const BlockFlags& flags, std::vector<Record>& out) {
+  auto stamp = [&](Record& r, unsigned row) {
+    r.round = row;
+    r.first = flags.first;
+    r.last = flags.last;
+    r.cont = flags.cont;
+    r.batch_last = flags.batch_last;
+    r.slot = flags.slot;
+  };
+
+  struct Line {
+    uint32_t a, b, c, d, e;
+  };
+  Line line[2] = {{h[0], h[1], h[2], h[3], h[4]}, {h[0], h[1], h[2], h[3], h[4]}};
+  bool seen[16] = {};
+  for (unsigned k = 0; k < 40; k++) {
+    for (int n = 0; n < 4; n++) {
+      const int side = n & 1;
+      const int j = 2 * static_cast<int>(k) + n / 2;
+      const int round = j / 16;
+      const int word = kRmdOrder[side][j];
+      const unsigned shift = kRmdRotate[side][j];
+      Line& l = line[side];
+      Record r;
+      r.func = side == 0 ? round : 4 - round;
+      r.split = (32 - shift) % 4;
+      const uint32_t f = rmd_function(r.func, l.b, l.c, l.d);
+      const HalfSum sum = add_halves({l.a, f, x[word], kRmdConstant[side][round]});
+      const HalfSum t = add_halves({rotl(sum.value, shift), l.e});
+      r.word[0] = sum.value;
+      r.word[1] = t.value;
+      r.word[2] = f;
+      r.word[3] = seen[word] ? 0 : x[word];
+      r.word[4] = l.b;
+      r.word[5] = l.c;
+      r.word[6] = l.d;
+      r.carry[0] = sum.carry_lo;
+      r.carry[1] = sum.carry_hi;
+      r.carry[2] = t.carry_lo;
+      r.carry[3] = t.carry_hi;
+      seen[word] = true;
+      stamp(r, k);
+      out.push_back(r);
+      l = {l.e, t.value, l.b, rotl(l.c, 10), l.d};
+    }
+    Record tail;
+    if (k == 0) {
+      tail.word[0] = h[0];
+      tail.word[1] = h[4];
+      tail.word[4] = h[1];
+      tail.word[5] = h[2];
+      tail.word[6] = h[3];
+    }
+    stamp(tail, k);
+    out.push_back(tail);
+  }
+
+  const Line& left = line[0];
+  const Line& right = line[1];
+  const uint32_t terms[5][3] = {{h[1], left.c, right.d},
+                                {h[2], left.d, right.e},
+                                {h[3], left.e, right.a},
+                                {h[4], left.a, right.b},
+                                {h[0], left.b, right.c}};
+  Record feed;
+  Chain next{};
+  for (int i = 0; i < 5; i++) {
+    const HalfSum sum = add_halves({terms[i][0], terms[i][1], terms[i][2]});
+    next[i] = sum.value;
+    feed.word[i] = sum.value;
+    feed.carry[2 * i] = sum.carry_lo;
+    feed.carry[2 * i + 1] = sum.carry_hi;
+  }
+  feed.word[5] = left.b;
+  feed.word[6] = right.b;
+  feed.final_row = true;
+  stamp(feed, 40);
+  out.push_back(feed);
+  return next;
+}
+
+struct RmdEntry {
+  std::string name;
+  bool cont = false;
+  std::vector<uint8_t> bytes;
+  Chain chain{};
+  std::string digest;
+};
+
+struct RmdBatch {
+  std::vector<Record> records;
+  std::vector<Row> rows;
+  std::vector<bool> row_batch_last;
+  unsigned blocks = 0;
+};
+
+std::vector<BlockWords> to_words_le(const std::vector<uint8_t>& bytes) {
+  std::vector<BlockWords> blocks(bytes.size() / 64);
+  for (size_t i = 0; i < bytes.size(); i++) {
+    blocks[i / 64][(i % 64) / 4] |= static_cast<uint32_t>(bytes[i]) << (8 * (i % 4));
+  }
+  return blocks;
+}
+
+std::vector<uint8_t> rmd_pad(const std::vector<uint8_t>& message) {
+  std::vector<uint8_t> padded = message;
+  padded.push_back(0x80);
+  while (padded.size() % 64 != 56) padded.push_back(0);
+  const uint64_t bits = static_cast<uint64_t>(message.size()) * 8;
+  for (int i = 0; i < 8; i++) padded.push_back(static_cast<uint8_t>(bits >> (8 * i)));
+  return padded;
+}
+
+std::string hex_chain(const Chain& h) {
+  std::string text;
+  char buf[3];
+  for (uint32_t word : h)
+    for (int i = 0; i < 4; i++) {
+      std::snprintf(buf, sizeof(buf), "%02x", (word >> (8 * i)) & 0xff);
+      text += buf;
+    }
+  return text;
+}
+
+// Records and rows of a batch, with the model's digests checked against OpenSSL
+RmdBatch build_ripemd_batch(const std::vector<RmdEntry>& entries) {
+  RmdBatch batch;
+  for (size_t slot = 0; slot < entries.size(); slot++) {
+    const RmdEntry& entry = entries[slot];
+    const std::vector<BlockWords> blocks = to_words_le(entry.cont ? entry.bytes : rmd_pad(entry.bytes));
+    Chain h = entry.cont ? entry.chain : kRmdIv;
+    for (size_t k = 0; k < blocks.size(); k++) {
+      BlockFlags flags{k == 0, k + 1 == blocks.size(), entry.cont,
+                       slot + 1 == entries.size() && k + 1 == blocks.size(), static_cast<uint16_t>(slot)};
+      const size_t at = batch.records.size();
+      h = rmd_block_records(h, blocks[k], flags, batch.records);
+      for (int row = 0; row < 40; row++) {
+        const Record* first = &batch.records[at + 5 * row];
+        batch.rows.push_back(rmd_step_row(first, first[4]));
+        batch.row_batch_last.push_back(false);
+      }
+      batch.rows.push_back(rmd_feed_row(batch.records.back()));
+      batch.row_batch_last.push_back(flags.batch_last);
+      batch.blocks++;
+    }
+
+    std::string expected = entry.digest;
+    if (!entry.cont) {
+      std::array<uint8_t, RIPEMD160_DIGEST_LENGTH> digest{};
+      RIPEMD160(entry.bytes.data(), entry.bytes.size(), digest.data());
+      char buf[3];
+      std::string text;
+      for (uint8_t byte : digest) {
+        std::snprintf(buf, sizeof(buf), "%02x", byte);
+        text += buf;
+      }
+      if (!expected.empty() && text != expected) {
+        fail("OpenSSL digest of %s is %s, expected %s", entry.name.c_str(), text.c_str(), expected.c_str());
+      }
+      expected = text;
+    } else {
+      RIPEMD160_CTX ctx;
+      RIPEMD160_Init(&ctx);
+      ctx.A = entry.chain[0];
+      ctx.B = entry.chain[1];
+      ctx.C = entry.chain[2];
+      ctx.D = entry.chain[3];
+      ctx.E = entry.chain[4];
+      for (size_t off = 0; off < entry.bytes.size(); off += 64) RIPEMD160_Transform(&ctx, &entry.bytes[off]);
+      expected = hex_chain({ctx.A, ctx.B, ctx.C, ctx.D, ctx.E});
+    }
+    if (hex_chain(h) != expected) {
+      fail("model digest of %s is %s, expected %s", entry.name.c_str(), hex_chain(h).c_str(), expected.c_str());
+    }
+  }
+  return batch;
 }
 
 // ---------------------------------------------------------------------------
@@ -1048,6 +1368,25 @@ class Harness {
   };
 
   bool keccak_build() { return top_->keccak_build; }
+  bool ripemd_build() { return top_->ripemd_build; }
+
+  void run_ripemd_phase(const Phase& phase, const std::vector<RmdEntry>& entries) {
+    const RmdBatch batch = build_ripemd_batch(entries);
+    std::printf("phase %s: %zu entries, %u blocks, %zu records, field %u\n", phase.name, entries.size(),
+                batch.blocks, batch.records.size(), phase.field);
+    if (batch.rows.size() != 41ull * batch.blocks) fail("model produced %zu rows", batch.rows.size());
+    start_batch(phase, kHashRipemd160);
+
+    uint64_t lookup_total = 0;
+    for (size_t i = 0; i < batch.rows.size(); i++) {
+      lookup_total += expect_row(batch.rows[i], i);
+      if (batch.row_batch_last[i]) expected_lookups_.push_back({true, {}, i, kLastGroup});
+    }
+    if (phase.stop_after == 0 && lookup_total != 5786ull * batch.blocks) {
+      fail("layout model makes %" PRIu64 " lookups for %u blocks", lookup_total, batch.blocks);
+    }
+    run_stream(phase, batch.records, {});
+  }
 
   void run_phase(const Phase& phase, const std::vector<Entry>& entries) {
     const Batch batch = build_batch(entries, rng_);
@@ -1118,7 +1457,7 @@ class Harness {
   // what comes out. Keccak rows have no within-row constraints to check here,
   // so only SHA-256 rows go through the block checker and the recount.
   void run_stream(const Phase& phase, const std::vector<Record>& records, const std::vector<Operation>& ops) {
-    const bool keccak = !ops.empty();
+    const bool recounted = top_->cfg_hash == kHashSha256;
     const std::array<uint64_t, kLookupEntries>& expected_counts = expected_counts_;
     counts_.fill(0);
     recount_.fill(0);
@@ -1209,7 +1548,7 @@ class Harness {
       if (counts_[i] != expected_counts[i]) {
         fail("lookup entry %d counted %" PRIu64 " times, expected %" PRIu64, i, counts_[i], expected_counts[i]);
       }
-      if (!keccak && counts_[i] != recount_[i]) {
+      if (recounted && counts_[i] != recount_[i]) {
         fail("lookup entry %d counted %" PRIu64 " times, emitted cells give %" PRIu64, i, counts_[i],
              recount_[i]);
       }
@@ -1260,6 +1599,8 @@ class Harness {
     top_->row_cont = rec.cont;
     top_->row_batch_last = rec.batch_last;
     top_->row_slot = rec.slot;
+    top_->row_func = rec.func;
+    top_->row_split = rec.split;
   }
 
   void drive_operation(const Operation& op) {
@@ -1492,6 +1833,56 @@ std::vector<Entry> random_batch(std::mt19937_64& rng, unsigned count) {
   return entries;
 }
 
+// RIPEMD-160 vectors (Dobbertin, Bosselaers and Preneel), continuations and edge lengths
+std::vector<RmdEntry> ripemd_vector_batch(std::mt19937_64& rng) {
+  auto message = [](const std::string& name, std::vector<uint8_t> bytes, const std::string& digest = "") {
+    RmdEntry e;
+    e.name = name;
+    e.bytes = std::move(bytes);
+    e.digest = digest;
+    return e;
+  };
+  auto continuation = [](const std::string& name, const Chain& chain, std::vector<uint8_t> blocks) {
+    RmdEntry e;
+    e.name = name;
+    e.cont = true;
+    e.chain = chain;
+    e.bytes = std::move(blocks);
+    return e;
+  };
+  std::vector<RmdEntry> entries;
+  entries.push_back(message("empty", {}, "9c1185a5c5e9fc54612808977ee8f548b2258d31"));
+  entries.push_back(message("abc", text_bytes("abc"), "8eb208f7e05d987a9b044a8e98c6b087f15a0bfc"));
+  entries.push_back(continuation("zero block, zero state", Chain{}, std::vector<uint8_t>(64, 0)));
+  entries.push_back(message("448-bit", text_bytes("abcdbcdecdefdefgefghfghighijhijkijkljklmklmnlmnomnopnopq"),
+                            "12a053384a9c0c88e405a06c27dcf49ada62eb2b"));
+  Chain ones{};
+  ones.fill(0xffffffff);
+  entries.push_back(continuation("ones block, ones state", ones, std::vector<uint8_t>(64, 0xff)));
+  entries.push_back(message("64 zero bytes", std::vector<uint8_t>(64, 0)));
+  entries.push_back(message("random 55", random_bytes(rng, 55)));
+  entries.push_back(message("random 56", random_bytes(rng, 56)));
+  return entries;
+}
+
+std::vector<RmdEntry> ripemd_random_batch(std::mt19937_64& rng, unsigned count) {
+  std::vector<RmdEntry> entries;
+  for (unsigned i = 0; i < count; i++) {
+    RmdEntry e;
+    if (rng() % 4 == 0) {
+      e.name = "random continuation " + std::to_string(i);
+      e.cont = true;
+      for (auto& w : e.chain) w = static_cast<uint32_t>(rng());
+      e.bytes = random_bytes(rng, 64 * (1 + rng() % 3));
+    } else {
+      e.name = "random message " + std::to_string(i);
+      e.bytes = random_bytes(rng, rng() % 200);
+    }
+    entries.push_back(e);
+  }
+  return entries;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1504,7 +1895,7 @@ int main(int argc, char** argv) {
   std::mt19937_64 stimulus(seed);
   Harness harness(seed ^ 0x5eed);
   harness.reset();
-  const char* name = harness.keccak_build() ? "decomp_keccak" : "decomp_rows";
+  const char* name = harness.keccak_build() ? "decomp_keccak" : harness.ripemd_build() ? "decomp_rmd" : "decomp_rows";
   std::printf("%s seed %" PRIu64 "\n", name, seed);
 
   checker_self_test(stimulus);
@@ -1547,6 +1938,30 @@ int main(int argc, char** argv) {
       harness.run_keccak_phase(k.phase, k.hash, keccak_rows(operations, k.rows));
       if (i == 2 && !g_errors) {
         harness.run_phase(Phase{"babybear after keccak", kFieldBabyBear, true, 60, false, 0, false},
+                          random_batch(stimulus, 3));
+      }
+    }
+  }
+
+  // RIPEMD-160 records, with a SHA-256 batch between two RIPEMD-160 batches
+  if (harness.ripemd_build() && !g_errors) {
+    std::mt19937_64 ripemd(seed ^ 0x726d64);
+    const std::vector<std::pair<Phase, std::vector<RmdEntry>>> ripemd_phases = {
+        {Phase{"ripemd babybear full rate", kFieldBabyBear, false, 0, true, 0, false}, ripemd_vector_batch(ripemd)},
+        {Phase{"ripemd babybear backpressure", kFieldBabyBear, true, 12, false, 0, false},
+         ripemd_random_batch(ripemd, 10)},
+        {Phase{"ripemd babybear stop", kFieldBabyBear, true, 6, false, 3000, false}, ripemd_random_batch(ripemd, 4)},
+        {Phase{"ripemd goldilocks full rate", kFieldGoldilocks, false, 0, true, 0, false},
+         ripemd_random_batch(ripemd, 4)},
+        {Phase{"ripemd goldilocks backpressure", kFieldGoldilocks, true, 20, false, 0, false},
+         ripemd_vector_batch(ripemd)},
+        {Phase{"ripemd goldilocks stop", kFieldGoldilocks, true, 0, false, 5000, false}, ripemd_random_batch(ripemd, 3)},
+        {Phase{"ripemd babybear reset", kFieldBabyBear, true, 3, false, 2500, true}, ripemd_random_batch(ripemd, 3)},
+        {Phase{"ripemd after reset", kFieldBabyBear, true, 8, false, 0, false}, ripemd_random_batch(ripemd, 5)}};
+    for (size_t i = 0; i < ripemd_phases.size() && !g_errors; i++) {
+      harness.run_ripemd_phase(ripemd_phases[i].first, ripemd_phases[i].second);
+      if (i == 1 && !g_errors) {
+        harness.run_phase(Phase{"babybear after ripemd", kFieldBabyBear, true, 60, false, 0, false},
                           random_batch(stimulus, 3));
       }
     }

@@ -2,7 +2,8 @@
 module tb_decomp
   import gw_pkg::*;
 #(
-    parameter bit KECCAK = 1'b0
+    parameter bit KECCAK = 1'b0,
+    parameter bit RIPEMD = 1'b0
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
@@ -11,6 +12,7 @@ module tb_decomp
     input  logic     [           1:0]             cfg_field,
     input  logic     [           1:0]             cfg_hash,
     output logic                                  keccak_build,
+    output logic                                  ripemd_build,
     input  logic                                  row_valid,
     output logic                                  row_ready,
     input  logic     [  RecWords-1:0][      31:0] row_word,
@@ -22,6 +24,8 @@ module tb_decomp
     input  logic                                  row_cont,
     input  logic                                  row_batch_last,
     input  slot_t                                 row_slot,
+    input  logic     [           2:0]             row_func,
+    input  logic     [           1:0]             row_split,
     input  logic                                  gop_valid,
     output logic                                  gop_ready,
     input  logic     [           2:0]             gop_kind,
@@ -76,6 +80,9 @@ module tb_decomp
   assign row_bus.rec.ctrl.cont       = row_cont;
   assign row_bus.rec.ctrl.batch_last = row_batch_last;
   assign row_bus.rec.ctrl.slot       = row_slot;
+  assign row_bus.rec.ctrl.func       = row_func;
+  assign row_bus.rec.ctrl.split      = row_split;
+  assign ripemd_build                = RIPEMD;
 
   // Keccak group operations
   assign keccak_build                = KECCAK;
@@ -100,7 +107,8 @@ module tb_decomp
   assign lkp_last                    = lkp_bus.last;
 
   gw_decomp #(
-      .KECCAK(KECCAK)
+      .KECCAK(KECCAK),
+      .RIPEMD(RIPEMD)
   ) u_decomp (
       .clk  (clk),
       .rst_n(rst_n),
