@@ -182,7 +182,7 @@ test                       what it checks
                            and a full completion ring with a slow host (no record
                            is overwritten, and full and empty are told apart).
 ``desc_random``            Random rings with random faults and run-pass errors.
-``desc_keccak``,           The hash field, reasons 10 to 12 ranked against the
+``desc_keccak``,           The hash field, reasons 11 and 12 ranked against the
 ``desc_keccak_random``     other reasons and overflow, Keccak rows at lengths 0,
                            1, 135, 136, 137, 271, 272, 4096, ``2^22``, ``2^32``
                            and random, exact fill at multiples of 170, on the
@@ -210,6 +210,79 @@ test                       what it checks
                            operation a cycle across a 10-block entry and across
                            1-block entries (at least 0.98 required).
 =========================  ==========================================================
+
+RIPEMD-160 unit tests
+~~~~~~~~~~~~~~~~~~~~~
+
+The RIPEMD-160 path runs through the same testbenches, built a second time
+with ``RIPEMD`` set. Each testbench holds its own model of the records and
+rows, written from the trace layout's RIPEMD-160 rows, and checks its digests
+against OpenSSL and the published test vectors before it judges the design.
+Every build with the path also runs the SHA-256 scenario of its testbench, so
+a RIPEMD build that breaks SHA-256 fails.
+
+The core tests pace the record consumer the way gw_decomp takes records at
+one group a cycle: a step record occupies 10 groups, a tail record 9 and a
+feed-forward record 49. The consumer reads the next record in place in the
+cycle after the last group of the one before, so any cycle it finds no
+record on offer is a wait. Waits inside a block fail the test. Waits next to
+a feed-forward record are allowed up to 16 cycles per block, well under 1%
+of a block's 2,009 cycles.
+
+===========================  ==========================================================
+test                         what it checks
+===========================  ==========================================================
+``core_rmd_rows``            Every step, tail and feed-forward record of gw_round
+                             (S, T, F, the first-use X, B, C, D, carries, ``func``,
+                             ``split``, row and flags) and every result slot, for the
+                             test vectors, lengths 55, 56, 63, 64, 119 and 120,
+                             continuations with five chaining words and back-to-back
+                             entries. Random stalls on every port, and a SHA-256
+                             batch between RIPEMD-160 batches.
+``core_rmd_stream``          The paced consumer above, on 16 entries and a 4 KiB
+                             message.
+``core_rmd_stop``            Batch stop or reset at random points of RIPEMD-160
+                             batches, each followed by a clean batch of either hash.
+``core_rmd_sha``             ``core_rows`` on the build with the RIPEMD-160 path.
+``core_rmd_sched``           gw_sched alone. The testbench reads each block by index
+                             in random order, with repeats and idle cycles, and
+                             checks every word one cycle after its index and the
+                             block flags while the block is held. It releases the
+                             block in the cycle the last word returns or a few
+                             cycles later, and the next block of the entry must be
+                             readable within 24 cycles of the release. The five
+                             chaining words pass in order, and no schedule record
+                             appears.
+``core_rmd_sched_stop``      Batch stop in the middle of a block, then a clean batch.
+``pad_rmd_blocks``           RIPEMD-160 padding of lengths 0 to 300 and long
+                             messages, with little-endian words and length, the
+                             initial value as chaining words, and continuation
+                             jobs with their five chaining words from memory and
+                             unpadded blocks.
+``pad_rmd_stop``             Batch stops in RIPEMD-160 batches, then clean messages.
+``pad_rmd_sha``              ``pad_blocks`` on the build with the RIPEMD-160 path.
+``desc_rmd``                 The ID bit, RIPEMD-160 messages of 0, 55, 56, 63, 64,
+                             119, 120 and 4096 bytes at 41 rows a block, exact fills
+                             of 82, 123 and 4,194,300 rows and one block over,
+                             the overflow found at the entry that crosses the
+                             height, continuations accepted, a chaining state in
+                             the batch's own result region (reason 8), and reasons
+                             5 and 7 ranked ahead of reason 11.
+``desc_rmd_off``             The same batches on the default build, malformed with
+                             reason 11 wherever no earlier reason applies. No test
+                             expects reason 10.
+``desc_rmd_random``          Random rings mixing RIPEMD-160 and SHA-256 batches
+                             with random faults and run-pass errors.
+``desc_rmd_batches``         ``desc_batches`` on the build with the RIPEMD-160 path.
+``decomp_rmd_rows``          ``decomp_rows``, then every cell and lookup of
+                             RIPEMD-160 rows built from step, tail and feed-forward
+                             records: all five functions, split amounts 0 to 3,
+                             the first-use X cells, the block groups of row 0, the
+                             feed-forward row, the control group and lookup last.
+                             Both rates with the one-group-a-cycle check, record
+                             gaps, backpressure, stop and reset, and a SHA-256
+                             batch between RIPEMD-160 batches.
+===========================  ==========================================================
 
 Acceptance tests
 ----------------
