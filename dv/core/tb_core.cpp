@@ -548,6 +548,7 @@ class Harness {
         else
           h = model_block(h, e.blocks[k], f, rows);
         for (const auto& r : rows) row_q_.push_back(r);
+        blocks_due_++;
       }
 
       // The model must agree with OpenSSL before it judges the design
@@ -580,6 +581,14 @@ class Harness {
       step();
       if (failed()) return false;
     }
+
+    // One block_done pulse per block
+    if (blocks_done_ != blocks_due_) {
+      printf("FAIL %u block_done pulses for %u blocks\n", blocks_done_, blocks_due_);
+      errors_++;
+    }
+    blocks_done_ = 0;
+    blocks_due_ = 0;
     return true;
   }
 
@@ -638,6 +647,8 @@ class Harness {
     res_q_.clear();
     cmd_seen_ = false;
     top_->blk_valid = 0;
+    blocks_done_ = 0;
+    blocks_due_ = 0;
     decomp_left_ = 0;
     decomp_pending_ = false;
     first_loaded_ = false;
@@ -779,6 +790,7 @@ class Harness {
     const bool cmd_fire = top_->res_cmd_valid && top_->res_cmd_ready;
     const bool data_fire = top_->res_valid && top_->res_ready;
     if (top_->rst_n && !stopping_) {
+      if (top_->block_done) blocks_done_++;
       if (row_fire) check_row();
       if (cmd_fire) check_cmd();
       if (data_fire) check_data();
@@ -876,6 +888,8 @@ class Harness {
   unsigned max_gap_ = 0;
   unsigned bubbles_ = 0;
   unsigned feed_waits_ = 0;
+  unsigned blocks_done_ = 0;
+  unsigned blocks_due_ = 0;
   Kind last_kind_ = Kind::kSha;
   bool first_loaded_ = false;
   uint64_t next_first_ = 0;
