@@ -279,9 +279,10 @@ test                         what it checks
                              records: all five functions, split amounts 0 to 3,
                              the first-use X cells, the block groups of row 0, the
                              feed-forward row, the control group and lookup last.
-                             Both rates with the one-group-a-cycle check, record
-                             gaps, backpressure, stop and reset, and a SHA-256
-                             batch between RIPEMD-160 batches.
+                             Both rates with the one-group-a-cycle check, also with
+                             each record offered only in the cycle its first group
+                             is due, record gaps, backpressure, stop and reset, and
+                             a SHA-256 batch between RIPEMD-160 batches.
 ===========================  ==========================================================
 
 Acceptance tests

@@ -1365,6 +1365,7 @@ class Harness {
     bool measure_rate;   // check one group a cycle (two for Goldilocks)
     uint64_t stop_after; // cell handshakes before a batch stop, 0 for none
     bool reset;          // a reset in place of the batch stop
+    bool latest = false; // RIPEMD-160 records offered as late as full rate allows
   };
 
   bool keccak_build() { return top_->keccak_build; }
@@ -1519,8 +1520,8 @@ class Harness {
 
       if (row_fire) {
         top_->row_valid = 0;
+        producer_wait = phase.latest ? latest_wait(next_record) : phase.max_gap ? rng_() % (phase.max_gap + 1) : 0;
         next_record++;
-        producer_wait = phase.max_gap ? rng_() % (phase.max_gap + 1) : 0;
       }
       if (gop_fire) {
         top_->gop_valid = 0;
@@ -1575,6 +1576,15 @@ class Harness {
       fail("simulation finished (assertion) at cycle %" PRIu64, cycle_);
       std::exit(1);
     }
+  }
+
+  // A record is taken with its second group, and the next one must be on
+  // offer for the cycle after its last group: 10 groups for a step record, 9
+  // for a tail record and 49 for the feed-forward record.
+  static uint64_t latest_wait(size_t record) {
+    const size_t position = record % 201;
+    if (position == 200) return 49 - 2;
+    return position % 5 == 4 ? 9 - 2 : 10 - 2;
   }
 
   bool ready_draw(unsigned& level, unsigned& hold) {
@@ -1948,6 +1958,8 @@ int main(int argc, char** argv) {
     std::mt19937_64 ripemd(seed ^ 0x726d64);
     const std::vector<std::pair<Phase, std::vector<RmdEntry>>> ripemd_phases = {
         {Phase{"ripemd babybear full rate", kFieldBabyBear, false, 0, true, 0, false}, ripemd_vector_batch(ripemd)},
+        {Phase{"ripemd babybear latest records", kFieldBabyBear, false, 0, true, 0, false, true},
+         ripemd_random_batch(ripemd, 6)},
         {Phase{"ripemd babybear backpressure", kFieldBabyBear, true, 12, false, 0, false},
          ripemd_random_batch(ripemd, 10)},
         {Phase{"ripemd babybear stop", kFieldBabyBear, true, 6, false, 3000, false}, ripemd_random_batch(ripemd, 4)},
@@ -1960,7 +1972,7 @@ int main(int argc, char** argv) {
         {Phase{"ripemd after reset", kFieldBabyBear, true, 8, false, 0, false}, ripemd_random_batch(ripemd, 5)}};
     for (size_t i = 0; i < ripemd_phases.size() && !g_errors; i++) {
       harness.run_ripemd_phase(ripemd_phases[i].first, ripemd_phases[i].second);
-      if (i == 1 && !g_errors) {
+      if (i == 2 && !g_errors) {
         harness.run_phase(Phase{"babybear after ripemd", kFieldBabyBear, true, 60, false, 0, false},
                           random_batch(stimulus, 3));
       }
