@@ -243,7 +243,8 @@ test                         what it checks
                              message.
 ``core_rmd_stop``            Batch stop or reset at random points of RIPEMD-160
                              batches, each followed by a clean batch of either hash.
-``core_rmd_sha``             ``core_rows`` on the build with the RIPEMD-160 path.
+``core_rmd_sha``,            ``core_rows`` and ``core_stream`` on the build with the
+``core_rmd_sha_stream``      RIPEMD-160 path.
 ``core_rmd_sched``           gw_sched alone. The testbench reads each block by index
                              in random order, with repeats and idle cycles, and
                              checks every word one cycle after its index and the

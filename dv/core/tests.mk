@@ -1,6 +1,6 @@
 # Hash core tests: gw_sched, gw_round and gw_result against the row model
 CORE_TESTS := core_rows core_stream core_stop
-CORE_RMD_TESTS := core_rmd_rows core_rmd_stream core_rmd_stop core_rmd_sha
+CORE_RMD_TESTS := core_rmd_rows core_rmd_stream core_rmd_stop core_rmd_sha core_rmd_sha_stream
 TESTS += $(CORE_TESTS) $(CORE_RMD_TESTS)
 
 VERILATOR ?= verilator
@@ -14,7 +14,9 @@ CORE_RMD_SEED_rows := 11
 CORE_RMD_SEED_stream := 12
 CORE_RMD_SEED_stop := 13
 CORE_RMD_SEED_sha := 14
+CORE_RMD_SEED_sha_stream := 15
 CORE_RMD_MODE_sha := rows
+CORE_RMD_MODE_sha_stream := stream
 
 CORE_RTL := rtl/gw_pkg.sv rtl/if/gw_cfg_if.sv rtl/if/gw_blk_if.sv rtl/if/gw_sched_if.sv \
             rtl/if/gw_row_if.sv rtl/if/gw_digest_if.sv rtl/if/gw_kdigest_if.sv rtl/if/gw_wsrc_if.sv \
