@@ -206,7 +206,7 @@ constexpr int kRmdShiftRight[80] = {
     12, 13, 5,  14, 13, 13, 7,  5,  15, 5,  8,  11, 14, 14, 6,  14, 6,  9,  12, 9,
     12, 5,  15, 8,  8,  5,  12, 9,  12, 5,  14, 6,  8,  13, 6,  5,  15, 13, 11, 11};
 
-// Step-lines that introduce a word, as the trace layout lists them
+// Step-lines that introduce a word
 constexpr int kIntroLeft[] = {0, 1, 2, 3, 4, 6, 8, 10, 12};
 constexpr int kIntroRight[] = {0, 1, 2, 4, 6, 8, 10};
 
@@ -973,7 +973,7 @@ std::vector<Entry> random_batch(std::mt19937& rng, size_t count, bool with_vecto
   return entries;
 }
 
-// RIPEMD-160 test vectors (Dobbertin, Bosselaers and Preneel, appendix B)
+// RIPEMD-160 test vectors (Dobbertin, Bosselaers and Preneel)
 bool rmd_known_vectors(std::vector<Entry>& out) {
   struct Vector {
     const char* name;
@@ -1000,7 +1000,7 @@ bool rmd_known_vectors(std::vector<Entry>& out) {
   return ok;
 }
 
-// The model's first-use X cells must be the step-lines the trace layout lists
+// First-use X cells of the model against the listed step-lines
 bool rmd_intro_table() {
   std::vector<RowRecord> rows;
   Words x;

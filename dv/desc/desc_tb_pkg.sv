@@ -1353,7 +1353,7 @@ package desc_tb_pkg;
       case_sizes.delete();
       case_names.delete();
 
-      // Messages at the block edges, each alone and exactly filling its height
+      // Messages at the block edges, each alone in the smallest height that holds it
       foreach (edges[i]) begin
         longint unsigned rows = message_rows(edges[i], Ripemd160Code);
         int unsigned     height = rows < 64 ? 64 : int'(rows);
@@ -1413,7 +1413,7 @@ package desc_tb_pkg;
       };
       add_case("unaligned chaining state", b);
 
-      // The faults ranked below reason 11 win over it
+      // Lower reasons win over reason 11
       b = {
         make_start(0, 0, 0, 3, 63, 0, TraceBase, ResultBase, MultBase, 16'h31, Ripemd160Code),
         make_msg(1, 48'h10),
