@@ -1378,7 +1378,7 @@ package desc_tb_pkg;
       b = {
         good_start(5, 123, Ripemd160Code),
         make_msg(0, 48'h41),
-        make_cont(2, 48'h42, ChainBase + 48'h20),
+        make_cont(1, 48'h42, ChainBase + 48'h20),
         make_msg(55, 48'h43),
         make_end(1)
       };
