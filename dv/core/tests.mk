@@ -21,7 +21,7 @@ CORE_RMD_MODE_sha_stream := stream
 CORE_RTL := rtl/gw_pkg.sv rtl/if/gw_cfg_if.sv rtl/if/gw_blk_if.sv rtl/if/gw_sched_if.sv \
             rtl/if/gw_row_if.sv rtl/if/gw_digest_if.sv rtl/if/gw_kdigest_if.sv rtl/if/gw_wsrc_if.sv \
             rtl/ram/gw_ram_1r1w.sv \
-            rtl/gw_sched.sv rtl/gw_round.sv $(wildcard rtl/gw_round_rmd.sv) rtl/gw_result.sv \
+            rtl/gw_sched.sv rtl/gw_round.sv rtl/gw_round_rmd.sv rtl/gw_result.sv \
             rtl/chk/gw_sched_chk.sv \
             rtl/chk/gw_round_chk.sv rtl/chk/gw_result_chk.sv dv/macros/fakeregfile_32x46.sv
 CORE_TB := dv/core/tb_core.sv dv/core/tb_core.cpp
