@@ -138,6 +138,7 @@ module gw_round_rmd
   logic [2:0] feed_word_q;
   logic [StepW-1:0] step_q;
   logic right_q;
+  logic release_q;
   logic [5:0] row_q;
   logic tail_q;
 
@@ -274,8 +275,17 @@ module gw_round_rmd
   assign row_end = right_q && step_q[0];
 
   // The block can be reloaded once the right line's step 79 has gone, since
-  // no step reads a word after that
-  assign release_block = step_fire && right_q && (step_q == LastStep);
+  // no step reads a word after that. The release leaves a cycle later from a
+  // flop, so gw_decomp's ready stops here.
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop) begin
+      release_q <= 1'b0;
+    end else begin
+      release_q <= step_fire && right_q && (step_q == LastStep);
+    end
+  end
+
+  assign release_block = release_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || stop) begin

@@ -374,7 +374,7 @@ module gw_round_chk
   else $error("digest out of slot order");
 
   a_block_done :
-  assert property (block_done == $past(row_fire && is_final && !stop))
+  assert property (block_done == $past(rst_n && row_fire && is_final && !stop))
   else $error("block_done not one pulse per block");
 
   // RIPEMD-160 records
