@@ -404,7 +404,9 @@ module gw_decomp
   operation_t operation;
   kec_ctl_t   operation_ctl;
 
-  assign keccak = KECCAK && (cfg.hash == HashKeccak256 || cfg.hash == HashSha3_256);
+  // Only the full build must tell a Keccak batch from a RIPEMD-160 one
+  assign keccak = KECCAK && (RIPEMD ? cfg.hash == HashKeccak256 || cfg.hash == HashSha3_256
+                                    : cfg.hash != HashSha256);
 
   if (KECCAK) begin : g_operation
     operation_t operation_in;
