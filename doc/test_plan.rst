@@ -910,10 +910,19 @@ cover point                covers
 ``cp_short_tile``          A column-major batch with a short last tile.
 ``cp_empty_batch``         A batch with no entries.
 ``cp_cont_after_msg``      A continuation entry right after a message entry.
-``cp_hash_batch``          A batch run in each hash (SHA-256, Keccak-256 and
-                           SHA3-256).
+``cp_hash_batch``          A batch run in each hash (SHA-256, Keccak-256,
+                           SHA3-256 and RIPEMD-160).
 ``cp_hash_switch``         A batch of the Keccak path started right after a
-                           SHA-256 batch, and the other way round.
+                           SHA-256 batch, and the other way round, and a
+                           RIPEMD-160 batch right after a SHA-256 batch and
+                           a Keccak batch, and each of them right after a
+                           RIPEMD-160 batch.
+``cp_rmd_len_edge``        Each of the message lengths 0, 55, 56, 63 and 64 in
+                           a RIPEMD-160 batch.
+``cp_rmd_cont``            A continuation entry in a RIPEMD-160 batch.
+``cp_rmd_exact_fill``      A RIPEMD-160 batch whose real rows equal its
+                           height.
+``cp_rmd_abort``           An abort while a RIPEMD-160 batch is writing rows.
 ``cp_kec_pad_shared``      A last Keccak block whose byte 135 holds both the
                            domain byte and the final bit (0x81 and 0x86).
 ``cp_kec_pad_alone``       A Keccak message of a non-zero multiple of 136

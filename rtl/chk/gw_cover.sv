@@ -324,10 +324,24 @@ module gw_cover
   hash_e last_hash;
   logic  after_sha256;
   logic  after_keccak;
+  logic  ripemd_batch;
+  logic  after_ripemd;
+  logic  ripemd_running;
 
   assign keccak_batch = keccak_hash(cfg_hash);
   assign after_sha256 = last_hash_valid && last_hash == HashSha256;
   assign after_keccak = last_hash_valid && keccak_hash(last_hash);
+  assign ripemd_batch = cfg_hash == HashRipemd160;
+  assign after_ripemd = last_hash_valid && last_hash == HashRipemd160;
+
+  // A RIPEMD-160 batch from its start to its completion record
+  always_ff @(posedge clk) begin
+    if (!rst_n || record_fire) begin
+      ripemd_running <= 1'b0;
+    end else if (cfg_start) begin
+      ripemd_running <= ripemd_batch;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -477,6 +491,43 @@ module gw_cover
   cp_hash_switch_kec_sha :
   cover property (@(posedge clk) disable iff (!rst_n)
     cfg_start && cfg_hash == HashSha256 && after_keccak);
+
+  cp_hash_batch_ripemd160 :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_start && ripemd_batch);
+  cp_hash_switch_sha_rmd :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_start && ripemd_batch && after_sha256);
+  cp_hash_switch_rmd_sha :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cfg_start && cfg_hash == HashSha256 && after_ripemd);
+  cp_hash_switch_kec_rmd :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_start && ripemd_batch && after_keccak);
+  cp_hash_switch_rmd_kec :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_start && keccak_batch && after_ripemd);
+
+  // RIPEMD-160 lengths, continuations, fill and abort
+  cp_rmd_len_edge_0 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    job_fire && job_kind == JobMessage && ripemd_batch && job_len == 33'd0);
+  cp_rmd_len_edge_55 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    job_fire && job_kind == JobMessage && ripemd_batch && job_len == 33'd55);
+  cp_rmd_len_edge_56 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    job_fire && job_kind == JobMessage && ripemd_batch && job_len == 33'd56);
+  cp_rmd_len_edge_63 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    job_fire && job_kind == JobMessage && ripemd_batch && job_len == 33'd63);
+  cp_rmd_len_edge_64 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    job_fire && job_kind == JobMessage && ripemd_batch && job_len == 33'd64);
+  cp_rmd_cont :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    job_fire && job_kind == JobContinue && ripemd_batch);
+  cp_rmd_exact_fill :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    cfg_start && ripemd_batch && cfg_real_rows == cfg_height);
+  cp_rmd_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) ctl_abort && ripemd_running && cells_fire);
 
   // Keccak padding, fill and abort. Byte 135 of a last block is the top byte
   // of its last word.
