@@ -2,6 +2,7 @@
 #include "stimulus.h"
 
 #include <openssl/evp.h>
+#include <openssl/ripemd.h>
 #include <openssl/sha.h>
 
 #include <cstdio>
@@ -73,7 +74,7 @@ BatchSpec Stimulus::random_spec(int min_messages, int max_messages, uint64_t max
   spec.field = field;
   spec.montgomery = montgomery;
   spec.hash = hash;
-  const uint64_t block_bytes = hash == kHashSha256 ? 64 : kKecRateBytes;
+  const uint64_t block_bytes = hash == kHashSha256 || hash == kHashRipemd160 ? 64 : kKecRateBytes;
   spec.tag = static_cast<uint16_t>(rng_());
   spec.irq = rng_() & 1;
   spec.high_addresses = rng_() & 1;
@@ -192,6 +193,30 @@ std::string openssl_keccak(int hash, const uint8_t* data, uint64_t n, uint8_t* d
   return ok && size == 32 ? "" : "OpenSSL digest failed";
 }
 
+std::string openssl_ripemd(const uint8_t* data, uint64_t n, const uint8_t* chain, uint8_t* slot) {
+  std::memset(slot, 0, 32);
+  if (!chain) {
+    unsigned size = 0;
+    const int ok = EVP_Digest(data, n, slot, &size, EVP_ripemd160(), nullptr);
+    return ok && size == 20 ? "" : "OpenSSL RIPEMD-160 digest failed";
+  }
+
+  // Continuation: unpadded blocks from the chaining state's first 20 bytes
+  if (n % 64) return "continuation data is not whole blocks";
+  RIPEMD160_CTX ctx;
+  RIPEMD160_Init(&ctx);
+  uint32_t* words[5] = {&ctx.A, &ctx.B, &ctx.C, &ctx.D, &ctx.E};
+  for (int i = 0; i < 5; i++) {
+    *words[i] = uint32_t{chain[4 * i]} | uint32_t{chain[4 * i + 1]} << 8 | uint32_t{chain[4 * i + 2]} << 16 |
+                uint32_t{chain[4 * i + 3]} << 24;
+  }
+  for (uint64_t k = 0; k < n / 64; k++) RIPEMD160_Transform(&ctx, data + 64 * k);
+  for (int i = 0; i < 5; i++) {
+    for (int k = 0; k < 4; k++) slot[4 * i + k] = static_cast<uint8_t>(*words[i] >> (8 * k));
+  }
+  return "";
+}
+
 std::string check_digests(const Batch& batch, const Memory& sources, const Memory* written) {
   for (size_t m = 0; m < batch.entries.size(); m++) {
     const Entry& e = batch.entries[m];
@@ -200,6 +225,11 @@ std::string check_digests(const Batch& batch, const Memory& sources, const Memor
     sources.read(e.addr, data.data(), data.size());
     if (batch.config.keccak()) {
       const std::string error = openssl_keccak(batch.config.hash, data.data(), data.size(), digest);
+      if (!error.empty()) return error;
+    } else if (batch.config.hash == kHashRipemd160) {
+      uint8_t chain[32];
+      if (e.cont) sources.read(e.chain_addr, chain, 32);
+      const std::string error = openssl_ripemd(data.data(), data.size(), e.cont ? chain : nullptr, digest);
       if (!error.empty()) return error;
     } else if (e.cont) {
       uint8_t chain[32];

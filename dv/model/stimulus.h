@@ -78,6 +78,11 @@ void post(Memory& memory, Rings& rings, const std::vector<Desc>& descs);
 // Returns an empty string, or why OpenSSL gave no digest.
 std::string openssl_keccak(int hash, const uint8_t* data, uint64_t n, uint8_t* digest);
 
+// RIPEMD-160 result slot from OpenSSL: EVP_ripemd160 of a message, or the
+// raw compression of whole blocks from a chaining state in result slot
+// layout when chain is given. Returns an empty string, or why it failed.
+std::string openssl_ripemd(const uint8_t* data, uint64_t n, const uint8_t* chain, uint8_t* slot);
+
 // OpenSSL digests of every entry of a batch against the written result slots
 // and the model. Returns an empty string when all agree.
 std::string check_digests(const Batch& batch, const Memory& sources, const Memory* written);

@@ -16,6 +16,7 @@ std::string hash_name(int hash) {
     case kHashSha256: return "SHA-256";
     case kHashKeccak256: return "Keccak-256";
     case kHashSha3_256: return "SHA3-256";
+    case kHashRipemd160: return "RIPEMD-160";
     default: return "hash " + std::to_string(hash);
   }
 }
@@ -467,6 +468,7 @@ void AxilMaster::sample(uint64_t cycle) {
 Host::Host(Harness& harness, int id) : model(harness.memory), h_(harness), id_(id) {
   model.instance_id = static_cast<uint8_t>(id);
   model.keccak_build = kKeccakBuild;
+  model.ripemd_build = kRipemdBuild;
 }
 
 void Host::configure(uint64_t dring_base, unsigned dring_log2, uint64_t cring_base, unsigned cring_log2) {

@@ -20,15 +20,19 @@
 #ifndef GW_KECCAK_BUILD
 #define GW_KECCAK_BUILD 0
 #endif
+#ifndef GW_RIPEMD_BUILD
+#define GW_RIPEMD_BUILD 0
+#endif
 
 namespace gw {
 
-// The harness build's KECCAK parameter
+// The harness build's KECCAK and RIPEMD parameters
 constexpr bool kKeccakBuild = GW_KECCAK_BUILD;
+constexpr bool kRipemdBuild = GW_RIPEMD_BUILD;
 
 // ID register value of an instance of this build
 constexpr uint32_t expected_id(int instance) {
-  return 0x67571108u | uint32_t{kKeccakBuild} << 4 | static_cast<uint32_t>(instance);
+  return 0x67571108u | uint32_t{kRipemdBuild} << 5 | uint32_t{kKeccakBuild} << 4 | static_cast<uint32_t>(instance);
 }
 
 std::string hash_name(int hash);

@@ -62,11 +62,18 @@ int hash_arg(int def) {
   if (v == "sha256") return kHashSha256;
   if (v == "keccak") return kHashKeccak256;
   if (v == "sha3") return kHashSha3_256;
+  if (v == "ripemd") return kHashRipemd160;
   return def;
 }
 
+// Rows of one RIPEMD-160 block: 40 step rows and the feed-forward row
+constexpr uint64_t kRipemdRows = 41;
+
 bool keccak_hash(int hash) { return hash == kHashKeccak256 || hash == kHashSha3_256; }
-uint64_t rows_per_block(int hash) { return keccak_hash(hash) ? kKecBlockRows : kBlockRows; }
+uint64_t rows_per_block(int hash) {
+  if (hash == kHashRipemd160) return kRipemdRows;
+  return keccak_hash(hash) ? kKecBlockRows : kBlockRows;
+}
 
 uint64_t entry_blocks(int hash, const EntrySpec& e) {
   if (e.cont) return e.blocks;
@@ -4458,12 +4465,13 @@ void test_kec_read_error(Harness& h) {
 // last and the last, at source offsets that put the held bytes of the
 // aligner across the faulty beat, and across a page. Each faulty batch is
 // followed by a good one. The Keccak build runs the cases in Keccak-256,
-// SHA3-256 and SHA-256 by turns.
+// SHA3-256 and SHA-256 by turns, and +hash runs them in one hash.
 void test_read_error_beats(Harness& h) {
   Stimulus s = stimulus(h, 0);
   bring_up(h, 0, s);
   std::vector<int> hashes = {kHashSha256};
   if (kKeccakBuild) hashes = {kHashKeccak256, kHashSha3_256, kHashSha256};
+  if (g_args.has("hash")) hashes = {hash_arg(kHashSha256)};
   const int64_t offsets[] = {0, 1, 29, 4096 - 70};
   const uint64_t length = g_args.num("length", 300);
   unsigned cases = 0, burst_firsts = 0, burst_lasts = 0;
@@ -4605,9 +4613,9 @@ void test_kec_abort(Harness& h) {
 }
 
 // Malformed Keccak batches in the Keccak build, each followed by a good
-// batch. Continuations are malformed in a Keccak batch (reason 12) and hash
-// code 3 is reserved (reason 10), and a lower reason of the same descriptor
-// wins.
+// batch. Continuations are malformed in a Keccak batch (reason 12), a
+// RIPEMD-160 batch-start is reason 11 on this build, and a lower reason of
+// the same descriptor wins.
 void test_kec_malformed(Harness& h) {
   Stimulus s = stimulus(h, 0);
   bring_up(h, 0, s);
@@ -4642,8 +4650,8 @@ void test_kec_malformed(Harness& h) {
       {"continuation first in a SHA3-256 batch",
        [&] { return s.build(hash_spec({continuation(2), message(8)}, kHashSha3_256)); }, kStatusMalformed,
        kMalKeccakCont, 1},
-      {"hash code 3", [&] { return start_edit(kHashKeccak256, [](BatchConfig& c) { c.hash = 3; }); },
-       kStatusMalformed, kMalHashCode, 0},
+      {"RIPEMD-160 without the RIPEMD path", [&] { return start_edit(kHashKeccak256, [](BatchConfig& c) { c.hash = 3; }); },
+       kStatusMalformed, kMalHashBuild, 0},
       {"hash code 3 with Goldilocks Montgomery",
        [&] {
          return start_edit(kHashSha256, [](BatchConfig& c) {
@@ -4733,7 +4741,7 @@ void test_kec_malformed(Harness& h) {
 
 // The default build rejects Keccak-256 and SHA3-256 batch-starts (reason 11)
 // and runs the SHA-256 batch behind each. A lower reason of the batch-start
-// wins, and hash code 3 is reason 10 here as well.
+// wins, and a RIPEMD-160 batch-start is reason 11 as well.
 void test_kec_not_built(Harness& h) {
   if (kKeccakBuild) fail("test needs the default build");
   Stimulus s = stimulus(h, 0);
@@ -4751,7 +4759,7 @@ void test_kec_not_built(Harness& h) {
       {"SHA3-256", {message(200), message(0)}, kHashSha3_256, nullptr, kMalHashBuild},
       {"Keccak-256 with no entries", {}, kHashKeccak256, nullptr, kMalHashBuild},
       {"Keccak-256 with a continuation", {message(3), continuation(1)}, kHashKeccak256, nullptr, kMalHashBuild},
-      {"hash code 3", {message(10)}, 3, nullptr, kMalHashCode},
+      {"RIPEMD-160", {message(10)}, 3, nullptr, kMalHashBuild},
       {"SHA3-256 in Goldilocks Montgomery", {message(10)}, kHashSha3_256,
        [](BatchConfig& c) {
          c.field = kGoldilocks;
@@ -4815,7 +4823,13 @@ void test_two_hashes(Harness& h) {
   bring_up(h, 1, s1);
   Stimulus* s[2] = {&s0, &s1};
   for (int i = 0; i < 2; i++) h.host(i).foreign.push_back({Region::kTrace, window(1 - i), kWindowBytes, 0, 1});
-  const int hashes[2][3] = {{kHashKeccak256, kHashSha3_256, kHashSha256}, {kHashSha256, kHashKeccak256, kHashSha3_256}};
+  // +hash=ripemd puts RIPEMD-160 batches against the other hashes
+  const bool ripemd = hash_arg(kHashSha256) == kHashRipemd160;
+  const int keccak_hashes[2][3] = {{kHashKeccak256, kHashSha3_256, kHashSha256},
+                                   {kHashSha256, kHashKeccak256, kHashSha3_256}};
+  const int ripemd_hashes[2][3] = {{kHashRipemd160, kHashKeccak256, kHashRipemd160},
+                                   {kHashSha256, kHashRipemd160, kHashSha3_256}};
+  const auto& hashes = ripemd ? ripemd_hashes : keccak_hashes;
   const unsigned rounds = static_cast<unsigned>(g_args.num("rounds", 3));
   for (unsigned round = 0; round < rounds; round++) {
     for (int i = 0; i < 2; i++) {
@@ -4825,7 +4839,7 @@ void test_two_hashes(Harness& h) {
       const int field = (round + i) % 3 == 2 ? kGoldilocks : (round + i) % 3 ? kKoalaBear : kBabyBear;
       h.host(i).post(s[i]->build(s[i]->random_spec(1, 6, 500, round % 2 ? kColMajor : kRowMajor, field,
                                                    field != kGoldilocks && i == 1,
-                                                   hash == kHashSha256 ? 0.2 : 0.0, hash)),
+                                                   keccak_hash(hash) ? 0.0 : 0.2, hash)),
                      injection);
       h.host(i).doorbell();
     }
@@ -5043,6 +5057,375 @@ void test_kec_rows_large(Harness& h) {
   h.pass(std::to_string(cases.size() + 1) + " overflowing batches");
 }
 
+// RIPEMD-160 batches
+
+std::string hex_text(const uint8_t* bytes, size_t n) {
+  std::string out;
+  char buf[4];
+  for (size_t i = 0; i < n; i++) {
+    std::snprintf(buf, sizeof buf, "%02x", bytes[i]);
+    out += buf;
+  }
+  return out;
+}
+
+// RIPEMD-160 known answers in both layouts: the empty message and "abc",
+// once at an odd address just below a page end. A slot holds h0 to h4
+// little-endian and then 12 zero bytes, so the empty message's slot starts
+// 9c 11 85 a5.
+void test_rmd_known_answers(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  struct Answer {
+    const char* message;
+    const char* digest;
+  };
+  const Answer answers[] = {{"", "9c1185a5c5e9fc54612808977ee8f548b2258d31"},
+                            {"abc", "8eb208f7e05d987a9b044a8e98c6b087f15a0bfc"}};
+  const std::string zeros(24, '0');
+  unsigned slots = 0;
+  for (int layout : {kRowMajor, kColMajor}) {
+    BatchConfig config;
+    std::vector<Desc> descs =
+        s.build(hash_spec({message(0), message(3), message(3, 4096 - 1)}, kHashRipemd160, layout), &config);
+    for (size_t m = 1; m < 3; m++) h.memory.write(entry_source(descs[m + 1]), "abc", 3);
+    const size_t first = host.done.size();
+    host.post(descs);
+    run_posted(h);
+    expect_ok(host, first);
+    for (size_t m = 0; m < 3; m++) {
+      const Answer& a = answers[m == 0 ? 0 : 1];
+      uint8_t slot[32];
+      h.memory.read(config.result_base + 32 * m, slot, 32);
+      const std::string seen = hex_text(slot, 32);
+      if (seen != a.digest + zeros) {
+        fail("RIPEMD-160 result slot " + std::to_string(m) + " of \"" + a.message + "\"", host.done.back().stimulus,
+             a.digest + zeros, seen);
+      }
+      slots++;
+    }
+  }
+  check_counters(h);
+  h.pass(std::to_string(slots) + " RIPEMD-160 known answers, 2 batches");
+}
+
+// Batches that fill their height exactly (multiples of 41 rows) and batches
+// one block over it, in the layout of the arguments. 656 rows is also a
+// multiple of the 16-row tile.
+void test_rmd_exact_fill(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  const int layout = layout_arg(kRowMajor);
+  struct Case {
+    const char* name;
+    std::vector<EntrySpec> entries;
+    int64_t height;
+    uint8_t status;
+    uint16_t offset;
+  };
+  const std::vector<Case> cases = {
+      {"two blocks in 82 rows", {message(55), message(0)}, 82, kStatusOk, 0},
+      {"sixteen blocks in 656 rows", {message(16 * 64 - 9)}, 656, kStatusOk, 0},
+      {"a continuation and a message in 123 rows", {continuation(2), message(0)}, 123, kStatusOk, 0},
+      {"forty-one blocks in 1,681 rows", {message(700), continuation(20), message(63), message(64), message(1000)},
+       1681, kStatusOk, 0},
+      {"three blocks in 122 rows", {message(55), message(64)}, 122, kStatusOverflow, 2},
+      {"a continuation one block over", {message(10), continuation(2)}, 122, kStatusOverflow, 2},
+      {"two blocks of 56 bytes in 64 rows", {message(56)}, 64, kStatusOverflow, 1},
+      {"one block in 64 rows", {message(55)}, 64, kStatusOk, 0},
+  };
+  for (const Case& c : cases) {
+    BatchSpec spec = hash_spec(c.entries, kHashRipemd160, layout);
+    spec.height = c.height;
+    host.post(s.build(spec));
+    const Expected& x = host.expected.back();
+    expect_status(x, c.status);
+    if (x.batch.offset != c.offset) {
+      fail("test setup: the model reports another offset for " + std::string(c.name), x.stimulus,
+           std::to_string(c.offset), std::to_string(x.batch.offset));
+    }
+    uint64_t rows = 0;
+    for (const EntrySpec& e : c.entries) rows += entry_rows(kHashRipemd160, e);
+    if (c.status == kStatusOk && x.batch.real_rows() != rows) {
+      fail("test setup: the model counts other rows for " + std::string(c.name), x.stimulus, std::to_string(rows),
+           std::to_string(x.batch.real_rows()));
+    }
+  }
+  const size_t first = host.done.size();
+  run_posted(h);
+  for (size_t k = first; k < host.done.size(); k++) {
+    if (host.done[k].batch.status != kStatusOk) {
+      check_err_log(h, 0, host.done[k]);
+      break;
+    }
+  }
+  run_one(h, s, s.build(hash_spec({message(20), continuation(1)}, kHashRipemd160, layout)));
+  check_counters(h);
+  h.pass(std::to_string(cases.size() + 1) + " batches");
+}
+
+// Batches that change hash in one instance: SHA-256, RIPEMD-160,
+// Keccak-256, RIPEMD-160, SHA3-256, RIPEMD-160, first under one doorbell and
+// then one doorbell each. Layout, field and encoding change with them, and the
+// SHA-256 and RIPEMD-160 batches carry continuations.
+void test_rmd_switch(Harness& h) {
+  if (!kKeccakBuild || !kRipemdBuild) fail("test needs the build with every path");
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  const int hashes[] = {kHashSha256,    kHashRipemd160, kHashKeccak256, kHashRipemd160,
+                        kHashSha3_256, kHashRipemd160, kHashSha256};
+  struct Shape {
+    int layout, field;
+    bool mont;
+  };
+  const Shape shapes[] = {{kRowMajor, kBabyBear, false}, {kColMajor, kKoalaBear, true}, {kRowMajor, kGoldilocks, false},
+                          {kColMajor, kBabyBear, true},  {kRowMajor, kKoalaBear, false}};
+  unsigned batches = 0;
+  for (int pass = 0; pass < 2; pass++) {
+    const size_t first = host.done.size();
+    for (size_t k = 0; k < std::size(hashes); k++) {
+      const Shape& shape = shapes[(k + pass) % std::size(shapes)];
+      BatchSpec spec = s.random_spec(1, 6, 700, shape.layout, shape.field, shape.mont,
+                                     keccak_hash(hashes[k]) ? 0.0 : 0.3, hashes[k]);
+      host.post(s.build(spec));
+      batches++;
+      if (pass == 1) run_posted(h);
+    }
+    if (pass == 0) run_posted(h);
+    expect_ok(host, first);
+  }
+  check_counters(h);
+  h.pass(std::to_string(batches) + " batches changing hash");
+}
+
+// Malformed RIPEMD-160 batches on a build with the path, each followed by a
+// good RIPEMD-160 batch. Continuations are allowed, so their own faults are
+// reported, and a lower reason of the same descriptor wins.
+void test_rmd_malformed(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  struct Case {
+    const char* name;
+    std::function<std::vector<Desc>()> build;
+    uint8_t status, reason;
+    uint16_t offset;
+  };
+  auto start_edit = [&s](std::function<void(BatchConfig&)> edit) {
+    BatchConfig c;
+    std::vector<Desc> d = s.build(hash_spec({message(40), continuation(1)}, kHashRipemd160), &c);
+    edit(c);
+    d[0] = desc_start(c);
+    return d;
+  };
+  auto entry_edit = [&s](std::vector<EntrySpec> entries, size_t index, std::function<void(Desc&)> edit) {
+    std::vector<Desc> d = s.build(hash_spec(std::move(entries), kHashRipemd160));
+    edit(d[index]);
+    return d;
+  };
+  auto chain_at = [&s](std::function<uint64_t(const BatchConfig&)> place) {
+    BatchConfig c;
+    std::vector<Desc> d = s.build(hash_spec({message(8), continuation(1), message(70)}, kHashRipemd160), &c);
+    const uint64_t addr = place(c);
+    d[2][6] = static_cast<uint32_t>(addr);
+    d[2][7] = static_cast<uint32_t>(addr >> 32) & 0xffff;
+    return d;
+  };
+  auto with_height = [&s](std::vector<EntrySpec> entries, int64_t height) {
+    BatchSpec spec = hash_spec(std::move(entries), kHashRipemd160);
+    spec.height = height;
+    return s.build(spec);
+  };
+  const std::vector<Case> cases = {
+      {"Goldilocks Montgomery",
+       [&] {
+         return start_edit([](BatchConfig& c) {
+           c.field = kGoldilocks;
+           c.montgomery = true;
+         });
+       },
+       kStatusMalformed, kMalFieldEncoding, 0},
+      {"short column stride",
+       [&] {
+         return start_edit([](BatchConfig& c) {
+           c.layout = kColMajor;
+           c.stride = 64;
+         });
+       },
+       kStatusMalformed, kMalStride, 0},
+      {"height of 63", [&] { return start_edit([](BatchConfig& c) { c.height = 63; }); }, kStatusMalformed,
+       kMalHeight, 0},
+      {"reserved bit in the batch-start",
+       [&] {
+         std::vector<Desc> d = s.build(hash_spec({message(40)}, kHashRipemd160));
+         d[0][0] |= 1u << 13;
+         return d;
+       },
+       kStatusMalformed, kMalReserved, 0},
+      {"unaligned multiplicity base",
+       [&] {
+         std::vector<Desc> d = s.build(hash_spec({message(40)}, kHashRipemd160));
+         d[0][6] += 16;
+         return d;
+       },
+       kStatusMalformed, kMalAlign, 0},
+      {"count one short",
+       [&] {
+         std::vector<Desc> d = s.build(hash_spec({message(40), message(41)}, kHashRipemd160));
+         set_count(d[0], static_cast<uint32_t>(d.size() - 1));
+         return d;
+       },
+       kStatusMalformed, kMalCount, 2},
+      {"continuation with an unaligned chaining state",
+       [&] { return entry_edit({message(8), continuation(1)}, 2, [](Desc& w) { w[6] += 8; }); }, kStatusMalformed,
+       kMalAlign, 2},
+      {"continuation with its chaining state 20 bytes in",
+       [&] { return entry_edit({continuation(2)}, 1, [](Desc& w) { w[6] += 20; }); }, kStatusMalformed, kMalAlign,
+       1},
+      {"continuation of no blocks",
+       [&] { return entry_edit({message(3), continuation(1)}, 2, [](Desc& w) { w[2] = 0; }); }, kStatusMalformed,
+       kMalLength, 2},
+      {"continuation of 2^26 + 1 blocks",
+       [&] { return entry_edit({continuation(1)}, 1, [](Desc& w) { w[2] = (1u << 26) + 1; }); }, kStatusMalformed,
+       kMalLength, 1},
+      {"continuation with a reserved bit",
+       [&] { return entry_edit({message(3), continuation(1)}, 2, [](Desc& w) { w[7] |= 1u << 20; }); },
+       kStatusMalformed, kMalReserved, 2},
+      {"chaining state at the first result slot", [&] { return chain_at([](const BatchConfig& c) { return c.result_base; }); },
+       kStatusMalformed, kMalChainRegion, 2},
+      {"chaining state at the last result slot",
+       [&] { return chain_at([](const BatchConfig& c) { return c.result_base + 64; }); }, kStatusMalformed,
+       kMalChainRegion, 2},
+      {"chaining state right after the result region",
+       [&] { return chain_at([](const BatchConfig& c) { return c.result_base + 96; }); }, kStatusOk, 0, 0},
+      {"message of 2^32 + 1 bytes",
+       [&] {
+         return entry_edit({message(8)}, 1, [](Desc& w) {
+           w[2] = 1;
+           w[3] = 1;
+         });
+       },
+       kStatusMalformed, kMalLength, 1},
+      {"message of 2^32 bytes", [&] {
+         return entry_edit({message(8)}, 1, [](Desc& w) {
+           w[2] = 0;
+           w[3] = 1;
+         });
+       },
+       kStatusOverflow, 0, 1},
+      {"overflow ahead of a bad continuation",
+       [&] {
+         std::vector<Desc> d = with_height({message(200), continuation(1)}, 64);
+         d[2][2] = 0;
+         return d;
+       },
+       kStatusOverflow, 0, 1},
+      {"bad continuation ahead of an overflow",
+       [&] {
+         std::vector<Desc> d = with_height({message(20), continuation(1), message(300)}, 82);
+         d[2][6] += 4;
+         return d;
+       },
+       kStatusMalformed, kMalAlign, 2},
+      {"continuation that overflows", [&] { return with_height({message(20), continuation(2)}, 100); },
+       kStatusOverflow, 0, 2},
+  };
+  for (const Case& c : cases) {
+    std::printf("case: %s\n", c.name);
+    std::vector<Desc> descs = c.build();
+    const std::vector<Desc> good = s.build(hash_spec({message(30), continuation(1), message(140)}, kHashRipemd160));
+    descs.insert(descs.end(), good.begin(), good.end());
+    const size_t done_before = host.done.size();
+    host.post(descs);
+    const Expected bad = host.expected.front();
+    expect_status(bad, c.status, c.reason);
+    if (bad.batch.offset != c.offset) {
+      fail("test setup: the model reports another offset", bad.stimulus, std::to_string(c.offset),
+           std::to_string(bad.batch.offset));
+    }
+    run_posted(h);
+    if (c.status != kStatusOk) check_err_log(h, 0, host.done[done_before]);
+    if (host.done.back().batch.status != kStatusOk) fail("good batch after the case", host.done.back().stimulus);
+    const uint32_t head = h.read_reg(0, kRegDringHead);
+    if (head != host.model_rings.dring_head) {
+      fail("DRING_HEAD after the case", bad.stimulus, hex(host.model_rings.dring_head), hex(head));
+    }
+  }
+  check_counters(h);
+  h.pass(std::to_string(cases.size()) + " malformed RIPEMD-160 cases");
+}
+
+// A build without the RIPEMD path rejects RIPEMD-160 batch-starts with
+// reason 11 and runs the batch behind each, SHA-256 or, where built,
+// Keccak-256. A lower reason of the batch-start wins, and a count fault
+// loses to reason 11 because the batch-start is checked first.
+void test_rmd_not_built(Harness& h) {
+  if (kRipemdBuild) fail("test needs a build without the RIPEMD path");
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  struct Case {
+    const char* name;
+    std::vector<EntrySpec> entries;
+    std::function<void(BatchConfig&)> edit;
+    uint8_t reason;
+  };
+  const std::vector<Case> cases = {
+      {"one message", {message(10)}, nullptr, kMalHashBuild},
+      {"a message and a continuation", {message(200), continuation(1)}, nullptr, kMalHashBuild},
+      {"no entries", {}, nullptr, kMalHashBuild},
+      {"count one short", {message(3), message(4)}, [](BatchConfig& c) { c.count--; }, kMalHashBuild},
+      {"count one long", {message(3)}, [](BatchConfig& c) { c.count++; }, kMalHashBuild},
+      {"Goldilocks Montgomery", {message(10)},
+       [](BatchConfig& c) {
+         c.field = kGoldilocks;
+         c.montgomery = true;
+       },
+       kMalFieldEncoding},
+      {"height of 63", {}, [](BatchConfig& c) { c.height = 63; }, kMalHeight},
+      {"short column stride", {message(10)},
+       [](BatchConfig& c) {
+         c.layout = kColMajor;
+         c.stride = 64;
+       },
+       kMalStride},
+      {"unaligned trace base", {message(10)}, [](BatchConfig& c) { c.trace_base += 32; }, kMalAlign},
+  };
+  unsigned k = 0;
+  for (const Case& c : cases) {
+    std::printf("case: %s\n", c.name);
+    BatchConfig config;
+    std::vector<Desc> descs = s.build(hash_spec(c.entries, kHashRipemd160), &config);
+    if (c.edit) c.edit(config);
+    descs[0] = desc_start(config);
+    const int good_hash = kKeccakBuild && k++ % 2 ? kHashKeccak256 : kHashSha256;
+    const std::vector<Desc> good = s.build(hash_spec(
+        good_hash == kHashSha256 ? std::vector<EntrySpec>{message(30), continuation(1)} : std::vector<EntrySpec>{message(30)},
+        good_hash));
+    descs.insert(descs.end(), good.begin(), good.end());
+    const size_t done_before = host.done.size();
+    host.post(descs);
+    const Expected bad = host.expected.front();
+    expect_status(bad, kStatusMalformed, c.reason);
+    if (bad.batch.offset != 0) fail("test setup: the model reports another offset", bad.stimulus, "0",
+                                    std::to_string(bad.batch.offset));
+    run_posted(h);
+    check_err_log(h, 0, host.done[done_before]);
+    if (host.done.back().batch.status != kStatusOk) fail("batch after the case", host.done.back().stimulus);
+    const uint32_t head = h.read_reg(0, kRegDringHead);
+    if (head != host.model_rings.dring_head) {
+      fail("DRING_HEAD after the case", bad.stimulus, hex(host.model_rings.dring_head), hex(head));
+    }
+  }
+  check_counters(h);
+  const uint32_t id = h.read_reg(0, kRegId);
+  if (id != expected_id(0) || (id & 1u << 5)) fail("ID register of a build without RIPEMD", "", hex(expected_id(0)), hex(id));
+  h.pass(std::to_string(cases.size()) + " RIPEMD-160 batch-starts rejected");
+}
+
 struct Test {
   void (*run)(Harness&);
   int instances;
@@ -5114,6 +5497,11 @@ const std::map<std::string, Test> kTests = {
     {"two_hashes", {test_two_hashes, 2}},
     {"kec_rank", {test_kec_rank, 1}},
     {"kec_rows_large", {test_kec_rows_large, 1}},
+    {"rmd_known_answers", {test_rmd_known_answers, 1}},
+    {"rmd_exact_fill", {test_rmd_exact_fill, 1}},
+    {"rmd_switch", {test_rmd_switch, 1}},
+    {"rmd_malformed", {test_rmd_malformed, 1}},
+    {"rmd_not_built", {test_rmd_not_built, 1}},
 };
 
 }  // namespace

@@ -260,23 +260,112 @@ top_kec_two_hashes_BUILD    := k2
 top_kec_id_BUILD            := k2
 top_kec_id_default_BUILD    := 2
 
-TESTS += $(addprefix top_,$(TOP_TESTS) $(TOP_KEC_TESTS))
+# RIPEMD-160 batches run on the build with every path, so that SHA-256,
+# Keccak and RIPEMD-160 batches meet in one instance. The RIPEMD-only build
+# runs a short acceptance test, and the builds without the path must reject
+# a RIPEMD-160 batch-start.
+TOP_RMD_TESTS := rmd_accept rmd_accept_mont rmd_accept_koalabear rmd_accept_koalabear_mont rmd_accept_goldilocks \
+                 rmd_accept_col rmd_accept_col_mont rmd_accept_col_koalabear rmd_accept_col_koalabear_mont \
+                 rmd_accept_col_goldilocks rmd_lengths rmd_page_cross rmd_exact_fill rmd_exact_fill_col \
+                 rmd_continuation rmd_known_answers rmd_switch rmd_read_error rmd_read_error_beats \
+                 rmd_write_error rmd_errors_random rmd_errors_random_col rmd_errors_random_check rmd_malformed \
+                 rmd_abort rmd_dr21_abort_wready rmd_dr21_abort_wready_col rmd_reset_mid rmd_two_hashes \
+                 rmd_latency rmd_latency_mont rmd_latency_koalabear rmd_latency_goldilocks rmd_latency_col \
+                 rmd_latency_col_mont rmd_latency_col_koalabear rmd_latency_col_goldilocks \
+                 rmd_occupancy_row rmd_occupancy_col rmd_id rmd_only_accept rmd_only_id rmd_not_built \
+                 rmd_not_built_keccak
+
+top_rmd_accept_ARGS         := +test=accept +seed=401 +hash=ripemd +cont +batch=1:200:96 +batch=1:6:4096 \
+                               +batch=1:3:1024 +tag=_rmd
+top_rmd_accept_mont_ARGS    := +test=accept +seed=402 +hash=ripemd +cont +mont +batch=1:200:96 +batch=1:6:4096 \
+                               +tag=_rmd_mont
+top_rmd_accept_koalabear_ARGS := +test=accept +seed=403 +hash=ripemd +cont +field=koalabear +batch=1:40:128 \
+                                 +batch=1:3:2048 +tag=_rmd_koalabear
+top_rmd_accept_koalabear_mont_ARGS := +test=accept +seed=404 +hash=ripemd +cont +field=koalabear +mont \
+                                      +batch=1:40:128 +batch=1:3:2048 +tag=_rmd_koalabear_mont
+top_rmd_accept_goldilocks_ARGS := +test=accept +seed=405 +hash=ripemd +cont +field=goldilocks +batch=1:30:128 \
+                                  +batch=1:2:1024 +tag=_rmd_goldilocks
+top_rmd_accept_col_ARGS     := +test=accept +seed=406 +hash=ripemd +cont +layout=col +batch=1:40:128 \
+                               +batch=1:3:2048 +tag=_rmd_col
+top_rmd_accept_col_mont_ARGS := +test=accept +seed=407 +hash=ripemd +cont +layout=col +mont +batch=1:20:128 \
+                                +batch=1:2:1024 +tag=_rmd_col_mont
+top_rmd_accept_col_koalabear_ARGS := +test=accept +seed=408 +hash=ripemd +cont +layout=col +field=koalabear \
+                                     +batch=1:20:128 +batch=1:2:1024 +tag=_rmd_col_koalabear
+top_rmd_accept_col_koalabear_mont_ARGS := +test=accept +seed=409 +hash=ripemd +cont +layout=col +field=koalabear \
+                                          +mont +batch=1:20:128 +batch=1:2:1024 +tag=_rmd_col_koalabear_mont
+top_rmd_accept_col_goldilocks_ARGS := +test=accept +seed=410 +hash=ripemd +cont +layout=col +field=goldilocks \
+                                      +batch=1:20:128 +batch=1:2:1024 +tag=_rmd_col_goldilocks
+top_rmd_lengths_ARGS        := +test=lengths +seed=411 +hash=ripemd +tag=_rmd
+top_rmd_page_cross_ARGS     := +test=page_cross +seed=412 +hash=ripemd +tag=_rmd
+top_rmd_exact_fill_ARGS     := +test=rmd_exact_fill +seed=413
+top_rmd_exact_fill_col_ARGS := +test=rmd_exact_fill +seed=414 +layout=col +tag=_col
+top_rmd_continuation_ARGS   := +test=continuation +seed=415 +hash=ripemd +tag=_rmd
+top_rmd_known_answers_ARGS  := +test=rmd_known_answers +seed=416
+top_rmd_switch_ARGS         := +test=rmd_switch +seed=417
+top_rmd_read_error_ARGS     := +test=read_error +seed=418 +hash=ripemd +tag=_rmd
+top_rmd_read_error_beats_ARGS := +test=read_error_beats +seed=419 +hash=ripemd +r_delay=1:40 +tag=_rmd
+top_rmd_write_error_ARGS    := +test=write_error +seed=420 +hash=ripemd +tag=_rmd
+top_rmd_errors_random_ARGS  := +test=errors_random +seed=421 +hash=ripemd +rounds=12 +kinds=0,1,0,1,2,3,4,10 \
+                               +tag=_rmd
+top_rmd_errors_random_col_ARGS := +test=errors_random +seed=422 +hash=ripemd +layout=col +field=goldilocks \
+                                  +rounds=8 +kinds=0,1,2,10 +tag=_rmd_col
+top_rmd_errors_random_check_ARGS := +test=errors_random +seed=423 +hash=ripemd +rounds=12 +kinds=8,9,9 \
+                                    +tag=_rmd_check
+top_rmd_malformed_ARGS      := +test=rmd_malformed +seed=424
+top_rmd_abort_ARGS          := +test=abort +seed=425 +hash=ripemd +tag=_rmd
+top_rmd_dr21_abort_wready_ARGS := +test=dr21_abort_wready +seed=426 +hash=ripemd +after_beats=5000 +tag=_rmd
+top_rmd_dr21_abort_wready_col_ARGS := +test=dr21_abort_wready +seed=427 +hash=ripemd +layout=col +wvalid \
+                                      +after_beats=20000 +tag=_rmd_col
+top_rmd_reset_mid_ARGS      := +test=reset_mid +seed=428 +hash=ripemd +first_access +tag=_rmd
+top_rmd_two_hashes_ARGS     := +test=two_hashes +seed=429 +hash=ripemd +rounds=3 +tag=_rmd
+top_rmd_latency_ARGS        := +test=latency +seed=430 +fixed +hash=ripemd +tag=_rmd
+top_rmd_latency_mont_ARGS   := +test=latency +seed=431 +fixed +hash=ripemd +mont +tag=_rmd_mont
+top_rmd_latency_koalabear_ARGS := +test=latency +seed=432 +fixed +hash=ripemd +field=koalabear +tag=_rmd_koalabear
+top_rmd_latency_goldilocks_ARGS := +test=latency +seed=433 +fixed +hash=ripemd +field=goldilocks \
+                                   +tag=_rmd_goldilocks
+top_rmd_latency_col_ARGS    := +test=latency +seed=434 +fixed +hash=ripemd +layout=col +tag=_rmd_col
+top_rmd_latency_col_mont_ARGS := +test=latency +seed=435 +fixed +hash=ripemd +layout=col +mont +tag=_rmd_col_mont
+top_rmd_latency_col_koalabear_ARGS := +test=latency +seed=436 +fixed +hash=ripemd +layout=col +field=koalabear \
+                                      +tag=_rmd_col_koalabear
+top_rmd_latency_col_goldilocks_ARGS := +test=latency +seed=437 +fixed +hash=ripemd +layout=col +field=goldilocks \
+                                       +tag=_rmd_col_goldilocks
+top_rmd_occupancy_row_ARGS  := +test=occupancy +seed=438 +fixed +hash=ripemd +target=90 +tag=_rmd_row
+top_rmd_occupancy_col_ARGS  := +test=occupancy +seed=439 +fixed +hash=ripemd +layout=col +target=80 +tag=_rmd_col
+top_rmd_id_ARGS             := +test=id +seed=440 +instances=2 +tag=_rmd
+top_rmd_only_accept_ARGS    := +test=accept +seed=441 +hash=ripemd +cont +batch=1:12:300 +batch=1:3:1500 \
+                               +tag=_rmd_only
+top_rmd_only_id_ARGS        := +test=id +seed=442 +instances=1 +tag=_rmd_only
+top_rmd_not_built_ARGS      := +test=rmd_not_built +seed=443
+top_rmd_not_built_keccak_ARGS := +test=rmd_not_built +seed=444 +tag=_keccak
+
+$(foreach t,$(TOP_RMD_TESTS),$(eval top_$t_BUILD := f1))
+top_rmd_two_hashes_BUILD    := f2
+top_rmd_id_BUILD            := f2
+top_rmd_only_accept_BUILD   := r1
+top_rmd_only_id_BUILD       := r1
+top_rmd_not_built_BUILD     := 1
+top_rmd_not_built_keccak_BUILD := k1
+
+TESTS += $(addprefix top_,$(TOP_TESTS) $(TOP_KEC_TESTS) $(TOP_RMD_TESTS))
 
 # Parallel tests share one build, so the build goes through one lock
-$(addprefix test-top_,$(TOP_TESTS) $(TOP_KEC_TESTS)): test-top_%:
+$(addprefix test-top_,$(TOP_TESTS) $(TOP_KEC_TESTS) $(TOP_RMD_TESTS)): test-top_%:
 	@mkdir -p $(VERIF_BUILD)
 	flock $(VERIF_LOCK) $(VERIF_MAKE) $(VERIF_BUILD)/top$(or $(top_$*_BUILD),1)/Vgw_harness
 	$(VERIF_BUILD)/top$(or $(top_$*_BUILD),1)/Vgw_harness $(top_$*_ARGS)
 
 # Long acceptance run, outside make test: the full 1 to 200 messages of 0 to
 # 4 KiB on several seeds, canonical and Montgomery, then one seed in
-# column-major BabyBear and one in Goldilocks, and on the Keccak build one
-# seed of each Keccak hash, far past the CI budget.
+# column-major BabyBear and one in Goldilocks, on the Keccak build one seed
+# of each Keccak hash, and on the build with every path two RIPEMD-160
+# seeds, far past the CI budget.
 TOP_LONG_SEEDS ?= 1 2 3 4
 TOP_LONG_COL_SEED ?= 5
 TOP_LONG_GOLDILOCKS_SEED ?= 6
 TOP_LONG_KECCAK_SEED ?= 7
 TOP_LONG_SHA3_SEED ?= 8
+TOP_LONG_RIPEMD_SEED ?= 9
+TOP_LONG_RIPEMD_COL_SEED ?= 10
 .PHONY: test-top_long
 test-top_long:
 	@mkdir -p $(VERIF_BUILD)
@@ -294,6 +383,11 @@ test-top_long:
 	  +tag=_long_keccak
 	$(VERIF_BUILD)/topk1/Vgw_harness +test=accept +seed=$(TOP_LONG_SHA3_SEED) +batches=3 +hash=sha3 +mont \
 	  +layout=col +tag=_long_sha3
+	flock $(VERIF_LOCK) $(VERIF_MAKE) $(VERIF_BUILD)/topf1/Vgw_harness
+	$(VERIF_BUILD)/topf1/Vgw_harness +test=accept +seed=$(TOP_LONG_RIPEMD_SEED) +batches=3 +cont +hash=ripemd \
+	  +tag=_long_ripemd
+	$(VERIF_BUILD)/topf1/Vgw_harness +test=accept +seed=$(TOP_LONG_RIPEMD_COL_SEED) +batches=3 +hash=ripemd \
+	  +layout=col +field=koalabear +mont +tag=_long_ripemd_col
 
 # Random sweep of the Keccak build, outside make test. Every seed draws its
 # own layout, field, encoding and memory timing (dv/scripts/kec_sweep.sh).
