@@ -350,6 +350,70 @@ variants, ``top_kec_occupancy_*``   Keccak targets of Performance.
                                     memory timings, and the line printed for a run repeats it.
 ==================================  ===========================================================
 
+RIPEMD-160 path at the top level
+--------------------------------
+
+The ``top_rmd_*`` tests run on the build with every path (``KECCAK`` and
+``RIPEMD`` set), so that SHA-256, Keccak and RIPEMD-160 batches meet in one
+instance. They use the model's RIPEMD-160 rows and digests and the
+checker's RIPEMD-160 rules, and every result slot is compared with OpenSSL
+(``EVP_ripemd160`` for a message, the raw compression from the chaining state
+for a continuation). Most of them are the SHA-256 tests run with
+``+hash=ripemd``. The rows below give what each adds.
+
+==================================  ===========================================================
+test                                what it checks
+==================================  ===========================================================
+``top_rmd_accept`` and its          Random batches of 1 to 200 entries with continuations, in
+layout and field variants           both layouts, every field and both encodings, checked like
+                                    ``top_accept``.
+``top_rmd_lengths``,                Messages of 0, 55, 56, 63 and 64 bytes, sources crossing a
+``top_rmd_page_cross``,             4 KiB page at odd addresses, and continuations mixed with
+``top_rmd_continuation``            messages.
+``top_rmd_known_answers``           The empty message and "abc" in both layouts, once at an odd
+                                    address just below a page end. Each slot must hold the
+                                    digest typed into the test followed by 12 zero bytes.
+``top_rmd_exact_fill``,             Batches of 82, 123, 656 and 1,681 rows filled exactly, and
+``top_rmd_exact_fill_col``          batches one block over their height (overflow at the entry
+                                    that crosses it).
+``top_rmd_switch``                  SHA-256, RIPEMD-160, Keccak-256, RIPEMD-160, SHA3-256,
+                                    RIPEMD-160 and SHA-256 back to back, under one doorbell and
+                                    one each, with layout, field and encoding changing too.
+``top_rmd_read_error``,             Read errors on message beats and chaining states, error B on
+``top_rmd_read_error_beats``,       trace and table bursts, and the random error rounds of
+``top_rmd_write_error``,            ``top_errors_random``, each followed by good batches.
+``top_rmd_errors_random`` and its
+variants
+``top_rmd_malformed``               Faults of the batch-start, of continuations (alignment, no
+                                    blocks, too many, reserved bits, a chaining state in the
+                                    result region) and of messages, overflow against a later
+                                    fault and the reverse. A chaining state right after the
+                                    result region is valid.
+``top_rmd_abort``,                  An abort with 32 write bursts outstanding, and with WREADY
+``top_rmd_dr21_abort_wready``,      held low in both layouts.
+``top_rmd_dr21_abort_wready_col``
+``top_rmd_reset_mid``               Reset in mid-batch, an ID read in the first cycle after it,
+                                    then good batches.
+``top_rmd_two_hashes``              Two instances on one memory, RIPEMD-160 batches on one
+                                    against SHA-256, Keccak-256 and SHA3-256 on the other, one
+                                    aborted while the other runs. Every record carries its own
+                                    instance number.
+``top_rmd_latency`` and its         Latency of a 55-byte message in a 128-row batch (41 real
+variants, ``top_rmd_occupancy_*``   rows) and W occupancy of a 64 KiB message, against the
+                                    SHA-256 targets of Performance.
+``top_rmd_id``, ``top_rmd_only_id`` ``ID.RIPEMD`` is 1 on the builds with the path. The SHA-256
+                                    and Keccak builds read it as 0 in ``top_kec_id_default``
+                                    and ``top_kec_id``.
+``top_rmd_only_accept``             A short acceptance run on the build with ``RIPEMD`` alone.
+``top_rmd_not_built``,              The default and the Keccak builds reject a RIPEMD-160
+``top_rmd_not_built_keccak``        batch-start with reason 11 at offset 0, also when its count
+                                    is one short or long. Lower reasons of the batch-start win.
+                                    The batch behind each case runs.
+``make test-top_long``              Two RIPEMD-160 seeds of three batches of 1 to 200 entries of
+                                    0 to 4 KiB: row-major BabyBear with continuations and
+                                    column-major KoalaBear Montgomery.
+==================================  ===========================================================
+
 Corner cases
 ------------
 
