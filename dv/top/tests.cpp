@@ -5129,7 +5129,7 @@ void test_rmd_exact_fill(Harness& h) {
       {"two blocks in 82 rows", {message(55), message(0)}, 82, kStatusOk, 0},
       {"sixteen blocks in 656 rows", {message(16 * 64 - 9)}, 656, kStatusOk, 0},
       {"a continuation and a message in 123 rows", {continuation(2), message(0)}, 123, kStatusOk, 0},
-      {"forty-one blocks in 1,681 rows", {message(700), continuation(20), message(63), message(64), message(1000)},
+      {"forty-one blocks in 1,681 rows", {message(700), continuation(20), message(63), message(64), message(311)},
        1681, kStatusOk, 0},
       {"three blocks in 122 rows", {message(55), message(64)}, 122, kStatusOverflow, 2},
       {"a continuation one block over", {message(10), continuation(2)}, 122, kStatusOverflow, 2},
