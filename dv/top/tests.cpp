@@ -4650,7 +4650,7 @@ void test_kec_malformed(Harness& h) {
       {"continuation first in a SHA3-256 batch",
        [&] { return s.build(hash_spec({continuation(2), message(8)}, kHashSha3_256)); }, kStatusMalformed,
        kMalKeccakCont, 1},
-      {"RIPEMD-160 without the RIPEMD path", [&] { return start_edit(kHashKeccak256, [](BatchConfig& c) { c.hash = 3; }); },
+      {"hash code 3", [&] { return start_edit(kHashKeccak256, [](BatchConfig& c) { c.hash = 3; }); },
        kStatusMalformed, kMalHashBuild, 0},
       {"hash code 3 with Goldilocks Montgomery",
        [&] {
@@ -4759,7 +4759,7 @@ void test_kec_not_built(Harness& h) {
       {"SHA3-256", {message(200), message(0)}, kHashSha3_256, nullptr, kMalHashBuild},
       {"Keccak-256 with no entries", {}, kHashKeccak256, nullptr, kMalHashBuild},
       {"Keccak-256 with a continuation", {message(3), continuation(1)}, kHashKeccak256, nullptr, kMalHashBuild},
-      {"RIPEMD-160", {message(10)}, 3, nullptr, kMalHashBuild},
+      {"hash code 3", {message(10)}, 3, nullptr, kMalHashBuild},
       {"SHA3-256 in Goldilocks Montgomery", {message(10)}, kHashSha3_256,
        [](BatchConfig& c) {
          c.field = kGoldilocks;
