@@ -5426,6 +5426,181 @@ void test_rmd_not_built(Harness& h) {
   h.pass(std::to_string(cases.size()) + " RIPEMD-160 batch-starts rejected");
 }
 
+// Abort while a RIPEMD-160 block is being hashed: the abort is written when
+// the first W beat of a chosen real row lands, in row 1 of the first block,
+// in the middle of a block, in a feed-forward row and in the last step row.
+// Row-major, so the row of a beat follows from its address. Each aborted
+// batch is followed by good batches of another hash and of RIPEMD-160.
+void test_rmd_abort_rows(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  WriteSlave& writer = h.writer(0);
+  struct Point {
+    unsigned block, row;
+  };
+  const Point points[] = {{0, 1}, {2, 20}, {5, 40}, {9, 39}};
+  unsigned k = 0;
+  for (const Point& p : points) {
+    Injection abort;
+    abort.abort = true;
+    BatchConfig config;
+    host.post(s.build(hash_spec({message(1000), continuation(3), message(200)}, kHashRipemd160, kRowMajor,
+                                field_arg(kBabyBear)),
+                      &config),
+              abort);
+    const uint64_t row_bytes = uint64_t{kCells} * cell_bytes(config.field);
+    const uint64_t target = config.trace_base + (uint64_t{p.block} * kRipemdRows + p.row) * row_bytes;
+    bool reached = false;
+    writer.watch_w = [&](uint64_t addr, const uint32_t*, uint32_t, uint64_t) {
+      reached = reached || (addr >= target && addr < target + row_bytes);
+    };
+    const uint64_t limit = budget(host);
+    h.watchdog = h.cycle + 2 * limit + 10000;
+    host.doorbell();
+    h.run_until([&] { return reached; }, limit, "a W beat of block " + std::to_string(p.block) + " row " +
+                                                    std::to_string(p.row));
+    writer.watch_w = nullptr;
+    const AxilMaster::Result r = h.access(0, {true, false, kRegCtrl, kCtrlEnable | kCtrlAbort, 0xf, 0});
+    std::printf("abort at cycle %llu, after the first W beat of block %u row %u\n",
+                static_cast<unsigned long long>(r.write_cycle), p.block, p.row);
+    host.drain(limit);
+    expect_status(host.done.back(), kStatusAborted);
+    check_err_log(h, 0, host.done.back());
+    const int other = kKeccakBuild && k++ % 2 ? kHashKeccak256 : kHashSha256;
+    expect_status(run_one(h, s, s.build(hash_spec({message(300), message(55)}, other))), kStatusOk);
+    expect_status(run_one(h, s, s.build(hash_spec({message(64), continuation(2)}, kHashRipemd160))), kStatusOk);
+  }
+  check_counters(h);
+  h.pass(std::to_string(std::size(points)) + " aborts inside RIPEMD-160 blocks");
+}
+
+// One message hashed over three batches in alternating layouts. The first
+// continues from the initial value, written as a chaining state with junk in
+// its last 12 bytes, and each later one from the result slot of the batch
+// before. The last carries the padded tail, so its slot must hold OpenSSL's
+// digest of the whole message. +length sets the message bytes (1,000).
+void test_rmd_chain(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  const uint64_t length = g_args.num("length", 1000);
+  std::vector<uint8_t> padded(length);
+  for (auto& b : padded) b = static_cast<uint8_t>(s.rng()());
+  const std::vector<uint8_t> text = padded;
+  padded.push_back(0x80);
+  while (padded.size() % 64 != 56) padded.push_back(0);
+  for (int k = 0; k < 8; k++) padded.push_back(static_cast<uint8_t>((8 * length) >> (8 * k)));
+  const uint64_t blocks = padded.size() / 64;
+  if (blocks < 3) fail("test setup: the message needs three blocks", "", "+length of at least 120", std::to_string(length));
+  const uint64_t source = s.alloc().take(padded.size() + 64, 1, s.random(1, 63));
+  h.memory.write(source, padded.data(), padded.size());
+
+  const uint32_t iv[5] = {0x67452301, 0xefcdab89, 0x98badcfe, 0x10325476, 0xc3d2e1f0};
+  uint64_t chain = s.alloc().take(32, 32);
+  s.fill(chain, 32);
+  for (int i = 0; i < 5; i++) h.memory.set_word(chain + 4 * i, iv[i]);
+
+  const uint64_t cuts[4] = {0, blocks / 3, 2 * blocks / 3, blocks};
+  for (int part = 0; part < 3; part++) {
+    const uint64_t n = cuts[part + 1] - cuts[part];
+    BatchConfig config;
+    std::vector<Desc> descs =
+        s.build(hash_spec({continuation(n)}, kHashRipemd160, part % 2 ? kColMajor : kRowMajor), &config);
+    descs[1] = desc_continue(source + 64 * cuts[part], n, chain);
+    const size_t first = host.done.size();
+    host.post(descs);
+    run_posted(h);
+    expect_ok(host, first);
+    chain = config.result_base;
+  }
+
+  uint8_t want[32], seen[32];
+  const std::string error = openssl_ripemd(text.data(), text.size(), nullptr, want);
+  if (!error.empty()) fail(error);
+  h.memory.read(chain, seen, 32);
+  if (std::memcmp(want, seen, 32) != 0) {
+    fail("result slot of the last part", host.done.back().stimulus, hex_text(want, 32), hex_text(seen, 32));
+  }
+  check_counters(h);
+  h.pass(std::to_string(length) + " bytes over 3 chained batches");
+}
+
+// Row counts of long RIPEMD-160 entries near the largest heights, found by
+// the check pass alone. A message of 64 k - 9 bytes makes k blocks and one
+// of 64 k - 8 makes k + 1, so a height of 41 k + r (r below 41) holds the
+// first and overflows on the second. An entry that fits is followed by an
+// empty message, which overflows at offset 2, so no case writes a trace.
+// Lengths and block counts are written into the descriptors after the build
+// and the sources are never read.
+void test_rmd_rows_large(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  struct Case {
+    uint64_t blocks, spare, below;  // height 41 blocks + spare, length 64 blocks - below
+    bool cont;                      // a continuation of blocks + (below < 9) blocks instead
+  };
+  const uint64_t most = kMaxHeight / kRipemdRows;
+  std::vector<Case> cases = {{most, 4, 9, false},      {most, 4, 8, false},      {most - 1, 40, 9, false},
+                             {most - 1, 40, 8, false}, {most - 1, 40, 72, false}, {most, 4, 9, true},
+                             {most, 4, 8, true},       {most - 1, 0, 9, true}};
+  for (unsigned k = 0; k < g_args.num("rounds", 8); k++) {
+    const uint64_t blocks = s.random(1000, most - 1);
+    cases.push_back({blocks, s.random(0, kRipemdRows - 1), k % 2 ? s.random(8, 72) : 8 + k % 4 / 2, k % 3 == 2});
+  }
+  for (const Case& c : cases) {
+    const uint64_t height = kRipemdRows * c.blocks + c.spare;
+    const uint64_t length = 64 * c.blocks - c.below;
+    const bool fits = c.below >= 9;
+    BatchSpec spec = hash_spec({c.cont ? continuation(1) : message(8), message(0)}, kHashRipemd160);
+    spec.height = static_cast<int64_t>(height);
+    std::vector<Desc> descs = s.build(spec);
+    if (c.cont) {
+      descs[1][2] = static_cast<uint32_t>(c.blocks + (fits ? 0 : 1));
+    } else {
+      descs[1][2] = static_cast<uint32_t>(length);
+      descs[1][3] = static_cast<uint32_t>(length >> 32);
+    }
+    std::printf("case: height %llu, %s, %s\n", static_cast<unsigned long long>(height),
+                c.cont ? ("continuation of " + std::to_string(descs[1][2]) + " blocks").c_str()
+                       : ("message of " + std::to_string(length) + " bytes").c_str(),
+                fits ? "fits" : "overflows");
+    host.post(descs);
+    const Expected& x = host.expected.back();
+    expect_status(x, kStatusOverflow);
+    if (x.batch.offset != (fits ? 2 : 1)) {
+      fail("test setup: the model reports another offset", x.stimulus, fits ? "2" : "1",
+           std::to_string(x.batch.offset));
+    }
+  }
+  {
+    // The longest message and the longest continuation at the largest height
+    BatchSpec spec = hash_spec({message(8), continuation(1)}, kHashRipemd160);
+    spec.height = kMaxHeight;
+    std::vector<Desc> descs = s.build(spec);
+    descs[1][2] = 0;
+    descs[1][3] = 1;
+    host.post(descs);
+    expect_status(host.expected.back(), kStatusOverflow);
+    BatchSpec longest = hash_spec({continuation(1)}, kHashRipemd160);
+    longest.height = kMaxHeight;
+    descs = s.build(longest);
+    descs[1][2] = 1u << 26;
+    host.post(descs);
+    expect_status(host.expected.back(), kStatusOverflow);
+  }
+  const size_t first = host.done.size();
+  run_posted(h);
+  for (size_t k = first; k < host.done.size(); k++) {
+    if (host.done[k].batch.status != kStatusOverflow) fail("batch did not overflow", host.done[k].stimulus);
+  }
+  check_err_log(h, 0, host.done[first]);
+  run_one(h, s, s.build(hash_spec({message(55), continuation(1)}, kHashRipemd160)));
+  check_counters(h);
+  h.pass(std::to_string(cases.size() + 2) + " overflowing batches");
+}
+
 struct Test {
   void (*run)(Harness&);
   int instances;
@@ -5502,6 +5677,9 @@ const std::map<std::string, Test> kTests = {
     {"rmd_switch", {test_rmd_switch, 1}},
     {"rmd_malformed", {test_rmd_malformed, 1}},
     {"rmd_not_built", {test_rmd_not_built, 1}},
+    {"rmd_abort_rows", {test_rmd_abort_rows, 1}},
+    {"rmd_chain", {test_rmd_chain, 1}},
+    {"rmd_rows_large", {test_rmd_rows_large, 1}},
 };
 
 }  // namespace
