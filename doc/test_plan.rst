@@ -399,6 +399,21 @@ variants
 ``top_rmd_abort``,                  An abort with 32 write bursts outstanding, and with WREADY
 ``top_rmd_dr21_abort_wready``,      held low in both layouts.
 ``top_rmd_dr21_abort_wready_col``
+``top_rmd_abort_rows``              An abort written when the first W beat of a chosen row
+                                    lands: row 1 of the first block, the middle of a block, a
+                                    feed-forward row and the last step row. Good batches of
+                                    another hash and of RIPEMD-160 follow each.
+``top_rmd_chain``                   A 1,000-byte message hashed over three batches of
+                                    continuations. The first starts from the initial value,
+                                    written with junk in the 12 bytes after it, each later one
+                                    from the result slot of the batch before, and the last
+                                    carries the padded tail. The last slot must hold OpenSSL's
+                                    digest of the whole message.
+``top_rmd_rows_large``              Messages of ``64 k - 9`` and ``64 k - 8`` bytes and
+                                    continuations of ``k`` and ``k + 1`` blocks against heights
+                                    of ``41 k + r`` up to ``2^22``, found by the check pass
+                                    alone. The first fits and an empty message behind it
+                                    overflows at offset 2, the second overflows at offset 1.
 ``top_rmd_reset_mid``               Reset in mid-batch, an ID read in the first cycle after it,
                                     then good batches.
 ``top_rmd_two_hashes``              Two instances on one memory, RIPEMD-160 batches on one
