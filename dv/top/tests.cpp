@@ -5601,6 +5601,36 @@ void test_rmd_rows_large(Harness& h) {
   h.pass(std::to_string(cases.size() + 2) + " overflowing batches");
 }
 
+// Constant content: continuation blocks and chaining states of all-zero and
+// all-one bytes, and messages of the same bytes. The first steps of a zero
+// chaining state key their function groups with zero limbs, so one table
+// entry takes many hits in a row and the counter banks see the same index
+// lane after lane.
+void test_rmd_constant(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  unsigned batches = 0;
+  for (uint8_t value : {0x00, 0xff}) {
+    const std::vector<EntrySpec> entries = {continuation(4), message(200), continuation(1), message(0),
+                                            message(64)};
+    std::vector<Desc> descs = s.build(hash_spec(entries, kHashRipemd160, layout_arg(kRowMajor)));
+    for (size_t m = 0; m < entries.size(); m++) {
+      const Desc& d = descs[m + 1];
+      const uint64_t bytes = entries[m].cont ? 64 * entries[m].blocks : entries[m].length;
+      if (bytes) h.memory.write(entry_source(d), std::vector<uint8_t>(bytes, value).data(), bytes);
+      if (entries[m].cont) h.memory.write(desc_addr48(d, 6), std::vector<uint8_t>(32, value).data(), 32);
+    }
+    const size_t first = host.done.size();
+    host.post(descs);
+    run_posted(h);
+    expect_ok(host, first);
+    batches++;
+  }
+  check_counters(h);
+  h.pass(std::to_string(batches) + " batches of constant content");
+}
+
 struct Test {
   void (*run)(Harness&);
   int instances;
@@ -5680,6 +5710,7 @@ const std::map<std::string, Test> kTests = {
     {"rmd_abort_rows", {test_rmd_abort_rows, 1}},
     {"rmd_chain", {test_rmd_chain, 1}},
     {"rmd_rows_large", {test_rmd_rows_large, 1}},
+    {"rmd_constant", {test_rmd_constant, 1}},
 };
 
 }  // namespace

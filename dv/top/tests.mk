@@ -273,7 +273,8 @@ TOP_RMD_TESTS := rmd_accept rmd_accept_mont rmd_accept_koalabear rmd_accept_koal
                  rmd_latency rmd_latency_mont rmd_latency_koalabear rmd_latency_goldilocks rmd_latency_col \
                  rmd_latency_col_mont rmd_latency_col_koalabear rmd_latency_col_goldilocks \
                  rmd_occupancy_row rmd_occupancy_col rmd_id rmd_only_accept rmd_only_id rmd_not_built \
-                 rmd_not_built_keccak rmd_abort_rows rmd_chain rmd_rows_large
+                 rmd_not_built_keccak rmd_abort_rows rmd_chain rmd_rows_large rmd_constant \
+                 rmd_constant_col_mont
 
 top_rmd_accept_ARGS         := +test=accept +seed=401 +hash=ripemd +cont +batch=1:200:96 +batch=1:6:4096 \
                                +batch=1:3:1024 +tag=_rmd
@@ -340,6 +341,8 @@ top_rmd_not_built_keccak_ARGS := +test=rmd_not_built +seed=444 +tag=_keccak
 top_rmd_abort_rows_ARGS     := +test=rmd_abort_rows +seed=445
 top_rmd_chain_ARGS          := +test=rmd_chain +seed=446 +length=1000
 top_rmd_rows_large_ARGS     := +test=rmd_rows_large +seed=447
+top_rmd_constant_ARGS       := +test=rmd_constant +seed=448
+top_rmd_constant_col_mont_ARGS := +test=rmd_constant +seed=449 +layout=col +field=koalabear +mont +tag=_col_mont
 
 $(foreach t,$(TOP_RMD_TESTS),$(eval top_$t_BUILD := f1))
 top_rmd_two_hashes_BUILD    := f2
