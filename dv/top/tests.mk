@@ -274,7 +274,8 @@ TOP_RMD_TESTS := rmd_accept rmd_accept_mont rmd_accept_koalabear rmd_accept_koal
                  rmd_latency_col_mont rmd_latency_col_koalabear rmd_latency_col_goldilocks \
                  rmd_occupancy_row rmd_occupancy_col rmd_id rmd_only_accept rmd_only_id rmd_not_built \
                  rmd_not_built_keccak rmd_abort_rows rmd_chain rmd_rows_large rmd_constant \
-                 rmd_constant_col_mont
+                 rmd_constant_col_mont rmd_result_hold rmd_result_hold_goldilocks rmd_digest_wait \
+                 rmd_hold_channels
 
 top_rmd_accept_ARGS         := +test=accept +seed=401 +hash=ripemd +cont +batch=1:200:96 +batch=1:6:4096 \
                                +batch=1:3:1024 +tag=_rmd
@@ -343,6 +344,12 @@ top_rmd_chain_ARGS          := +test=rmd_chain +seed=446 +length=1000
 top_rmd_rows_large_ARGS     := +test=rmd_rows_large +seed=447
 top_rmd_constant_ARGS       := +test=rmd_constant +seed=448
 top_rmd_constant_col_mont_ARGS := +test=rmd_constant +seed=449 +layout=col +field=koalabear +mont +tag=_col_mont
+top_rmd_result_hold_ARGS    := +test=result_hold +seed=450 +hash=ripemd +hold=3000 +tag=_rmd
+top_rmd_result_hold_goldilocks_ARGS := +test=result_hold +seed=451 +hash=ripemd +field=goldilocks +hold=6000 \
+                                       +tag=_rmd_goldilocks
+top_rmd_digest_wait_ARGS    := +test=dr16_digest_wait +seed=452 +hash=ripemd +b_delay=800:1000 +w_ready=1 \
+                               +tag=_rmd
+top_rmd_hold_channels_ARGS  := +test=hold_channels +seed=453 +hash=ripemd +rounds=4 +tag=_rmd
 
 $(foreach t,$(TOP_RMD_TESTS),$(eval top_$t_BUILD := f1))
 top_rmd_two_hashes_BUILD    := f2
