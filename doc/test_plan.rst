@@ -414,6 +414,18 @@ variants
                                     of ``41 k + r`` up to ``2^22``, found by the check pass
                                     alone. The first fits and an empty message behind it
                                     overflows at offset 2, the second overflows at offset 1.
+``top_rmd_result_hold``,            Short messages with WREADY held low from the AW of every
+``top_rmd_result_hold_goldilocks``  result slot for 3,000 cycles (6,000 in Goldilocks). Every
+                                    slot must carry its own digest.
+``top_rmd_digest_wait``             ``top_dr16_digest_wait`` in RIPEMD-160, with back-to-back
+                                    short messages and continuations and B 800 to 1,000 cycles
+                                    after AW.
+``top_rmd_hold_channels``           AWREADY or WREADY held low for 5,000 cycles, half of the
+                                    holds with an abort inside them.
+``top_rmd_constant``,               Continuation blocks, chaining states and messages of
+``top_rmd_constant_col_mont``       all-zero and all-one bytes, so one table entry takes many
+                                    hits in a row. Row-major BabyBear and column-major
+                                    KoalaBear Montgomery.
 ``top_rmd_reset_mid``               Reset in mid-batch, an ID read in the first cycle after it,
                                     then good batches.
 ``top_rmd_two_hashes``              Two instances on one memory, RIPEMD-160 batches on one
