@@ -435,8 +435,8 @@ variants
 ``top_rmd_latency`` and its         Latency of a 55-byte message in a 128-row batch (41 real
 variants, ``top_rmd_occupancy_*``   rows) and W occupancy of a 64 KiB message, against the
                                     SHA-256 targets of Performance.
-``top_rmd_id``, ``top_rmd_only_id`` ``ID.RIPEMD`` is 1 on the builds with the path. The SHA-256
-                                    and Keccak builds read it as 0 in ``top_kec_id_default``
+``top_rmd_id``,                     ``ID.RIPEMD`` is 1 on the builds with the path. The SHA-256
+``top_rmd_only_id``                 and Keccak builds read it as 0 in ``top_kec_id_default``
                                     and ``top_kec_id``.
 ``top_rmd_only_accept``             A short acceptance run on the build with ``RIPEMD`` alone.
 ``top_rmd_not_built``,              The default and the Keccak builds reject a RIPEMD-160
