@@ -92,14 +92,15 @@ ready-paths:
 test:
 	@JOBS=$(JOBS) bash dv/scripts/run_tests.sh $(TESTS)
 
-# Line, branch and cover-point coverage over the top-level tests of both
-# builds, each with its own seed. The occupancy tests add millions of cycles
+# Line, branch and cover-point coverage over the top-level tests of every
+# build, each with its own seed. The occupancy tests add millions of cycles
 # and no new logic, so they are left out, and so are the known failures,
 # whose data would count lines of a run that did not pass.
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_DIR     := $(BUILD)/coverage
 COV_KNOWN   := $(patsubst top_%,%,$(filter top_%,$(shell sed 's/\#.*//' dv/known_failures.txt)))
-COV_TESTS   := $(filter-out occupancy_% kec_occupancy_% $(COV_KNOWN),$(TOP_TESTS) $(TOP_KEC_TESTS))
+COV_TESTS   := $(filter-out occupancy_% kec_occupancy_% rmd_occupancy_% $(COV_KNOWN),$(TOP_TESTS) \
+               $(TOP_KEC_TESTS) $(TOP_RMD_TESTS))
 COV_HARNESS := $(sort $(foreach t,$(COV_TESTS),$(COV_DIR)/verif/top$(or $(top_$t_BUILD),1)/Vgw_harness))
 COV_DATA    := $(COV_TESTS:%=$(COV_DIR)/data/%.dat)
 COV_BUILD   := $(MAKE) --no-print-directory -j$(JOBS) BUILD=$(COV_DIR) VERIF_JOBS=$(JOBS) \
@@ -111,7 +112,7 @@ coverage:
 	@mkdir -p $(COV_DIR)/data
 	@$(COV_BUILD) $(COV_HARNESS) > $(COV_DIR)/build.log 2>&1 || { tail -n 30 $(COV_DIR)/build.log; exit 1; }
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(COV_DATA)
-	@$(foreach t,$(filter-out occupancy_% kec_occupancy_%,$(COV_KNOWN)),echo "left out, known failure: $t";)
+	@$(foreach t,$(filter-out occupancy_% kec_occupancy_% rmd_occupancy_%,$(COV_KNOWN)),echo "left out, known failure: $t";)
 	@$(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $(COV_DATA)
 	@$(VERILATOR_COVERAGE) --annotate $(COV_DIR)/annotated $(COV_DIR)/merged.dat > /dev/null
 	@$(PYTHON) dv/coverage/report.py --data $(COV_DIR)/merged.dat --files $(RTL_F) \
