@@ -374,6 +374,8 @@ def main():
     parser.add_argument("--list", action="store_true", help="print every candidate and stop")
     parser.add_argument("--since", help="draw only from lines added or changed since this revision")
     parser.add_argument("--test", help="test that catches every fault of this draw")
+    parser.add_argument("--test-map", default="",
+                        help="file=test pairs, comma separated, that override the usual test of a file")
     args = parser.parse_args()
 
     pool = list(candidates(args.tree))
@@ -412,6 +414,7 @@ def main():
                 picked += shuffle(keys, stream)[:share]
 
     index = {f"{row[0]}:{row[1]}": row for row in pool}
+    test_map = dict(pair.split("=") for pair in args.test_map.split(",") if pair)
     new_rows = []
     # Ids are never reused, also after rows whose lines are gone have left
     first_id = max((int(row[0][1:]) for row in rows), default=0) + 1
@@ -419,7 +422,7 @@ def main():
                                  first_id):
         name, line, kind, operator, old, new = index[key]
         new_rows.append([f"m{number:02d}", f"rtl/{name}", str(line), kind, operator, old, new,
-                         args.test or TEST_OF[name[:-3]]])
+                         args.test or test_map.get(name[:-3]) or TEST_OF[name[:-3]]])
 
     fresh = not os.path.exists(args.table)
     with open(args.table, "a") as handle:
@@ -432,6 +435,7 @@ def main():
             unit = f" --unit {args.unit}" if args.unit else ""
             unit += f" --since {args.since}" if args.since else ""
             unit += f" --test {args.test}" if args.test else ""
+            unit += f" --test-map {args.test_map}" if args.test_map else ""
             handle.write(f"# {new_rows[0][0]} to {new_rows[-1][0]}: draw.py --add --seed {args.seed}{unit}"
                          f" --control {args.control} --data {args.data}, {len(rows)} rows before the draw\n")
         for row in new_rows:
