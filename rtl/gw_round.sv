@@ -439,14 +439,17 @@ module gw_round
         work_q[i] <= work_q[i+1];
       end
       work_q[StateWords-1] <= chain_fire ? sched.chain_word : chain_q[0];
-    end else if (rmd_init) begin
+    end else if (RIPEMD && rmd_init) begin
+      // The parameter is named in these conditions so that a build without
+      // the path elaborates no extra write ports on the state arrays, which
+      // synthesis would otherwise keep as logic.
       for (int i = 0; i < RmdChainWords; i++) begin
         work_q[i] <= chain_q[RmdChainBase+i];
       end
       for (int i = RmdChainWords; i < StateWords; i++) begin
         work_q[i] <= chain_q[RmdChainBase+i-RmdChainWords];
       end
-    end else if (rmd_load_t) begin
+    end else if (RIPEMD && rmd_load_t) begin
       // Lines swap, and the stepped line becomes (E, T, B, ROL(C, 10), D)
       for (int i = 0; i < StateWords - RmdChainWords; i++) begin
         work_q[i] <= work_q[RmdChainWords+i];
@@ -476,13 +479,13 @@ module gw_round
       end else begin
         chain_q[StateWords-1] <= chain_q[0];
       end
-    end else if (rmd_init) begin
+    end else if (RIPEMD && rmd_init) begin
       chain_q[0] <= chain_q[StateWords-2];
       chain_q[1] <= chain_q[StateWords-1];
-    end else if (rmd_load_t) begin
+    end else if (RIPEMD && rmd_load_t) begin
       chain_q[0] <= {work_q[2][21:0], work_q[2][31:22]};
       chain_q[1] <= work_q[3];
-    end else if (rmd_feed_shift || rmd_feed_rotate) begin
+    end else if (RIPEMD && (rmd_feed_shift || rmd_feed_rotate)) begin
       // Only h0..h4 turn, because chain_q[0..1] still hold the right line
       for (int i = RmdChainBase; i < StateWords - 1; i++) begin
         chain_q[i] <= chain_q[i+1];
@@ -493,7 +496,7 @@ module gw_round
 
   // New words and carries
   always_ff @(posedge clk) begin
-    if (ripemd) begin
+    if (RIPEMD && ripemd) begin
       if (rmd_load_f) begin
         new_a_q <= rmd_f_word;
       end
