@@ -973,12 +973,13 @@ comes from ending the beat count one beat before the queued length.
 Coverage
 --------
 
-``make coverage`` builds the four harness builds with line and user coverage
-(``top1`` and ``top2`` of the default build, ``topk1`` and ``topk2`` with the
-Keccak path) and runs every top-level test on its own build and seed, the
-SHA-256 tests and the Keccak tests alike. We merge the data of all runs
-before taking the figures, so a line of a shared unit counts when either
-build reaches it. The occupancy tests are left out because they add millions
+``make coverage`` builds the seven harness builds with line and user
+coverage (``top1`` and ``top2`` of the default build, ``topk1`` and
+``topk2`` with the Keccak path, ``topr1`` with the RIPEMD-160 path, and
+``topf1`` and ``topf2`` with both) and runs every top-level test on its own
+build and seed, the SHA-256, Keccak and RIPEMD-160 tests alike. We merge the
+data of all runs before taking the figures, so a line of a shared unit
+counts when any build reaches it. The occupancy tests are left out because they add millions
 of cycles and no new logic. The known failures are left out too, since a run
 that did not pass should not count, and the target prints their names.
 
