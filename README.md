@@ -12,12 +12,17 @@ eight identical instances; the `INSTANCE_ID` parameter is the only difference.
 A build with the `KECCAK` parameter set (the same in every instance, off by
 default) also runs Keccak-256 and SHA3-256 batches. Each 136-byte block of
 those becomes 170 rows of the same 49-group shape, so the tile unit, the
-encoder, the counters and the writer serve both hashes unchanged.
+encoder, the counters and the writer serve both hashes unchanged. A build
+with the `RIPEMD` parameter set (also off by default) runs RIPEMD-160
+batches, the hash of Ethereum's 0x03 precompile, as a second mode of the
+SHA-256 hash core. Each 64-byte block becomes 41 rows: 40 step rows with two
+steps of both lines each, and a feed-forward row.
 
 `ID.VERSION` reads 0x11, the value of release 1.1. Since release 1.0 the
 hash core keeps its state in flops, every output of gw_top is driven from a
 flop, no ready passes combinationally through more than one unit boundary,
-and the Keccak path has been added. The specification is in `doc/`
+and the Keccak path has been added. The RIPEMD-160 path has been added
+since, and this tree has not been released as a whole. The specification is in `doc/`
 (reStructuredText), starting at `doc/index.rst`.
 Software includes `sw/include/gw_regs.h`.
 
@@ -77,6 +82,17 @@ Software includes `sw/include/gw_regs.h`.
   keeps the state in one 128 x 64 register file and emits one group
   operation a cycle. `ID[4]` tells software which build it has, and a
   default build rejects a Keccak batch as malformed (reason 11).
+- With `RIPEMD` set, RIPEMD-160 batches (hash code 3): little-endian
+  padding, message and continuation entries (a continuation's chaining
+  state is the first 20 bytes at its address), 41 rows per 64-byte block
+  (`doc/trace.rst`, RIPEMD-160 rows), every layout, field and encoding, the
+  20-byte digest zero-filled to 32 in each result slot, and the same errors
+  and abort. gw_round runs both lines on its own state flops and shared
+  adders, gw_sched serves the block's words by index, and gw_decomp builds
+  each step-line's 10 groups from one step record. `ID[5]` tells software
+  the build has the path, and a build without it rejects a RIPEMD-160 batch
+  as malformed (reason 11). Reason 10 is no longer reported, because every
+  hash code now names a hash.
 
 ## Build and test
 
