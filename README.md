@@ -21,8 +21,8 @@ steps of both lines each, and a feed-forward row.
 `ID.VERSION` reads 0x11, the value of release 1.1. Since release 1.0 the
 hash core keeps its state in flops, every output of gw_top is driven from a
 flop, no ready passes combinationally through more than one unit boundary,
-and the Keccak path has been added. The RIPEMD-160 path has been added
-since, and this tree has not been released as a whole. The specification is in `doc/`
+and the Keccak path has been added. The RIPEMD-160 path came after release
+1.1 and belongs to no release yet. The specification is in `doc/`
 (reStructuredText), starting at `doc/index.rst`.
 Software includes `sw/include/gw_regs.h`.
 
