@@ -80,10 +80,15 @@ else ifeq ($(DESIGN_NAME),gw_desc)
 # 1,898 port bits, the same case
 export DIE_AREA  = 0 0 60 60
 export CORE_AREA = 2 2 58 58
+else ifeq ($(DESIGN_NAME)$(GW_KECCAK),gw_mult1)
+# Eight table macros in one column an edge, 139 um high, beside 11,700 cells
+# and 788 port bits on the top and bottom edges
+export DIE_AREA  = 0 0 64 144
+export CORE_AREA = 2 2 62 142
 else
 export CORE_UTILIZATION = 40
 endif
-ifneq ($(filter gw_top gw_tile,$(DESIGN_NAME)),)
+ifneq ($(filter gw_top gw_tile gw_mult1,$(DESIGN_NAME) $(DESIGN_NAME)$(GW_KECCAK)),)
 export MACRO_PLACEMENT_TCL = $(GW_ROOT)/syn/macro_place.tcl
 export GW_MACRO_GAP        = 1
 export PLACE_PINS_ARGS     = -exclude left:* -exclude right:*
