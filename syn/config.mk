@@ -85,6 +85,10 @@ else ifeq ($(DESIGN_NAME)$(GW_KECCAK),gw_mult1)
 # and 788 port bits on the top and bottom edges
 export DIE_AREA  = 0 0 64 144
 export CORE_AREA = 2 2 62 142
+else ifeq ($(DESIGN_NAME)$(GW_KECCAK),gw_decomp1)
+# 1,130 port bits around 5,200 cells
+export DIE_AREA  = 0 0 50 50
+export CORE_AREA = 2 2 48 48
 else
 export CORE_UTILIZATION = 40
 endif
