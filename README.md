@@ -310,9 +310,23 @@ The Keccak build's units:
 | gw_pad | 600.5 | 104.8 | 726.4 | 51.6 | 733 s | 1.4 GB | pass |
 | gw_result | 704.5 | 104.5 | 773.4 | 51.6 | 898 s | 1.7 GB | pass |
 | gw_keccak | 443.6 | 93.5 | 751.2 | 17.9 | 2,314 s | 2.6 GB | pass |
+| gw_mult | 117.4 | 67.7 | 468.1 | 19.4 | 3,637 s | 5.5 GB | pass |
+| gw_decomp | 459.0 | 104.4 | 680.1 | 51.2 | 1,732 s | 2.7 GB | pass |
 
-gw_desc, gw_decomp and gw_mult of the Keccak build have no finished layout
-of this design (Known issues).
+The Keccak build's gw_mult, with its four-entry lane buffers, has a die of
+64 x 144 µm with its eight counter banks in one column on each of the left
+and right edges, placed by `syn/macro_place.tcl`, and its gw_decomp a die
+of 50 x 50 µm for its 1,130 port bits. The default build keeps its own
+floorplans for both. Detailed route cleared gw_mult's 4,116 first-pass
+violations in four more passes. gw_desc of the Keccak build has no finished
+layout (Known issues).
+
+The unit layouts ran before the RIPEMD-160 path was added, except for the
+Keccak build's gw_mult and gw_decomp, which ran on the path's tree before
+its last changes to gw_decomp. The path builds no logic with `RIPEMD` 0,
+but it did change the source of gw_round, gw_sched, gw_pad, gw_result,
+gw_decomp, gw_desc, gw_regs and gw_mult, and those layouts have not been
+run again. No unit of the RIPEMD-160 or full build has been laid out.
 
 gw_fenc and gw_desc take the field, the encoding and the ring sizes from
 flops one cycle behind the registers, which closed their unit layouts.
