@@ -321,12 +321,14 @@ floorplans for both. Detailed route cleared gw_mult's 4,116 first-pass
 violations in four more passes. gw_desc of the Keccak build has no finished
 layout (Known issues).
 
-The unit layouts ran before the RIPEMD-160 path was added, except for the
-Keccak build's gw_mult and gw_decomp, which ran on the path's tree before
-its last changes to gw_decomp. The path builds no logic with `RIPEMD` 0,
-but it did change the source of gw_round, gw_sched, gw_pad, gw_result,
-gw_decomp, gw_desc, gw_regs and gw_mult, and those layouts have not been
-run again. No unit of the RIPEMD-160 or full build has been laid out.
+The unit layouts ran before the RIPEMD-160 path was added. The Keccak
+build's gw_mult and gw_decomp ran at its start, gw_mult still with the
+lane buffers' term in its drain condition (since proved redundant and
+removed) and gw_decomp before its RIPEMD-160 group table, which that build
+does not elaborate. The path builds no logic with `RIPEMD` 0, but it did
+change the source of gw_round, gw_sched, gw_pad, gw_result, gw_decomp,
+gw_desc, gw_regs and gw_mult, and those layouts have not been run again.
+No unit of the RIPEMD-160 or full build has been laid out.
 
 gw_fenc and gw_desc take the field, the encoding and the ring sizes from
 flops one cycle behind the registers, which closed their unit layouts.
