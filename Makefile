@@ -175,6 +175,19 @@ formal:
 formal-bugs:
 	@JOBS=$(JOBS) SBY=$(SBY) BUILD=$(BUILD) bash formal/bugs/run.sh
 
+# Everything CI runs. The proofs and the deliberate bugs run beside the other
+# targets, because the longest proof keeps one core busy for several minutes
+# that the rest of the run would otherwise wait for. Their output follows the
+# rest, and any failure fails the whole.
+.PHONY: ci
+ci:
+	@mkdir -p $(BUILD)
+	@( $(MAKE) --no-print-directory formal formal-bugs > $(BUILD)/ci_proofs.log 2>&1; \
+	   echo $$? > $(BUILD)/ci_proofs.status ) & \
+	  $(MAKE) --no-print-directory lint elab ready-paths test coverage mutants; status=$$?; \
+	  wait; cat $(BUILD)/ci_proofs.log; \
+	  [ $$status = 0 ] && [ "$$(cat $(BUILD)/ci_proofs.status 2>/dev/null)" = 0 ]
+
 # Planted faults, each run on its own copy of the tree against its unit test
 .PHONY: mutants
 mutants:

@@ -101,8 +101,12 @@ SymbiYosys, g++ and OpenSSL's headers (Debian package `libssl-dev`).
 `.ci/run` installs the Debian packages and runs the test command:
 
 ```
-make lint elab ready-paths test coverage mutants formal formal-bugs
+make ci
 ```
+
+`make ci` runs `make lint elab ready-paths test coverage mutants` and, beside
+them, `make formal formal-bugs`, whose output it prints at the end. It
+fails when any of them fails.
 
 - `make lint` runs Verilator `-Wall` and slang on both builds of gw_top
   (default and `KECCAK=1`) and the checkers. Every waiver is in `rtl/lint/`
