@@ -1030,7 +1030,9 @@ cover point                covers
 ``cp_stop_zero_strobe``    A W beat sent with zero strobes during batch stop.
 ``cp_abort_commit``        An abort in the cycle of the completion request.
 ``cp_status``              A completion record with each status 0 to 5.
-``cp_malformed_reason``    Each malformed reason 1 to 12.
+``cp_malformed_reason``    Each malformed reason 1 to 9, 11 and 12. Reason 10
+                           is never reported, and ``gw_cover`` asserts so in
+                           every top-level simulation.
 ``cp_skip_by_count``       The next batch found by the count after an error.
 ``cp_search_start``        The forward search stopping at a batch-start.
 ``cp_search_end``          The forward search stopping at a batch-end.

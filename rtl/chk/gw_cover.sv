@@ -645,9 +645,11 @@ module gw_cover
   cp_malformed_reason_9 :
   cover property (@(posedge clk) disable iff (!rst_n) record_fire &&
     cpl_record.status == StatusMalformed && cpl_record.err_reason == MalStride);
-  cp_malformed_reason_10 :
-  cover property (@(posedge clk) disable iff (!rst_n) record_fire &&
-    cpl_record.status == StatusMalformed && cpl_record.err_reason == MalHashCode);
+  // Every hash code names a hash, so reason 10 can no longer be reported
+  a_no_reason_10 :
+  assert property (@(posedge clk) disable iff (!rst_n) record_fire &&
+    cpl_record.status == StatusMalformed |-> cpl_record.err_reason != MalHashCode)
+  else $error("reason 10 reported");
   cp_malformed_reason_11 :
   cover property (@(posedge clk) disable iff (!rst_n) record_fire &&
     cpl_record.status == StatusMalformed && cpl_record.err_reason == MalHashBuild);
