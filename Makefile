@@ -177,14 +177,16 @@ formal-bugs:
 
 # Everything CI runs. The proofs and the deliberate bugs run beside the other
 # targets, because the longest proof keeps one core busy for several minutes
-# that the rest of the run would otherwise wait for. Their output follows the
+# that the rest of the run would otherwise wait for, and so do lint, elab and
+# ready-paths, each of which works through the builds one at a time. Their output follows the
 # rest, and any failure fails the whole.
 .PHONY: ci
 ci:
 	@mkdir -p $(BUILD)
 	@( $(MAKE) --no-print-directory formal formal-bugs > $(BUILD)/ci_proofs.log 2>&1; \
 	   echo $$? > $(BUILD)/ci_proofs.status ) & \
-	  $(MAKE) --no-print-directory lint elab ready-paths test coverage mutants; status=$$?; \
+	  $(MAKE) --no-print-directory -j3 --output-sync=target lint elab ready-paths && \
+	  $(MAKE) --no-print-directory test coverage mutants; status=$$?; \
 	  wait; cat $(BUILD)/ci_proofs.log; \
 	  [ $$status = 0 ] && [ "$$(cat $(BUILD)/ci_proofs.status 2>/dev/null)" = 0 ]
 

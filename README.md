@@ -104,9 +104,9 @@ SymbiYosys, g++ and OpenSSL's headers (Debian package `libssl-dev`).
 make ci
 ```
 
-`make ci` runs `make lint elab ready-paths test coverage mutants` and, beside
-them, `make formal formal-bugs`, whose output it prints at the end. It
-fails when any of them fails.
+`make ci` runs `make lint elab ready-paths` side by side, then `make test
+coverage mutants`, and beside all of them `make formal formal-bugs`, whose
+output it prints at the end. It fails when any of them fails.
 
 - `make lint` runs Verilator `-Wall` and slang on both builds of gw_top
   (default and `KECCAK=1`) and the checkers. Every waiver is in `rtl/lint/`
