@@ -108,29 +108,32 @@ make ci
 coverage mutants`, and beside all of them `make formal formal-bugs`, whose
 output it prints at the end. It fails when any of them fails.
 
-- `make lint` runs Verilator `-Wall` and slang on both builds of gw_top
-  (default and `KECCAK=1`) and the checkers. Every waiver is in `rtl/lint/`
+- `make lint` runs Verilator `-Wall` and slang on the four builds of gw_top
+  (default, `KECCAK=1`, `RIPEMD=1`, and both, the full build) and the
+  checkers. Every waiver is in `rtl/lint/`
   with its reason.
-- `make elab` has Yosys read both builds and fails on any latch,
+- `make elab` has Yosys read the four builds and fails on any latch,
   combinational loop, undriven or multiply driven net, and on any output of
   gw_top that is not driven straight from a flop or a constant.
 - `make ready-paths` has Yosys check that every ready between units and
   every ready port passes combinationally through at most one unit boundary
-  and reaches no macro pin, in both builds. It fails on any ready that does,
-  and when it finds fewer readies than the build has (35 in each).
-- `make test` runs the 195 unit and top-level tests, the top-level ones
+  and reaches no macro pin, in the four builds. It fails on any ready that
+  does, and when it finds fewer readies than the build has (35 in each).
+- `make test` runs the 263 unit and top-level tests, the top-level ones
   under the C++ Verilator harness (reference model, constraint checker,
   OpenSSL digests, AXI memory models with random delays and error
-  injection) on the default build and, for 49 of the 52 `top_kec_*` tests,
-  on the Keccak build, and ends with the line `N passed, N failed`. Tests
+  injection) on the default build, for 49 of the 52 `top_kec_*` tests on
+  the Keccak build, and for 49 of the 53 `top_rmd_*` tests on the full
+  build (two on the RIPEMD-only build, one each on the default and Keccak
+  builds), and ends with the line `N passed, N failed`. Tests
   listed in `dv/known_failures.txt` still run and are reported on their own line. The
   list is empty.
-- `make coverage` rebuilds the top-level harness of both builds with line,
-  branch and cover point coverage, runs the top-level tests of both, and
+- `make coverage` rebuilds the top-level harness of every build with line,
+  branch and cover point coverage, runs the top-level tests of all, and
   fails below 90%, on a cover point never hit, or on an RTL file with no
   coverage data.
   Exclusions and their reasons are in `dv/coverage/exclusions.txt`.
-- `make mutants` applies each of the 42 deliberate faults of
+- `make mutants` applies each of the 54 deliberate faults of
   `dv/mutants/mutants.tsv` to a copy of the tree and runs the unit test named
   for it. Waived survivors and their reasons are in `dv/mutants/waivers.txt`.
 - `make formal` runs the SymbiYosys proofs in `formal/`, each task a job of
@@ -148,7 +151,7 @@ output it prints at the end. It fails when any of them fails.
 - `make test-top_long` runs the acceptance test over its full range (1 to
   200 messages of 0 to 4 KiB, ten fixed seeds across the encodings,
   layouts and fields, then a Keccak-256 and a SHA3-256 seed on the Keccak
-  build). Its runs take well over an hour one after another, and it stays
+  build, and two RIPEMD-160 seeds on the full build). Its runs take well over an hour one after another, and it stays
   outside CI. `make test-top_kec_sweep` runs the random sweep of the Keccak
   build (62 seeds of moderate size, `dv/scripts/kec_sweep.sh`), also
   outside CI.
