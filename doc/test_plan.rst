@@ -1082,7 +1082,8 @@ Mutation run
 ------------
 
 One-line RTL faults, drawn across the units with half in control logic (30
-in the first draw and 12 more on the Keccak path), are kept in one table with
+in the first draw, 12 more on the Keccak path and 12 on the lines that the
+RIPEMD-160 path added or changed), are kept in one table with
 the original line, the mutated line and the test that catches each. ``make
 mutants`` applies each to a copy and runs that test. A mutant that survives gets a new test or is shown equivalent, and at
 most two are waived, each with its reason.
@@ -1093,6 +1094,16 @@ against the unchanged unit. m09 changes only the reset value of gw_desc's
 ``drain_settled``, so the proof leaves that register unmatched and puts it in
 the partition of the state register, where its reset value meets StIdle and
 is never used.
+
+m64 changes a tie-off in the branch of gw_round that a build without
+``RIPEMD`` elaborates. There the carry-save load takes the tied signal only
+in a RIPEMD-160 batch, which such a build never runs, and a build with
+``RIPEMD`` does not elaborate the line, so no test can see it.
+``dv/mutants/m64.eqy`` proves the default build's gw_round unchanged, with
+the tie-off itself left unmatched. The RIPEMD-160 draw names the RIPEMD-160
+unit tests (``core_rmd_rows``, ``core_rmd_sha``, ``pad_rmd_blocks``,
+``decomp_rmd_rows`` and so on) in place of the units' usual tests, because
+most of its lines work only in a RIPEMD-160 batch.
 
 gw_mult's drain condition has no term for the lane buffers, and the
 ``lanes`` task proves that none is needed. An increment can wait in a lane
