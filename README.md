@@ -139,7 +139,9 @@ output it prints at the end. It fails when any of them fails.
 - `make formal` runs the SymbiYosys proofs in `formal/`, each task a job of
   its own: no lost or duplicated lookup count in gw_mult, for every entry of
   every bank, without lane buffers (task `default`) and with the Keccak
-  build's four-entry lane buffers (task `lanes`), and in gw_wdma done never
+  build's four-entry lane buffers (task `lanes`, which also proves the lane
+  buffers empty whenever gw_mult drains, so its drain condition needs no
+  term for them), and in gw_wdma done never
   before the last B and exactly the announced W beats for each accepted AW
   (task `prove`). All three close by k-induction. A cover task shows the
   gw_wdma checks are reached, and a `bmc` task runs its properties from
@@ -390,11 +392,7 @@ None of the issues below loses or corrupts data or hangs the block.
 - Two cover properties of the bound checkers are never hit in `make
   coverage`: a message word with its error flag taken by gw_pad, and a
   digest of gw_keccak held back by gw_result. The test plan (Coverage)
-  argues that gw_top cannot reach either. No test removes the lane
-  buffers' term from gw_mult's drain condition, because
-  the end-of-batch flag takes two cycles to reach the drain, which hides
-  it. The test plan (Mutation run) argues that the term is redundant, and
-  a simulation with it removed passes, but no proof shows it.
+  argues that gw_top cannot reach either.
 - The eqy proof that m09 is equivalent (`bash dv/mutants/equiv.sh m09`)
   covers the default build only and is not part of `make mutants`.
 - Unit targets: the flat total is under the limit by 939 cells, but
