@@ -4,6 +4,7 @@ interface gw_job_if;
 
   // A message job streams len bytes; a continuation job streams the 32-byte
   // chaining state followed by blocks * 64 bytes, both on gw_pad's read data.
+  // A RIPEMD-160 batch uses the first 20 bytes of the chaining state.
   logic valid;
   logic ready;
   job_kind_e kind;
