@@ -21,7 +21,9 @@ interface gw_sched_if;
   slot_t slot;
 
   // Chaining words ahead of an entry's first block, H0 first: eight in a
-  // SHA-256 batch, five (h0 to h4) in a RIPEMD-160 batch
+  // SHA-256 batch, five (h0 to h4) in a RIPEMD-160 batch. The destination
+  // raises chain_ready only between entries, once the previous digest has
+  // gone, and holds it until the last word.
   logic chain_valid;
   logic chain_ready;
   logic [31:0] chain_word;
