@@ -254,7 +254,7 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | mutants killed | every one, at most two waived | 41 of 42 killed (12 of them on the Keccak path), 1 waived (m09, proved equivalent by eqy) | `make mutants` |
 | acceptance, 1 to 200 messages of 0 to 4 KiB | pass | 12 of 12 runs pass: the ten SHA-256 runs on the default build (seeds 1 to 6, 2,688 messages), and on the Keccak build seed 7 Keccak-256 row-major BabyBear (224 messages, 1,004 s) and seed 8 SHA3-256 column-major BabyBear Montgomery (360 messages, 1,344 s). The commands of the target ran three at a time on a shared machine, 15,240 s of run time in all | `make test-top_long` |
 | gate level | one batch passes, controls known after reset from X | pass on the flat netlists of `make synth` (not laid-out ones). Default build: a row-major BabyBear batch of two messages in Verilator (23,584 cycles). Keccak build: a Keccak-256 and a SHA3-256 batch (27,283 cycles). In both, 11 control outputs known for 200 cycles after reset from X in Icarus | `make gate`, `make gate GW_KECCAK=1` |
-| layout | every net routed, no DRC, no negative slack at WC and BC | missed: the whole instance stops in detailed route for memory. Unit by unit, every unit of the default build passes. Of the Keccak build's units, four of seven pass and three have no finished layout (Known issues) | `make pnr PNR_TOPS=units`, `make pnr GW_KECCAK=1 PNR_TOPS=units` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | missed: the whole instance stops in detailed route for memory. Unit by unit, every unit of the default build and of the Keccak build passes. No unit of the RIPEMD-160 or full build has been laid out (Known issues) | `make pnr PNR_TOPS=units`, `make pnr GW_KECCAK=1 PNR_TOPS=units` |
 
 The latency tests use the fixed-latency memory model (64 cycles from AR to R
 and from AW to B, no stalls) and run the batch first after reset with the
@@ -321,20 +321,22 @@ The Keccak build's units:
 | gw_keccak | 443.6 | 93.5 | 751.2 | 17.9 | 2,314 s | 2.6 GB | pass |
 | gw_mult | 117.4 | 67.7 | 468.1 | 19.4 | 3,637 s | 5.5 GB | pass |
 | gw_decomp | 459.0 | 104.4 | 680.1 | 51.2 | 1,732 s | 2.7 GB | pass |
+| gw_desc | 40.9 | 73.2 | 465.3 | 33.9 | 1,375 s | 3.2 GB | pass |
 
 The Keccak build's gw_mult, with its four-entry lane buffers, has a die of
 64 x 144 µm with its eight counter banks in one column on each of the left
 and right edges, placed by `syn/macro_place.tcl`, and its gw_decomp a die
 of 50 x 50 µm for its 1,130 port bits. The default build keeps its own
 floorplans for both. Detailed route cleared gw_mult's 4,116 first-pass
-violations in four more passes. gw_desc of the Keccak build has no finished
-layout (Known issues).
+violations in four more passes. gw_desc of the Keccak build keeps the
+default build's die of 60 x 60 µm.
 
-The unit layouts ran before the RIPEMD-160 path was added. The Keccak
-build's gw_mult and gw_decomp ran at its start, gw_mult still with the
-lane buffers' term in its drain condition (since proved redundant and
-removed) and gw_decomp before its RIPEMD-160 group table, which that build
-does not elaborate. The path builds no logic with `RIPEMD` 0, but it did
+The unit layouts ran before the RIPEMD-160 path was added, except for the
+Keccak build's gw_mult, gw_decomp and gw_desc. gw_mult and gw_decomp ran
+at the path's start, gw_mult still with the lane buffers' term in its
+drain condition (since proved redundant and removed) and gw_decomp before
+its RIPEMD-160 group table, which that build does not elaborate. gw_desc
+ran with the path's changes in. The path builds no logic with `RIPEMD` 0, but it did
 change the source of gw_round, gw_sched, gw_pad, gw_result, gw_decomp,
 gw_desc, gw_regs and gw_mult, and those layouts have not been run again.
 No unit of the RIPEMD-160 or full build has been laid out.
@@ -357,15 +359,14 @@ None of the issues below loses or corrupts data or hangs the block.
   with the macros 1 µm apart). After global routing the last run had
   +215 ps WC setup slack and no hold violation. As the requirements allow
   past 40,000 cells, the block is laid out unit by unit from the same
-  configuration (tables above). Every unit of the default build routes
-  with no DRC violation and meets setup and hold at WC and BC. Of
-  the Keccak build's units, gw_regs, gw_pad, gw_result and gw_keccak
-  pass. gw_desc, gw_decomp and gw_mult in the Keccak build have no
-  finished layout, so `make pnr GW_KECCAK=1 PNR_TOPS=units` has not passed
-  as a whole. gw_mult (with its four-entry lane buffers) and gw_desc were
-  stopped in detailed route to free the machine, gw_mult with 3,655
-  violations left after the first pass, and gw_decomp has not been run. The gate-level tests have run on the flat synthesis netlists
-  only, not on laid-out ones.
+  configuration (tables above). Every unit of the default build and of
+  the Keccak build routes with no DRC violation and meets setup and hold
+  at WC and BC, each run on its own (not as one `PNR_TOPS=units` run).
+  Most of those layouts ran on trees before the RIPEMD-160 path, whose
+  source changes in eight units have not been laid out again, and no unit
+  of the RIPEMD-160 or full build has been laid out. The gate-level tests
+  have run on the flat synthesis netlists only, not on laid-out ones, and
+  not on the RIPEMD-160 or full build.
 - The build with the Keccak path misses the area limit after two attempts
   at it. The shipped tree gives 56,828 cells (7,543 flops) in the flat
   synthesis against under 50,000, with a Keccak share of 7,767 cells
