@@ -513,12 +513,9 @@ RIPEMD-160 mode of the hash core
 In a build with ``RIPEMD`` a RIPEMD-160 batch runs on the SHA-256 core.
 gw_round keeps its flops, its carry-save accumulator and its two-lane
 carry-propagate adder, and gw_round_rmd adds the step sequencer, the
-rotator, the five functions and two small tables. The first holds
-``rho^i`` for each round ``i`` and gives ``r = rho^i(j)`` for step ``j`` of
-the left line and ``r' = rho^i(9j + 5 mod 16)`` for the right line. The
-second holds the rotation by round and word, because ``s`` and ``s'`` both
-follow from the word the step reads. With ``RIPEMD`` 0 all of this sits in
-generate blocks that are not built, and the SHA-256 logic is unchanged.
+rotator, the five functions and the tables of ``r``, ``r'``, ``s`` and
+``s'``. With ``RIPEMD`` 0 all of this sits in generate blocks that are not
+built, and the SHA-256 logic is unchanged.
 
 State
 ~~~~~
@@ -551,9 +548,7 @@ Steps
 
 A step starts in the cycle after gw_decomp takes the record before it. Its
 word index goes to gw_sched as soon as the step counters move, so ``X[r]``
-is on ``sched.word`` by the second cycle. The rotation read from that word
-index is held in a flop from the second cycle on, which keeps both tables
-off the adder path.
+is on ``sched.word`` by the second cycle.
 
 =====  ===========================================================
 cycle  work

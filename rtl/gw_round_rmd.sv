@@ -55,60 +55,56 @@ module gw_round_rmd
   localparam logic [2:0] FeedLastWord = 3'(RmdChainWords - 1);
   localparam int unsigned ChainBase = 3;
 
-  // Word order rho^i and rotation by round and word. Step j of round i reads
-  // word rho^i(j) on the left line and rho^i(9j + 5 mod 16) on the right,
-  // and both lines rotate by the amount of the word read. Rounds 5 to 7 pad
-  // the tables to the counter range, so no read falls outside.
-  localparam int unsigned Rounds = 5;
-  localparam int unsigned RoundCodes = 8;
-  localparam logic [Rounds-1:0][15:0][3:0] WordOrder = {
-      {
-        4'd13, 4'd15, 4'd6, 4'd11, 4'd8, 4'd3, 4'd1, 4'd14,
-        4'd10, 4'd2, 4'd12, 4'd7, 4'd9, 4'd5, 4'd0, 4'd4
-      },
-      {
-        4'd2, 4'd6, 4'd5, 4'd14, 4'd15, 4'd7, 4'd3, 4'd13,
-        4'd4, 4'd12, 4'd8, 4'd0, 4'd10, 4'd11, 4'd9, 4'd1
-      },
-      {
-        4'd12, 4'd5, 4'd11, 4'd13, 4'd6, 4'd0, 4'd7, 4'd2,
-        4'd1, 4'd8, 4'd15, 4'd9, 4'd4, 4'd14, 4'd10, 4'd3
-      },
-      {
-        4'd8, 4'd11, 4'd14, 4'd2, 4'd5, 4'd9, 4'd0, 4'd12,
-        4'd3, 4'd15, 4'd6, 4'd10, 4'd1, 4'd13, 4'd4, 4'd7
-      },
-      {
-        4'd15, 4'd14, 4'd13, 4'd12, 4'd11, 4'd10, 4'd9, 4'd8,
-        4'd7, 4'd6, 4'd5, 4'd4, 4'd3, 4'd2, 4'd1, 4'd0
-      }
+  // Word orders r and r' and rotation amounts s and s', by step
+  localparam logic [Steps-1:0][3:0] OrderLeft = {
+      4'd13, 4'd15, 4'd6, 4'd11, 4'd8, 4'd3, 4'd1, 4'd14, 4'd10, 4'd2,
+      4'd12, 4'd7, 4'd9, 4'd5, 4'd0, 4'd4, 4'd2, 4'd6, 4'd5, 4'd14,
+      4'd15, 4'd7, 4'd3, 4'd13, 4'd4, 4'd12, 4'd8, 4'd0, 4'd10, 4'd11,
+      4'd9, 4'd1, 4'd12, 4'd5, 4'd11, 4'd13, 4'd6, 4'd0, 4'd7, 4'd2,
+      4'd1, 4'd8, 4'd15, 4'd9, 4'd4, 4'd14, 4'd10, 4'd3, 4'd8, 4'd11,
+      4'd14, 4'd2, 4'd5, 4'd9, 4'd0, 4'd12, 4'd3, 4'd15, 4'd6, 4'd10,
+      4'd1, 4'd13, 4'd4, 4'd7, 4'd15, 4'd14, 4'd13, 4'd12, 4'd11, 4'd10,
+      4'd9, 4'd8, 4'd7, 4'd6, 4'd5, 4'd4, 4'd3, 4'd2, 4'd1, 4'd0
   };
 
-  localparam logic [Rounds-1:0][15:0][3:0] WordShift = {
-      {
-        4'd5, 4'd5, 4'd6, 4'd8, 4'd11, 4'd12, 4'd11, 4'd14,
-        4'd6, 4'd8, 4'd5, 4'd9, 4'd13, 4'd13, 4'd12, 4'd15
-      },
-      {
-        4'd6, 4'd8, 4'd9, 4'd9, 4'd14, 4'd15, 4'd12, 4'd15,
-        4'd5, 4'd5, 4'd6, 4'd8, 4'd14, 4'd12, 4'd11, 4'd14
-      },
-      {
-        4'd9, 4'd6, 4'd5, 4'd5, 4'd12, 4'd13, 4'd14, 4'd13,
-        4'd8, 4'd6, 4'd7, 4'd7, 4'd11, 4'd14, 4'd15, 4'd13
-      },
-      {
-        4'd7, 4'd7, 4'd8, 4'd7, 4'd13, 4'd11, 4'd15, 4'd12,
-        4'd7, 4'd9, 4'd9, 4'd6, 4'd15, 4'd11, 4'd13, 4'd12
-      },
-      {
-        4'd8, 4'd9, 4'd7, 4'd6, 4'd15, 4'd14, 4'd13, 4'd11,
-        4'd9, 4'd7, 4'd8, 4'd5, 4'd12, 4'd15, 4'd14, 4'd11
-      }
+  localparam logic [Steps-1:0][3:0] OrderRight = {
+      4'd11, 4'd9, 4'd3, 4'd0, 4'd14, 4'd13, 4'd2, 4'd6, 4'd7, 4'd8,
+      4'd5, 4'd1, 4'd4, 4'd10, 4'd15, 4'd12, 4'd14, 4'd10, 4'd7, 4'd9,
+      4'd13, 4'd2, 4'd12, 4'd5, 4'd0, 4'd15, 4'd11, 4'd3, 4'd1, 4'd4,
+      4'd6, 4'd8, 4'd13, 4'd4, 4'd0, 4'd10, 4'd2, 4'd12, 4'd8, 4'd11,
+      4'd9, 4'd6, 4'd14, 4'd7, 4'd3, 4'd1, 4'd5, 4'd15, 4'd2, 4'd1,
+      4'd9, 4'd4, 4'd12, 4'd8, 4'd15, 4'd14, 4'd10, 4'd5, 4'd13, 4'd0,
+      4'd7, 4'd3, 4'd11, 4'd6, 4'd12, 4'd3, 4'd10, 4'd1, 4'd8, 4'd15,
+      4'd6, 4'd13, 4'd4, 4'd11, 4'd2, 4'd9, 4'd0, 4'd7, 4'd14, 4'd5
   };
 
-  localparam logic [16*RoundCodes-1:0][3:0] WordOrderAll = (RoundCodes * 64)'(WordOrder);
-  localparam logic [16*RoundCodes-1:0][3:0] WordShiftAll = (RoundCodes * 64)'(WordShift);
+  localparam logic [Steps-1:0][3:0] ShiftLeft = {
+      4'd6, 4'd5, 4'd8, 4'd11, 4'd14, 4'd13, 4'd12, 4'd5, 4'd12, 4'd13,
+      4'd8, 4'd6, 4'd11, 4'd5, 4'd15, 4'd9, 4'd12, 4'd5, 4'd6, 4'd8,
+      4'd6, 4'd5, 4'd14, 4'd9, 4'd8, 4'd9, 4'd15, 4'd14, 4'd15, 4'd14,
+      4'd12, 4'd11, 4'd5, 4'd7, 4'd12, 4'd5, 4'd6, 4'd13, 4'd8, 4'd14,
+      4'd15, 4'd13, 4'd9, 4'd14, 4'd7, 4'd6, 4'd13, 4'd11, 4'd12, 4'd13,
+      4'd7, 4'd11, 4'd9, 4'd15, 4'd12, 4'd7, 4'd15, 4'd7, 4'd9, 4'd11,
+      4'd13, 4'd8, 4'd6, 4'd7, 4'd8, 4'd9, 4'd7, 4'd6, 4'd15, 4'd14,
+      4'd13, 4'd11, 4'd9, 4'd7, 4'd8, 4'd5, 4'd12, 4'd15, 4'd14, 4'd11
+  };
+
+  localparam logic [Steps-1:0][3:0] ShiftRight = {
+      4'd11, 4'd11, 4'd13, 4'd15, 4'd5, 4'd6, 4'd13, 4'd8, 4'd6, 4'd14,
+      4'd5, 4'd12, 4'd9, 4'd12, 4'd5, 4'd8, 4'd8, 4'd15, 4'd5, 4'd12,
+      4'd9, 4'd12, 4'd9, 4'd6, 4'd14, 4'd6, 4'd14, 4'd14, 4'd11, 4'd8,
+      4'd5, 4'd15, 4'd5, 4'd7, 4'd13, 4'd13, 4'd14, 4'd5, 4'd13, 4'd12,
+      4'd14, 4'd6, 4'd6, 4'd8, 4'd11, 4'd15, 4'd7, 4'd9, 4'd11, 4'd13,
+      4'd15, 4'd6, 4'd7, 4'd12, 4'd7, 4'd7, 4'd11, 4'd9, 4'd8, 4'd12,
+      4'd7, 4'd15, 4'd13, 4'd9, 4'd6, 4'd12, 4'd14, 4'd14, 4'd11, 4'd8,
+      4'd7, 4'd7, 4'd5, 4'd15, 4'd15, 4'd13, 4'd11, 4'd9, 4'd9, 4'd8
+  };
+  // Tables padded to the full counter range, so no read falls outside
+  localparam int unsigned StepCodes = 1 << StepW;
+  localparam logic [StepCodes-1:0][3:0] OrderLeftAll = (4 * StepCodes)'(OrderLeft);
+  localparam logic [StepCodes-1:0][3:0] OrderRightAll = (4 * StepCodes)'(OrderRight);
+  localparam logic [StepCodes-1:0][3:0] ShiftLeftAll = (4 * StepCodes)'(ShiftLeft);
+  localparam logic [StepCodes-1:0][3:0] ShiftRightAll = (4 * StepCodes)'(ShiftRight);
   localparam logic [7:0][31:0] KLeftAll = 256'(RmdKLeft);
   localparam logic [7:0][31:0] KRightAll = 256'(RmdKRight);
 
@@ -153,8 +149,7 @@ module gw_round_rmd
   logic [31:0] line_e;
   logic [2:0] round_index;
   logic [2:0] func;
-  logic [3:0] word_slot;
-  logic [3:0] shift_q;
+  logic [3:0] shift;
   logic [1:0] split;
   logic [31:0] round_k;
   logic introduces;
@@ -173,19 +168,12 @@ module gw_round_rmd
   // Step constants
   assign round_index = 3'(step_q >> 4);
   assign func = right_q ? 3'd4 - round_index : round_index;
-  assign word_slot = right_q ? 4'd9 * step_q[3:0] + 4'd5 : step_q[3:0];
-  assign index = WordOrderAll[{round_index, word_slot}];
-  assign split = 2'(3'd4 - {1'b0, shift_q[1:0]});
+  assign shift = right_q ? ShiftRightAll[step_q] : ShiftLeftAll[step_q];
+  assign split = 2'(3'd4 - {1'b0, shift[1:0]});
   assign round_k = right_q ? KRightAll[round_index] : KLeftAll[round_index];
+  assign index = right_q ? OrderRightAll[step_q] : OrderLeftAll[step_q];
   assign introduces = (step_q < StepW'(16)) &&
       (right_q ? IntroRight[step_q[3:0]] : IntroLeft[step_q[3:0]]);
-
-  // The rotation is read from the word the index table gives, so we hold it
-  // in a flop to keep both tables off the adder path. It settles one cycle
-  // into the step, and the first use is at micro-step 5.
-  always_ff @(posedge clk) begin
-    shift_q <= WordShiftAll[{round_index, index}];
-  end
 
   always_comb begin
     case (func)
@@ -271,7 +259,7 @@ module gw_round_rmd
     end
   end
 
-  assign cpa_x_word = rotl(s_word_q, shift_q);
+  assign cpa_x_word = rotl(s_word_q, shift);
   assign cpa_y_word = line_e;
   assign init = phase_q == PhInit;
   assign feed_rotate = phase_q == PhRotate;
