@@ -25,6 +25,8 @@ module gw_round
 
   localparam int unsigned StateWords = 8;
   localparam int unsigned RmdChainBase = 3;
+  localparam int unsigned RmdRecWords = 7;
+  localparam int unsigned RmdRecCarries = 2 * RmdChainWords;
   localparam int unsigned LaneW = CellW + CarryW;
   localparam int unsigned Lanes = 2;
   localparam logic [4:0] RoundNewEStep = 5'd7;
@@ -555,7 +557,9 @@ module gw_round
       for (int i = 0; i < RecCarries; i++) begin
         sha_rec.carry[i] = carry_q[i];
       end
-    end else begin
+    end else if (!RIPEMD || !ripemd) begin
+      // A RIPEMD-160 batch turns these off inside their own select, which
+      // costs far less than zeroing them after it.
       sha_rec.word[RecW] = sched.w;
       sha_rec.word[RecK] = round_k;
       sha_rec.word[RecNewA] = new_a_q;
@@ -573,7 +577,32 @@ module gw_round
     end
   end
 
-  assign rec = ripemd ? rmd_rec : sha_rec;
+  // A RIPEMD-160 record takes words 0 to 6, carries 0 to 9 and the
+  // counters from gw_round_rmd, and clears work_q[7] from word 7. The block
+  // flags come from the same flops in both kinds, and the rest of sha_rec is
+  // already zero in a RIPEMD-160 batch. A build without the path keeps its
+  // original select, so its netlist does not move.
+  if (RIPEMD) begin : g_rmd_rec
+    always_comb begin
+      rec = sha_rec;
+      if (ripemd) begin
+        rec.ctrl.final_row = rmd_rec.ctrl.final_row;
+        rec.ctrl.round = rmd_rec.ctrl.round;
+        rec.ctrl.func = rmd_rec.ctrl.func;
+        rec.ctrl.split = rmd_rec.ctrl.split;
+        for (int i = 0; i < RmdRecWords; i++) begin
+          rec.word[i] = rmd_rec.word[i];
+        end
+        rec.word[RmdRecWords] = '0;
+        for (int i = 0; i < RmdRecCarries; i++) begin
+          rec.carry[i] = rmd_rec.carry[i];
+        end
+      end
+    end
+  end else begin : g_sha_rec
+    assign rec = ripemd ? rmd_rec : sha_rec;
+  end
+
   assign row.valid = row_valid;
   assign row.rec = rec;
 

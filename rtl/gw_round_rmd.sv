@@ -133,6 +133,10 @@ module gw_round_rmd
     return y;
   endfunction
 
+  function automatic logic [31:0] gate(input logic on, input logic [31:0] x);
+    return on ? x : '0;
+  endfunction
+
   phase_e phase_q;
   logic [2:0] micro_q;
   logic [2:0] feed_word_q;
@@ -158,6 +162,9 @@ module gw_round_rmd
   logic tail_fire;
   logic step_fire;
   logic row_end;
+  logic head_rec;
+  logic feed_rec;
+  logic step_rec;
 
   assign line_a = work[0];
   assign line_b = work[1];
@@ -360,7 +367,13 @@ module gw_round_rmd
 
   // Record contents. After the swap the stepped line sits in the other
   // line's place as (E, T, B, ROL(C, 10), D), so B, C and D of the step come
-  // back from there, C by rotating 10 places back.
+  // back from there, C by rotating 10 places back. We OR the three record
+  // kinds together with each gated by its own select, because a priority
+  // select over them mapped to about 370 more ASAP7 cells.
+  assign head_rec = tail_q && (row_q == '0);
+  assign feed_rec = !tail_q && (phase_q == PhFeedOut);
+  assign step_rec = !tail_q && (phase_q != PhFeedOut);
+
   always_comb begin
     rec = '0;
     rec.ctrl.round = row_q;
@@ -369,42 +382,41 @@ module gw_round_rmd
     rec.ctrl.cont = cont;
     rec.ctrl.batch_last = batch_last;
     rec.ctrl.slot = slot;
-    if (tail_q) begin
-      if (row_q == '0) begin
-        rec.word[RmdRecH0] = chain[ChainBase];
-        rec.word[RmdRecH1] = chain[ChainBase+1];
-        rec.word[RmdRecH2] = chain[ChainBase+2];
-        rec.word[RmdRecH3] = chain[ChainBase+3];
-        rec.word[RmdRecH4] = chain[ChainBase+4];
-      end
-    end else if (phase_q == PhFeedOut) begin
-      rec.ctrl.final_row = 1'b1;
-      for (int i = 0; i < RmdChainWords; i++) begin
-        rec.word[RmdRecOut0+i] = chain[ChainBase+i];
-      end
-      rec.word[RmdRecLeftT] = work[1];
-      rec.word[RmdRecRightT] = work[6];
-      // Carries arrive h4' first
-      for (int i = 0; i < 2 * (RmdChainWords - 1); i++) begin
-        rec.carry[i] = carry[RecCarries-2*(RmdChainWords-1)+i];
-      end
-      rec.carry[2*(RmdChainWords-1)] = carry[RecCarries-2*RmdChainWords];
-      rec.carry[2*(RmdChainWords-1)+1] = carry[RecCarries-2*RmdChainWords+1];
-    end else begin
-      rec.ctrl.func = func;
-      rec.ctrl.split = split;
-      rec.word[RmdRecS] = s_word_q;
-      rec.word[RmdRecT] = work[6];
-      rec.word[RmdRecF] = f_word_q;
-      rec.word[RmdRecX] = introduces ? sched_word : '0;
-      rec.word[RmdRecB] = work[7];
-      rec.word[RmdRecC] = {chain[0][9:0], chain[0][31:10]};
-      rec.word[RmdRecD] = chain[1];
-      rec.carry[RmdRecCsLo] = carry[RmdRecCsLo];
-      rec.carry[RmdRecCsHi] = carry[RmdRecCsHi];
-      rec.carry[RmdRecCtLo] = carry[RmdRecCtLo];
-      rec.carry[RmdRecCtHi] = carry[RmdRecCtHi];
+    rec.ctrl.final_row = feed_rec;
+    rec.ctrl.func = step_rec ? func : '0;
+    rec.ctrl.split = step_rec ? split : '0;
+
+    // Step record
+    rec.word[RmdRecS] = gate(step_rec, s_word_q);
+    rec.word[RmdRecT] = gate(step_rec, work[6]);
+    rec.word[RmdRecF] = gate(step_rec, f_word_q);
+    rec.word[RmdRecX] = gate(step_rec && introduces, sched_word);
+    rec.word[RmdRecB] = gate(step_rec, work[7]);
+    rec.word[RmdRecC] = gate(step_rec, {chain[0][9:0], chain[0][31:10]});
+    rec.word[RmdRecD] = gate(step_rec, chain[1]);
+    rec.carry[RmdRecCsLo] = step_rec ? carry[RmdRecCsLo] : '0;
+    rec.carry[RmdRecCsHi] = step_rec ? carry[RmdRecCsHi] : '0;
+    rec.carry[RmdRecCtLo] = step_rec ? carry[RmdRecCtLo] : '0;
+    rec.carry[RmdRecCtHi] = step_rec ? carry[RmdRecCtHi] : '0;
+
+    // Tail record of row 0
+    rec.word[RmdRecH0] |= gate(head_rec, chain[ChainBase]);
+    rec.word[RmdRecH1] |= gate(head_rec, chain[ChainBase+1]);
+    rec.word[RmdRecH2] |= gate(head_rec, chain[ChainBase+2]);
+    rec.word[RmdRecH3] |= gate(head_rec, chain[ChainBase+3]);
+    rec.word[RmdRecH4] |= gate(head_rec, chain[ChainBase+4]);
+
+    // Feed-forward record, carries arriving h4' first
+    for (int i = 0; i < RmdChainWords; i++) begin
+      rec.word[RmdRecOut0+i] |= gate(feed_rec, chain[ChainBase+i]);
     end
+    rec.word[RmdRecLeftT] |= gate(feed_rec, work[1]);
+    rec.word[RmdRecRightT] |= gate(feed_rec, work[6]);
+    for (int i = 0; i < 2 * (RmdChainWords - 1); i++) begin
+      rec.carry[i] |= feed_rec ? carry[RecCarries-2*(RmdChainWords-1)+i] : '0;
+    end
+    rec.carry[2*(RmdChainWords-1)] |= feed_rec ? carry[RecCarries-2*RmdChainWords] : '0;
+    rec.carry[2*(RmdChainWords-1)+1] |= feed_rec ? carry[RecCarries-2*RmdChainWords+1] : '0;
   end
 
 endmodule
