@@ -1103,7 +1103,9 @@ in a RIPEMD-160 batch, which such a build never runs, and a build with
 the tie-off itself left unmatched. The RIPEMD-160 draw names the RIPEMD-160
 unit tests (``core_rmd_rows``, ``core_rmd_sha``, ``pad_rmd_blocks``,
 ``decomp_rmd_rows`` and so on) in place of the units' usual tests, because
-most of its lines work only in a RIPEMD-160 batch.
+most of its lines work only in a RIPEMD-160 batch. m62's line now sits in
+the branch that only a build without ``RIPEMD`` elaborates, where it picks
+the SHA-256 record, so its row names ``core_rows``.
 
 gw_mult's drain condition has no term for the lane buffers, and the
 ``lanes`` task proves that none is needed. An increment can wait in a lane
