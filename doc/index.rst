@@ -603,8 +603,9 @@ the 16th. While ``block_valid`` is high ``sched.word`` is the window entry
 that ``sched.index`` named in the cycle before, one read a cycle. Writes
 happen only before ``block_valid`` rises, so a read never meets a write.
 
-gw_round pulses ``release_block`` when gw_decomp takes the record of the
-right line's step 79, since no step reads a word after that. gw_sched then
+gw_round pulses ``release_block`` from a flop in the cycle after gw_decomp
+takes the record of the right line's step 79, since no step reads a word
+after that, and the flop keeps gw_decomp's ready from reaching gw_sched. gw_sched then
 takes the next block's words at once, and the tail, the feed-forward and
 row 40 leave far more than the 16 cycles this needs. After the release of an
 entry's last block the chaining words are due again, five this time.
