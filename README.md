@@ -178,8 +178,8 @@ changes to the configuration.
 
 | target | what it runs | fails on |
 |---|---|---|
-| `make synth` | flat synthesis of gw_top, which is the netlist that layout takes and the figure that counts, and in parallel a run with every unit kept and no pass-through buffers for the per-unit breakdown and a flat run of the Keccak build, reported with its Keccak share | a missing report or section, an unparsed line, 50,000 standard cells or more in the flat run of the default build, over 64 KiB of SRAM macros in either build |
-| `make sta` | setup timing of the flat netlists of both builds before placement at the slow corner, data pins only because resets are not yet buffered | an unconstrained endpoint, negative slack |
+| `make synth` | flat synthesis of gw_top, which is the netlist that layout takes and the figure that counts, and beside it a run with every unit kept and no pass-through buffers for the per-unit breakdown, and flat runs of the Keccak, RIPEMD-160 and full builds, the first two reported with their shares | a missing report or section, an unparsed line, 50,000 standard cells or more in the flat run of the default build, over 64 KiB of SRAM macros in any build |
+| `make sta` | setup timing of the flat netlists of every build before placement at the slow corner, data pins only because resets are not yet buffered | an unconstrained endpoint, negative slack |
 | `make pnr` | floorplan, placement, clock tree, global and detailed route and the flow's final report, with the WC and BC corners | a missing report or section, an unrouted net, a router DRC violation, negative setup or hold slack at WC or BC, a port without both a minimum and a maximum delay |
 | `make gate` | one top-level test of the C++ harness on the flat netlist in Verilator, then a reset from unknown state in Icarus Verilog | a failed test, a VALID, READY or `irq` output that is unknown after reset |
 
@@ -187,7 +187,7 @@ Make variables select a part of a run:
 
 | variable | default | meaning |
 |---|---|---|
-| `SYNTH_RUNS` | `flat units keccak` | any of them alone for a quick look; without the flat run the limits are not judged, so the report fails |
+| `SYNTH_RUNS` | `flat units keccak ripemd full` | any of them alone for a quick look; without the flat run the limits are not judged, so the report fails |
 | `PNR_TOPS` | `gw_top` | the tops to lay out: `gw_top`, `units` for every unit of gw_top as its own top, or unit names such as `gw_pad` |
 | `NUM_CORES` | 2 | cores given to the flow |
 | `GATE_ARGS` | a row-major BabyBear batch of two messages | harness arguments of the gate-level test |
@@ -241,11 +241,13 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | the same, column-major BabyBear | at least 80% | 96.96% | `make test` (`top_kec_occupancy_col`) |
 | Keccak build: SHA-256 latency, row-major and column-major | 6,677 | 6,580 and 6,663 | `make test` (`top_kec_sha_latency`, `top_kec_sha_latency_col`) |
 | write bursts outstanding, row-major, B 100 to 120 cycles | 32 | 32, BabyBear and Goldilocks | `make test` (`top_write_outstanding`, `top_write_outstanding_goldilocks`) |
-| standard cells per instance, flat synthesis of the default build | under 50,000 | 49,061 (6,449 flops) | `make synth` |
+| standard cells per instance, flat synthesis of the default build | under 50,000 | 49,434 (6,448 flops) | `make synth` |
 | SRAM macros | at most 64 KiB | 43,560 bytes in 44 macros | `make synth` |
-| Keccak build, flat synthesis | reported against under 50,000, Keccak share against a budget of 5,000 | 56,828 (7,543 flops), over the limit; share 7,767, over the budget (Known issues) | `make synth` |
+| Keccak build, flat synthesis | reported against under 50,000, Keccak share against a budget of 5,000 | 56,427 (7,543 flops), over the limit; share 6,993, over the budget (Known issues) | `make synth` |
 | Keccak build SRAM macros | at most 64 KiB | 44,584 bytes in 45 macros | `make synth` |
-| worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | +621.2 ps default build, +710.3 ps Keccak build | `make sta` |
+| RIPEMD-160 build, flat synthesis | reported against under 50,000, RIPEMD-160 share against a budget of 3,500 | 53,775 (6,529 flops), over the limit; share 4,341, over the budget (Known issues) | `make synth` |
+| full build (Keccak and RIPEMD-160), flat synthesis | reported against under 50,000 | 61,788 (7,619 flops), over the limit; 44,584 bytes of SRAM in 45 macros | `make synth` |
+| worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | +633.5 ps default build, +669.1 ps Keccak build, +713.9 ps RIPEMD-160 build, +627.9 ps full build | `make sta` |
 | every output of gw_top driven from a flop | all | all, constant outputs aside, in both builds | `make elab` |
 | readies within one unit boundary and off other units' macro pins | all | 35 of 35 in each build | `make ready-paths` |
 | RTL line and branch coverage, both builds' top-level tests | at least 90% | 100.0% lines, 99.6% branches, 79 of 79 cover points | `make coverage` |
