@@ -270,23 +270,28 @@ the breakdown below. It is a guide only. A given tree always gives the same
 netlist, but the order of the source text moves the count even where the
 logic is the same: moving one `always_ff` block of gw_desc to the end of
 its module gave 49,190 cells instead of 49,061 (`doc/performance.rst`,
-Measurement conditions).
+Measurement conditions). The RIPEMD-160 path moved the default build from
+49,061 to 49,434 cells although a build without `RIPEMD` elaborates no new
+logic. A plain Yosys `synth -flatten` of gw_top (not a make target, run by
+hand on both trees with the macros as black boxes) gives 51,281 generic
+cells before the path and 51,105 after it, so we take the 373 cells as the
+mapping's variation with the source text (Known issues).
 
 | unit | cells | flops | target |
 |---|---|---|---|
-| gw_regs | 2,165 | 409 | 2,000 |
-| gw_desc | 5,628 | 669 | 4,000 |
+| gw_regs | 2,125 | 409 | 2,000 |
+| gw_desc | 5,706 | 668 | 4,000 |
 | gw_rdma | 3,009 | 358 | 3,000 |
-| gw_pad | 925 | 185 | 1,300 |
-| gw_sched | 1,307 | 202 | 1,800 |
-| gw_round | 5,393 | 776 | 4,000 |
+| gw_pad | 956 | 185 | 1,300 |
+| gw_sched | 1,283 | 202 | 1,800 |
+| gw_round | 5,790 | 776 | 4,000 |
 | gw_result | 1,123 | 301 | - |
-| gw_decomp | 4,876 | 563 | 4,300 |
-| gw_mult | 8,779 | 1,002 | 8,500 |
+| gw_decomp | 4,635 | 563 | 4,300 |
+| gw_mult | 8,871 | 1,002 | 8,500 |
 | gw_fenc | 8,665 | 574 | 9,900 |
-| gw_tile | 5,557 | 493 | 4,500 |
-| gw_wdma | 5,572 | 940 | 4,000 |
-| total | 53,001 | 6,472 | 47,300 |
+| gw_tile | 5,580 | 493 | 4,500 |
+| gw_wdma | 5,752 | 940 | 4,000 |
+| total | 53,497 | 6,471 | 47,300 |
 
 Unit layouts of this design, each unit as its own top from the same
 configuration and SDC: every unit of the default build
