@@ -385,6 +385,30 @@ None of the issues below loses or corrupts data or hangs the block.
   the operand selects), gw_mult's four-entry lane buffers (about 2,700
   cells in a per-unit synthesis) and the Keccak sides of gw_decomp,
   gw_pad, gw_result and gw_desc.
+- The RIPEMD-160 build misses its area budget after two attempts. Its
+  share (flat RIPEMD-160 build minus flat default build) is 4,341 cells
+  against 3,500, and the build itself is 53,775 cells, over the
+  requirements' 50,000 (`make synth`). The first attempt gave a share of
+  4,575. The second moved the RIPEMD-160 record select in gw_round into the
+  parts that differ from the SHA-256 record, which saved about 600 cells
+  of gw_round in the per-unit run. A shorter word-order table (r and r'
+  from one table of ρ^i and the sum 9j + 5) made gw_round 189 cells larger
+  in the flow and was backed out. Most of the share is gw_round's: in a
+  per-unit run of the RIPEMD-160 build it has 9,497 cells against 5,790
+  in the default build, of which the feed-forward operand selects are
+  about 675, the copy of the chaining state into both lines about 495 and
+  the five functions about 470, and gw_decomp's second group table is
+  about 950. The build with both paths is 61,788 cells. Both paths ship
+  off by default, and the default build is the one judged.
+- The default build's flat count moved from 49,061 to 49,434 cells with
+  the RIPEMD-160 path in the source, though a build without `RIPEMD`
+  elaborates no new logic and a generic synthesis of it is 176 cells
+  smaller than before (Synthesis, layout and gate level). The margin under
+  50,000 is 566 cells.
+- In BabyBear a RIPEMD-160 feed-forward record is ready about 4 cycles after
+  gw_decomp could take it, so each block of 41 rows costs about 4 cycles
+  beyond its write beats. The RIPEMD-160 latency and occupancy targets still
+  hold (Measured results).
 - The Keccak latency tests pass with little room: 66 cycles under the
   row-major bound and 83 under the Montgomery one. gw_mult's lane buffers
   are four entries deep, the least that passes. Three entries miss the
