@@ -4566,6 +4566,36 @@ void test_result_hold(Harness& h) {
   h.pass(std::to_string(entries.size()) + " slots held " + std::to_string(hold) + " cycles, " + hash_name(hash));
 }
 
+// Posts a row-major batch of instance 0 and writes the abort when the first
+// W beat of the given real row lands, then expects the batch aborted
+void abort_in_row(Harness& h, Stimulus& s, const BatchSpec& spec, unsigned block_rows, unsigned block,
+                  unsigned row) {
+  Host& host = h.host(0);
+  WriteSlave& writer = h.writer(0);
+  Injection abort;
+  abort.abort = true;
+  BatchConfig config;
+  host.post(s.build(spec, &config), abort);
+  const uint64_t row_bytes = uint64_t{kCells} * cell_bytes(config.field);
+  const uint64_t target = config.trace_base + (uint64_t{block} * block_rows + row) * row_bytes;
+  bool reached = false;
+  writer.watch_w = [&](uint64_t addr, const uint32_t*, uint32_t, uint64_t) {
+    reached = reached || (addr >= target && addr < target + row_bytes);
+  };
+  const uint64_t limit = budget(host);
+  h.watchdog = h.cycle + 2 * limit + 10000;
+  host.doorbell();
+  h.run_until([&] { return reached; }, limit, "a W beat of block " + std::to_string(block) + " row " +
+                                                  std::to_string(row));
+  writer.watch_w = nullptr;
+  const AxilMaster::Result r = h.access(0, {true, false, kRegCtrl, kCtrlEnable | kCtrlAbort, 0xf, 0});
+  std::printf("abort at cycle %llu, after the first W beat of block %u row %u\n",
+              static_cast<unsigned long long>(r.write_cycle), block, row);
+  host.drain(limit);
+  expect_status(host.done.back(), kStatusAborted);
+  check_err_log(h, 0, host.done.back());
+}
+
 // Abort while the permutation of a block is running: the abort is written
 // when the first W beat of a chosen real row lands, in an absorb row, in the
 // middle of a round and in the last round of a block. Row-major, so the row
@@ -4574,37 +4604,14 @@ void test_result_hold(Harness& h) {
 void test_kec_abort(Harness& h) {
   Stimulus s = stimulus(h, 0);
   bring_up(h, 0, s);
-  Host& host = h.host(0);
-  WriteSlave& writer = h.writer(0);
   struct Point {
     int hash;
     unsigned block, row;
   };
   const Point points[] = {{kHashKeccak256, 0, 1}, {kHashSha3_256, 2, 2 + 7 * 11 + 3}, {kHashKeccak256, 7, 2 + 7 * 23 + 4}};
   for (const Point& p : points) {
-    Injection abort;
-    abort.abort = true;
-    BatchConfig config;
-    host.post(s.build(hash_spec({message(1000), message(200)}, p.hash, kRowMajor, field_arg(kBabyBear)), &config),
-              abort);
-    const uint64_t row_bytes = uint64_t{kCells} * cell_bytes(config.field);
-    const uint64_t target = config.trace_base + (uint64_t{p.block} * kKecBlockRows + p.row) * row_bytes;
-    bool reached = false;
-    writer.watch_w = [&](uint64_t addr, const uint32_t*, uint32_t, uint64_t) {
-      reached = reached || (addr >= target && addr < target + row_bytes);
-    };
-    const uint64_t limit = budget(host);
-    h.watchdog = h.cycle + 2 * limit + 10000;
-    host.doorbell();
-    h.run_until([&] { return reached; }, limit, "a W beat of block " + std::to_string(p.block) + " row " +
-                                                    std::to_string(p.row));
-    writer.watch_w = nullptr;
-    const AxilMaster::Result r = h.access(0, {true, false, kRegCtrl, kCtrlEnable | kCtrlAbort, 0xf, 0});
-    std::printf("abort at cycle %llu, after the first W beat of block %u row %u\n",
-                static_cast<unsigned long long>(r.write_cycle), p.block, p.row);
-    host.drain(limit);
-    expect_status(host.done.back(), kStatusAborted);
-    check_err_log(h, 0, host.done.back());
+    abort_in_row(h, s, hash_spec({message(1000), message(200)}, p.hash, kRowMajor, field_arg(kBabyBear)),
+                 kKecBlockRows, p.block, p.row);
     const int other = p.hash == kHashKeccak256 ? kHashSha3_256 : kHashKeccak256;
     expect_status(run_one(h, s, s.build(hash_spec({message(300), message(55)}, other))), kStatusOk);
   }
@@ -5434,39 +5441,15 @@ void test_rmd_not_built(Harness& h) {
 void test_rmd_abort_rows(Harness& h) {
   Stimulus s = stimulus(h, 0);
   bring_up(h, 0, s);
-  Host& host = h.host(0);
-  WriteSlave& writer = h.writer(0);
   struct Point {
     unsigned block, row;
   };
   const Point points[] = {{0, 1}, {2, 20}, {5, 40}, {9, 39}};
   unsigned k = 0;
   for (const Point& p : points) {
-    Injection abort;
-    abort.abort = true;
-    BatchConfig config;
-    host.post(s.build(hash_spec({message(1000), continuation(3), message(200)}, kHashRipemd160, kRowMajor,
-                                field_arg(kBabyBear)),
-                      &config),
-              abort);
-    const uint64_t row_bytes = uint64_t{kCells} * cell_bytes(config.field);
-    const uint64_t target = config.trace_base + (uint64_t{p.block} * kRipemdRows + p.row) * row_bytes;
-    bool reached = false;
-    writer.watch_w = [&](uint64_t addr, const uint32_t*, uint32_t, uint64_t) {
-      reached = reached || (addr >= target && addr < target + row_bytes);
-    };
-    const uint64_t limit = budget(host);
-    h.watchdog = h.cycle + 2 * limit + 10000;
-    host.doorbell();
-    h.run_until([&] { return reached; }, limit, "a W beat of block " + std::to_string(p.block) + " row " +
-                                                    std::to_string(p.row));
-    writer.watch_w = nullptr;
-    const AxilMaster::Result r = h.access(0, {true, false, kRegCtrl, kCtrlEnable | kCtrlAbort, 0xf, 0});
-    std::printf("abort at cycle %llu, after the first W beat of block %u row %u\n",
-                static_cast<unsigned long long>(r.write_cycle), p.block, p.row);
-    host.drain(limit);
-    expect_status(host.done.back(), kStatusAborted);
-    check_err_log(h, 0, host.done.back());
+    abort_in_row(h, s, hash_spec({message(1000), continuation(3), message(200)}, kHashRipemd160, kRowMajor,
+                                 field_arg(kBabyBear)),
+                 kRipemdRows, p.block, p.row);
     const int other = kKeccakBuild && k++ % 2 ? kHashKeccak256 : kHashSha256;
     expect_status(run_one(h, s, s.build(hash_spec({message(300), message(55)}, other))), kStatusOk);
     expect_status(run_one(h, s, s.build(hash_spec({message(64), continuation(2)}, kHashRipemd160))), kStatusOk);
