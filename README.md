@@ -240,6 +240,11 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | Keccak build: W occupancy, 64 KiB Keccak-256 message, row-major | at least 90% | 99.60% | `make test` (`top_kec_occupancy_row`) |
 | the same, column-major BabyBear | at least 80% | 96.96% | `make test` (`top_kec_occupancy_col`) |
 | Keccak build: SHA-256 latency, row-major and column-major | 6,677 | 6,580 and 6,663 | `make test` (`top_kec_sha_latency`, `top_kec_sha_latency_col`) |
+| full build: latency, 55-byte RIPEMD-160 message, 128-row batch, row-major BabyBear canonical, Montgomery and KoalaBear | write beats + 300 = 6,677 cycles | 6,584 each | `make test` (`top_rmd_latency`, `top_rmd_latency_mont`, `top_rmd_latency_koalabear`) |
+| the same, column-major | 6,677 | 6,616 each | `make test` (`top_rmd_latency_col`, `_col_mont`, `_col_koalabear`) |
+| the same, Goldilocks, row-major and column-major | 13,052 | 12,955 and 12,957 | `make test` (`top_rmd_latency_goldilocks`, `top_rmd_latency_col_goldilocks`) |
+| full build: W occupancy, 64 KiB RIPEMD-160 message, row-major | at least 90% | 99.80% | `make test` (`top_rmd_occupancy_row`) |
+| the same, column-major BabyBear | at least 80% | 96.97% | `make test` (`top_rmd_occupancy_col`) |
 | write bursts outstanding, row-major, B 100 to 120 cycles | 32 | 32, BabyBear and Goldilocks | `make test` (`top_write_outstanding`, `top_write_outstanding_goldilocks`) |
 | standard cells per instance, flat synthesis of the default build | under 50,000 | 49,434 (6,448 flops) | `make synth` |
 | SRAM macros | at most 64 KiB | 43,560 bytes in 44 macros | `make synth` |
