@@ -315,7 +315,9 @@ pnr:
 # Gate level on the flat netlist of make synth, with the platform's cell
 # models and the macro models: one top-level test on the C++ harness, and a
 # reset from unknown state in Icarus with every control output checked.
-# GW_KECCAK=1 takes the Keccak build's netlist and harness instead.
+# GW_KECCAK=1 takes the Keccak build's netlist and harness instead, and
+# GW_FULL=1 those of the build with every path.
+GW_FULL    ?= 0
 ICARUS     ?= iverilog
 VVP        ?= vvp
 GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -324,7 +326,12 @@ GATE_LIBS   = $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v
 # the same edge as the flop that feeds it, so the Verilator run takes the
 # flops from the platform's dff.v and our own model of DFFHQx4 instead
 GATE_VLT_LIBS = $(filter-out $(wildcard $(GATE_CELLS)/*SEQ*.v),$(GATE_LIBS)) $(GATE_CELLS)/dff.v dv/gate/gw_gate_dff.v
-ifeq ($(GW_KECCAK),1)
+ifeq ($(GW_FULL),1)
+GATE_NETLIST := $(FULL_HOME)/results/asap7/gw_top/base/1_2_yosys.v
+GATE_DIR     := $(abspath $(BUILD)/gate/full)
+GATE_HARNESS := topf1
+GATE_ARGS    ?= +test=accept +seed=302 +hash=ripemd +cont +batch=1:2:100 +batch=1:1:100 +tag=_gate_full
+else ifeq ($(GW_KECCAK),1)
 GATE_NETLIST := $(KECCAK_HOME)/results/asap7/gw_top/base/1_2_yosys.v
 GATE_DIR     := $(abspath $(BUILD)/gate/keccak)
 GATE_HARNESS := topk1
