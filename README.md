@@ -133,7 +133,7 @@ output it prints at the end. It fails when any of them fails.
   fails below 90%, on a cover point never hit, or on an RTL file with no
   coverage data.
   Exclusions and their reasons are in `dv/coverage/exclusions.txt`.
-- `make mutants` applies each of the 54 deliberate faults of
+- `make mutants` applies each of the 53 deliberate faults of
   `dv/mutants/mutants.tsv` to a copy of the tree and runs the unit test named
   for it. Waived survivors and their reasons are in `dv/mutants/waivers.txt`.
 - `make formal` runs the SymbiYosys proofs in `formal/`, each task a job of
@@ -253,14 +253,14 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | RIPEMD-160 build, flat synthesis | reported against under 50,000, RIPEMD-160 share against a budget of 3,500 | 53,775 (6,529 flops), over the limit; share 4,341, over the budget (Known issues) | `make synth` |
 | full build (Keccak and RIPEMD-160), flat synthesis | reported against under 50,000 | 61,788 (7,619 flops), over the limit; 44,584 bytes of SRAM in 45 macros | `make synth` |
 | worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | +633.5 ps default build, +669.1 ps Keccak build, +713.9 ps RIPEMD-160 build, +627.9 ps full build | `make sta` |
-| every output of gw_top driven from a flop | all | all, constant outputs aside, in both builds | `make elab` |
-| readies within one unit boundary and off other units' macro pins | all | 35 of 35 in each build | `make ready-paths` |
-| RTL line and branch coverage, both builds' top-level tests | at least 90% | 100.0% lines, 99.6% branches, 79 of 79 cover points | `make coverage` |
-| formal proofs | pass | 3 of 3 by k-induction: gw_mult without lane buffers (127 s) and with the Keccak build's four-entry lane buffers (488 s), and gw_wdma (64 s), in `.ci/run` on an otherwise idle machine. gw_wdma's cover run and its bounded run to depth 8 pass | `make formal` |
+| every output of gw_top driven from a flop | all | all, constant outputs aside, in each of the four builds | `make elab` |
+| readies within one unit boundary and off other units' macro pins | all | 35 of 35 in each of the four builds | `make ready-paths` |
+| RTL line and branch coverage, top-level tests of every build | at least 90% | 99.7% lines, 99.3% branches, 91 of 91 cover points | `make coverage` |
+| formal proofs | pass | 3 of 3 by k-induction: gw_mult without lane buffers (93 s) and with the Keccak build's four-entry lane buffers (268 s), and gw_wdma (49 s), in `.ci/run` with the other CI targets running beside them. gw_wdma's cover run and its bounded run to depth 8 pass | `make formal` |
 | deliberate test bugs of the proofs | every one caught with a trace from reset | 4 of 4 caught | `make formal-bugs` |
-| mutants killed | every one, at most two waived | 41 of 42 killed (12 of them on the Keccak path), 1 waived (m09, proved equivalent by eqy) | `make mutants` |
-| acceptance, 1 to 200 messages of 0 to 4 KiB | pass | 12 of 12 runs pass: the ten SHA-256 runs on the default build (seeds 1 to 6, 2,688 messages), and on the Keccak build seed 7 Keccak-256 row-major BabyBear (224 messages, 1,004 s) and seed 8 SHA3-256 column-major BabyBear Montgomery (360 messages, 1,344 s). The commands of the target ran three at a time on a shared machine, 15,240 s of run time in all | `make test-top_long` |
-| gate level | one batch passes, controls known after reset from X | pass on the flat netlists of `make synth` (not laid-out ones). Default build: a row-major BabyBear batch of two messages in Verilator (23,584 cycles). Keccak build: a Keccak-256 and a SHA3-256 batch (27,283 cycles). In both, 11 control outputs known for 200 cycles after reset from X in Icarus | `make gate`, `make gate GW_KECCAK=1` |
+| mutants killed | every one, at most two waived | 51 of 53 killed (12 of them on the Keccak path and 11 on the RIPEMD-160 path), 2 waived (m09 and m64, each proved equivalent by eqy). m23 left the table because its line is gone | `make mutants` |
+| acceptance, 1 to 200 messages of 0 to 4 KiB | pass | On the release 1.1 tree, 12 of 12 runs passed: the ten SHA-256 runs on the default build (seeds 1 to 6, 2,688 messages), and on the Keccak build seed 7 Keccak-256 row-major BabyBear (224 messages, 1,004 s) and seed 8 SHA3-256 column-major BabyBear Montgomery (360 messages, 1,344 s). On this tree only the two RIPEMD-160 commands of the target ran, on the full build: seed 9 row-major BabyBear with continuations (187 messages, 259 s) passes, and so does seed 10 column-major KoalaBear Montgomery (287 messages, 998 s) | `make test-top_long` |
+| gate level | one batch passes, controls known after reset from X | pass on the flat netlists of `make synth` (not laid-out ones). Default build: a row-major BabyBear batch of two messages in Verilator (23,584 cycles). Keccak build: a Keccak-256 and a SHA3-256 batch (27,283 cycles). Full build: two RIPEMD-160 batches of one entry each (12,542 cycles). In each, 11 control outputs known for 200 cycles after reset from X in Icarus | `make gate`, `make gate GW_KECCAK=1`, `make gate GW_FULL=1` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | missed: the whole instance stops in detailed route for memory. Unit by unit, every unit of the default build and of the Keccak build passes. No unit of the RIPEMD-160 or full build has been laid out (Known issues) | `make pnr PNR_TOPS=units`, `make pnr GW_KECCAK=1 PNR_TOPS=units` |
 
 The latency tests use the fixed-latency memory model (64 cycles from AR to R
@@ -380,11 +380,12 @@ None of the issues below loses or corrupts data or hangs the block.
   have run on the flat synthesis netlists only, not on laid-out ones, and
   not on the RIPEMD-160 or full build.
 - The build with the Keccak path misses the area limit after two attempts
-  at it. The shipped tree gives 56,828 cells (7,543 flops) in the flat
-  synthesis against under 50,000, with a Keccak share of 7,767 cells
+  at it. This tree gives 56,427 cells (7,543 flops) in the flat
+  synthesis against under 50,000, with a Keccak share of 6,993 cells
   against the budget of 5,000 (`make synth`). The first attempt gave
   58,652 cells and the second 56,582, before the encoder and descriptor
-  flops that close their unit layouts were added. The path ships off by
+  flops that close their unit layouts were added, and release 1.1 gave
+  56,828. The path ships off by
   default, and the default build is the one judged. The share is
   gw_keccak (most of it the five 64-bit lane slots, the rho rotator and
   the operand selects), gw_mult's four-entry lane buffers (about 2,700
@@ -432,13 +433,13 @@ None of the issues below loses or corrupts data or hangs the block.
   argues that gw_top cannot reach either.
 - The eqy proof that m09 is equivalent (`bash dv/mutants/equiv.sh m09`)
   covers the default build only and is not part of `make mutants`.
-- Unit targets: the flat total is under the limit by 939 cells, but
+- Unit targets: the flat total is under the limit by 566 cells, but
   several units are over their guides (breakdown above). A reordering of
   the source with the same logic has moved the count by 129 cells, so the
-  margin is thin. gw_desc stays at about 5,600 cells against 4,000.
-  gw_round and gw_result together take about 6,500 against gw_round's
+  margin is thin. gw_desc stays at about 5,700 cells against 4,000.
+  gw_round and gw_result together take about 6,900 against gw_round's
   guide of 4,000, because the hash core state and the waiting digest are
-  flops. gw_wdma is about 5,600 against 4,000 with its registered W output
+  flops. gw_wdma is about 5,750 against 4,000 with its registered W output
   and AW-side queue writes, gw_tile about 5,600 against 4,500 with the hold
   register that cuts the ready chain, and gw_decomp, gw_mult, gw_regs and
   gw_rdma are a few percent over theirs.
