@@ -260,6 +260,7 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | deliberate test bugs of the proofs | every one caught with a trace from reset | 4 of 4 caught | `make formal-bugs` |
 | mutants killed | every one, at most two waived | 51 of 53 killed (12 of them on the Keccak path and 11 on the RIPEMD-160 path), 2 waived (m09 and m64, each proved equivalent by eqy). m23 left the table because its line is gone | `make mutants` |
 | acceptance, 1 to 200 messages of 0 to 4 KiB | pass | On the release 1.1 tree, 12 of 12 runs passed: the ten SHA-256 runs on the default build (seeds 1 to 6, 2,688 messages), and on the Keccak build seed 7 Keccak-256 row-major BabyBear (224 messages, 1,004 s) and seed 8 SHA3-256 column-major BabyBear Montgomery (360 messages, 1,344 s). On this tree only the two RIPEMD-160 commands of the target ran, on the full build: seed 9 row-major BabyBear with continuations (187 messages, 259 s) passes, and so does seed 10 column-major KoalaBear Montgomery (287 messages, 998 s) | `make test-top_long` |
+| CI run time, `.ci/run` on a clean clone with an empty HOME | under 45 minutes on an idle 8-core machine | 2,572 s (42.9 minutes) on this machine with a synthesis, gate-level runs and long acceptance runs going on beside it, so not idle | `make ci` |
 | gate level | one batch passes, controls known after reset from X | pass on the flat netlists of `make synth` (not laid-out ones). Default build: a row-major BabyBear batch of two messages in Verilator (23,584 cycles). Keccak build: a Keccak-256 and a SHA3-256 batch (27,283 cycles). Full build: two RIPEMD-160 batches of one entry each (12,542 cycles). In each, 11 control outputs known for 200 cycles after reset from X in Icarus | `make gate`, `make gate GW_KECCAK=1`, `make gate GW_FULL=1` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | missed: the whole instance stops in detailed route for memory. Unit by unit, every unit of the default build and of the Keccak build passes. No unit of the RIPEMD-160 or full build has been laid out (Known issues) | `make pnr PNR_TOPS=units`, `make pnr GW_KECCAK=1 PNR_TOPS=units` |
 
