@@ -585,14 +585,14 @@ limb ``(m + q) mod 8`` of the source. Otherwise the source is split at
 ``σ`` into a ``lo`` and a ``hi`` group, as in Rotate splits, and limb ``m``
 of the rotated word is ``hi_{(m+q) mod 8} + 2^(4-σ) lo_{(m+q+1) mod 8}``.
 
-=====  ===  ===  ====  ===  ===  =====  ===  ===
-``n``  q    σ    ``n`` q    σ    ``n``  q    σ
-=====  ===  ===  ====  ===  ===  =====  ===  ===
-5      6    3    9     5    3    13     4    3
-6      6    2    10    5    2    14     4    2
-7      6    1    11    5    1    15     4    1
-8      6    0    12    5    0
-=====  ===  ===  ====  ===  ===  =====  ===  ===
+=====  ===  ===  =====  ===  ===  =====  ===  ===
+``n``  q    σ    ``n``  q    σ    ``n``  q    σ
+=====  ===  ===  =====  ===  ===  =====  ===  ===
+5      6    3    9      5    3    13     4    3
+6      6    2    10     5    2    14     4    2
+7      6    1    11     5    1    15     4    1
+8      6    0    12     5    0
+=====  ===  ===  =====  ===  ===  =====  ===  ===
 
 ``R_j`` uses ``n = 10``, so every step splits ``C_j`` at 2.
 
@@ -605,21 +605,21 @@ A step row holds four step-lines, each of 10 groups, in the order left
 and group 48 is the control group. Within a step-line, groups without
 lookups (N) and with lookups (L) alternate.
 
-======  ====  =========================================  ==============================
-group   kind  cells (lane 0 first)                       lookups per lane
-======  ====  =========================================  ==============================
-b       N     S.lo S.hi T.lo T.hi F.lo F.hi X.lo X.hi    none
-b + 1   L     first function group ``F1``                as the function table gives
-b + 2   N     S limbs                                    none
-b + 3   L     second function group ``F2``               as the function table gives
-b + 4   N     T limbs                                    none
-b + 5   L     S split at ``σ``, lo; when ``σ`` is 0,     split ``(σ, S_m)``; when ``σ``
-              the limbs of S                             is 0, XOR ``(S_m, 0)``
-b + 6   N     S split at ``σ``, hi; zero when ``σ`` is 0 none
-b + 7   L     C split at 2, lo                           split ``(2, C_m)``
-b + 8   N     C split at 2, hi                           none
-b + 9   L     carries: cs.lo cs.hi ct.lo ct.hi 0 0 0 0   carry range on lanes 0 to 3
-======  ====  =========================================  ==============================
+======  ====  ============================================  ==============================
+group   kind  cells (lane 0 first)                          lookups per lane
+======  ====  ============================================  ==============================
+b       N     S.lo S.hi T.lo T.hi F.lo F.hi X.lo X.hi       none
+b + 1   L     first function group ``F1``                   as the function table gives
+b + 2   N     S limbs                                       none
+b + 3   L     second function group ``F2``                  as the function table gives
+b + 4   N     T limbs                                       none
+b + 5   L     S split at ``σ``, lo; when ``σ`` is 0, the    split ``(σ, S_m)``; when ``σ``
+              limbs of S                                    is 0, XOR ``(S_m, 0)``
+b + 6   N     S split at ``σ``, hi; zero when ``σ`` is 0    none
+b + 7   L     C split at 2, lo                              split ``(2, C_m)``
+b + 8   N     C split at 2, hi                              none
+b + 9   L     carries: cs.lo cs.hi ct.lo ct.hi 0 0 0 0      carry range on lanes 0 to 3
+======  ====  ============================================  ==============================
 
 ``S``, ``T``, ``F`` and ``C`` are ``S_j``, ``T_j``, ``F_j`` and ``C_j`` of
 the step-line's own step, and ``σ`` belongs to its rotation amount ``s_j``
