@@ -937,40 +937,58 @@ bool known_vectors(std::vector<Entry>& out) {
   return ok;
 }
 
-// Edge blocks and random entries
-std::vector<Entry> random_batch(std::mt19937& rng, size_t count, bool with_vectors, bool& ok) {
+// Hash-specific pieces of a random batch
+template <typename Chaining>
+struct EntryMaker {
+  Entry (*message)(const std::string&, const std::vector<uint8_t>&);
+  Entry (*continuation)(const std::string&, const Chaining&, const std::vector<std::vector<uint8_t>>&);
+  bool (*vectors)(std::vector<Entry>&);
+  Chaining (*prefix_state)(const std::vector<uint8_t>&);
+  Chaining (*random_chaining)(std::mt19937&);
+};
+
+// Known answers, edge blocks and lengths, then random entries: messages,
+// continuations of a message hashed in part, and continuations from a
+// random chaining state
+template <typename Chaining>
+std::vector<Entry> random_entries(const EntryMaker<Chaining>& make, std::mt19937& rng, size_t count,
+                                  bool with_vectors, bool& ok) {
   std::vector<Entry> entries;
   if (with_vectors) {
-    ok = known_vectors(entries) && ok;
-    entries.push_back(message_entry("zeros-64", std::vector<uint8_t>(64, 0x00)));
-    entries.push_back(message_entry("ones-64", std::vector<uint8_t>(64, 0xff)));
-    entries.push_back(
-        continuation_entry("cont-zero", State{}, {std::vector<uint8_t>(64, 0x00)}));
-    State ones;
+    ok = make.vectors(entries) && ok;
+    entries.push_back(make.message("zeros-64", std::vector<uint8_t>(64, 0x00)));
+    entries.push_back(make.message("ones-64", std::vector<uint8_t>(64, 0xff)));
+    entries.push_back(make.continuation("cont-zero", Chaining{}, {std::vector<uint8_t>(64, 0x00)}));
+    Chaining ones;
     ones.fill(0xffffffff);
-    entries.push_back(continuation_entry(
+    entries.push_back(make.continuation(
         "cont-ones", ones, {std::vector<uint8_t>(64, 0xff), std::vector<uint8_t>(64, 0xff)}));
     for (size_t len : {55, 56, 63, 64, 119, 120})
-      entries.push_back(message_entry("len-" + std::to_string(len), random_bytes(rng, len)));
+      entries.push_back(make.message("len-" + std::to_string(len), random_bytes(rng, len)));
   }
   while (entries.size() < count) {
     const unsigned pick = rng() % 4;
     const std::string name = "random-" + std::to_string(entries.size());
     if (pick == 0) {
-      // Continue a message that OpenSSL hashed part of
       const std::vector<uint8_t> prefix = random_bytes(rng, 64 * (1 + rng() % 3));
       std::vector<std::vector<uint8_t>> blocks(1 + rng() % 3);
       for (auto& b : blocks) b = random_bytes(rng, 64);
-      entries.push_back(continuation_entry(name, openssl_prefix_state(prefix), blocks));
+      entries.push_back(make.continuation(name, make.prefix_state(prefix), blocks));
     } else if (pick == 1) {
       std::vector<std::vector<uint8_t>> blocks(1 + rng() % 2);
       for (auto& b : blocks) b = random_bytes(rng, 64);
-      entries.push_back(continuation_entry(name, random_state(rng), blocks));
+      entries.push_back(make.continuation(name, make.random_chaining(rng), blocks));
     } else {
-      entries.push_back(message_entry(name, random_bytes(rng, rng() % 300)));
+      entries.push_back(make.message(name, random_bytes(rng, rng() % 300)));
     }
   }
   return entries;
+}
+
+std::vector<Entry> random_batch(std::mt19937& rng, size_t count, bool with_vectors, bool& ok) {
+  const EntryMaker<State> make{message_entry, continuation_entry, known_vectors, openssl_prefix_state,
+                               random_state};
+  return random_entries(make, rng, count, with_vectors, ok);
 }
 
 // RIPEMD-160 test vectors (Dobbertin, Bosselaers and Preneel)
@@ -1029,39 +1047,10 @@ Chain random_chain(std::mt19937& rng) {
   return c;
 }
 
-// Edge lengths, continuations and random entries of a RIPEMD-160 batch
 std::vector<Entry> rmd_random_batch(std::mt19937& rng, size_t count, bool with_vectors, bool& ok) {
-  std::vector<Entry> entries;
-  if (with_vectors) {
-    ok = rmd_known_vectors(entries) && ok;
-    entries.push_back(rmd_message_entry("zeros-64", std::vector<uint8_t>(64, 0x00)));
-    entries.push_back(rmd_message_entry("ones-64", std::vector<uint8_t>(64, 0xff)));
-    entries.push_back(
-        rmd_continuation_entry("cont-zero", Chain{}, {std::vector<uint8_t>(64, 0x00)}));
-    Chain ones;
-    ones.fill(0xffffffff);
-    entries.push_back(rmd_continuation_entry(
-        "cont-ones", ones, {std::vector<uint8_t>(64, 0xff), std::vector<uint8_t>(64, 0xff)}));
-    for (size_t len : {55, 56, 63, 64, 119, 120})
-      entries.push_back(rmd_message_entry("len-" + std::to_string(len), random_bytes(rng, len)));
-  }
-  while (entries.size() < count) {
-    const unsigned pick = rng() % 4;
-    const std::string name = "random-" + std::to_string(entries.size());
-    if (pick == 0) {
-      const std::vector<uint8_t> prefix = random_bytes(rng, 64 * (1 + rng() % 3));
-      std::vector<std::vector<uint8_t>> blocks(1 + rng() % 3);
-      for (auto& b : blocks) b = random_bytes(rng, 64);
-      entries.push_back(rmd_continuation_entry(name, rmd_prefix_state(prefix), blocks));
-    } else if (pick == 1) {
-      std::vector<std::vector<uint8_t>> blocks(1 + rng() % 2);
-      for (auto& b : blocks) b = random_bytes(rng, 64);
-      entries.push_back(rmd_continuation_entry(name, random_chain(rng), blocks));
-    } else {
-      entries.push_back(rmd_message_entry(name, random_bytes(rng, rng() % 300)));
-    }
-  }
-  return entries;
+  const EntryMaker<Chain> make{rmd_message_entry, rmd_continuation_entry, rmd_known_vectors, rmd_prefix_state,
+                               random_chain};
+  return random_entries(make, rng, count, with_vectors, ok);
 }
 
 size_t block_count(const std::vector<Entry>& entries) {
