@@ -582,17 +582,9 @@ std::string expect_reject(Corruptible& t, const std::string& what, std::function
   return "";
 }
 
-void corruptions() {
-  Corruptible t(kRowMajor, kBabyBear, false);
-  {
-    const CheckReport r = t.check();
-    report("corrupt_baseline", r.ok ? "" : r.message());
-    if (!r.ok) return;
-  }
-
-  // Every group of round rows with and without the schedule, of a first
-  // round row and of a finalization row
-  const uint64_t rows[] = {65 + 20, 65 + 3, 130, 64, 65 + 64};
+// Flips one cell of every group of the given rows, each on its own, and
+// reports how many of the changes the checker or the image compare rejects
+void corrupt_every_group(Corruptible& t, const std::vector<uint64_t>& rows, const std::string& name) {
   int rejected = 0, tried = 0;
   std::string error;
   for (uint64_t r : rows) {
@@ -610,7 +602,20 @@ void corruptions() {
       }
     }
   }
-  report("corrupt_every_group (" + std::to_string(rejected) + " of " + std::to_string(tried) + ")", error);
+  report(name + " (" + std::to_string(rejected) + " of " + std::to_string(tried) + ")", error);
+}
+
+void corruptions() {
+  Corruptible t(kRowMajor, kBabyBear, false);
+  {
+    const CheckReport r = t.check();
+    report("corrupt_baseline", r.ok ? "" : r.message());
+    if (!r.ok) return;
+  }
+
+  // Every group of round rows with and without the schedule, of a first
+  // round row and of a finalization row
+  corrupt_every_group(t, {65 + 20, 65 + 3, 130, 64, 65 + 64}, "corrupt_every_group");
 
   auto single = [&](const std::string& name, uint64_t r, int c, uint64_t x) {
     const uint64_t old = t.raw(r, c);
@@ -964,24 +969,7 @@ void keccak_corruptions() {
   {
     std::vector<uint64_t> rows = {0, 1, block_rows, block_rows + 1, 2 * block_rows + 169};
     for (uint64_t u = 0; u < 7; u++) rows.push_back(block_rows + 2 + 7 * 11 + u);
-    int rejected = 0, tried = 0;
-    std::string error;
-    for (uint64_t r : rows) {
-      for (int g = 0; g < kGroups; g++) {
-        const int c = g * kLanes + (g + static_cast<int>(r)) % kLanes;
-        const uint64_t old = t.cell(r, c);
-        const std::string e = expect_reject(t, "row " + std::to_string(r) + " group " + std::to_string(g),
-                                            [&] { t.set_cell(r, c, old ^ 1); });
-        t.set_cell(r, c, old);
-        tried++;
-        if (e.empty()) {
-          rejected++;
-        } else if (error.empty()) {
-          error = e;
-        }
-      }
-    }
-    report("keccak_corrupt_every_group (" + std::to_string(rejected) + " of " + std::to_string(tried) + ")", error);
+    corrupt_every_group(t, rows, "keccak_corrupt_every_group");
   }
 
   // One flipped cell in a group of each operation kind of the second block
@@ -1329,25 +1317,9 @@ void ripemd_corruptions() {
   // One cell of every group in step rows at the start, middle and end of
   // blocks and in feed-forward rows
   {
-    const uint64_t rows[] = {0, 1, 40, block_rows, 2 * block_rows + 17, 3 * block_rows + 39, 4 * block_rows + 40};
-    int rejected = 0, tried = 0;
-    std::string error;
-    for (uint64_t r : rows) {
-      for (int g = 0; g < kGroups; g++) {
-        const int c = g * kLanes + (g + static_cast<int>(r)) % kLanes;
-        const uint64_t old = t.cell(r, c);
-        const std::string e = expect_reject(t, "row " + std::to_string(r) + " group " + std::to_string(g),
-                                            [&] { t.set_cell(r, c, old ^ 1); });
-        t.set_cell(r, c, old);
-        tried++;
-        if (e.empty()) {
-          rejected++;
-        } else if (error.empty()) {
-          error = e;
-        }
-      }
-    }
-    report("ripemd_corrupt_every_group (" + std::to_string(rejected) + " of " + std::to_string(tried) + ")", error);
+    const std::vector<uint64_t> rows = {0, 1, 40, block_rows, 2 * block_rows + 17, 3 * block_rows + 39,
+                                        4 * block_rows + 40};
+    corrupt_every_group(t, rows, "ripemd_corrupt_every_group");
   }
 
   // Block rebuilt with a forced step, edited, checked for the rule that
