@@ -205,6 +205,9 @@ mutants:
 #               a list of tops
 #   GW_KECCAK   1 lays the tops out as the Keccak build elaborates them, in
 #               folders of their own under build/flow/keccak
+#   GW_RIPEMD   1 lays them out as the RIPEMD-160 build elaborates them,
+#               under build/flow/ripemd, and with GW_KECCAK=1 as the build
+#               with every path does, under build/flow/full
 FLOW_HOME  ?= /opt/orfs/flow
 PYTHON     ?= python3
 STA        ?= sta
@@ -213,8 +216,13 @@ SYNTH_RUNS ?= flat units keccak ripemd full
 PNR_TOPS   ?= gw_top
 GW_UNITS   := gw_regs gw_desc gw_rdma gw_pad gw_sched gw_round gw_result gw_decomp gw_mult gw_tile gw_fenc gw_wdma
 GW_KECCAK  ?= 0
+GW_RIPEMD  ?= 0
 # Units that elaborate differently in the Keccak build, and gw_keccak itself
 GW_KECCAK_UNITS := gw_regs gw_desc gw_pad gw_result gw_decomp gw_mult gw_keccak
+# Units that elaborate differently in the RIPEMD-160 build, and those that
+# the build with every path elaborates differently from both others
+GW_RIPEMD_UNITS := gw_regs gw_desc gw_pad gw_sched gw_round gw_result gw_decomp
+GW_FULL_UNITS   := gw_regs gw_desc gw_pad gw_result gw_decomp
 FLOW_DIR   := $(abspath $(BUILD)/flow)
 # The flow runs one step at a time. Its rule for 1_2_yosys.v names the .sdc as
 # a second target, so with job slots free (make synth runs under -j3) it would
@@ -284,7 +292,15 @@ sta:
 # final report for each top in turn. gw_top lays out the netlist of make
 # synth of its build when it is up to date, and every other top is
 # synthesized flat in its own folder.
-ifeq ($(GW_KECCAK),1)
+ifeq ($(GW_KECCAK)$(GW_RIPEMD),11)
+PNR_UNITS    := $(GW_FULL_UNITS)
+PNR_DIR      := $(FLOW_DIR)/full
+PNR_TOP_HOME := $(FULL_HOME)
+else ifeq ($(GW_RIPEMD),1)
+PNR_UNITS    := $(GW_RIPEMD_UNITS)
+PNR_DIR      := $(FLOW_DIR)/ripemd
+PNR_TOP_HOME := $(RIPEMD_HOME)
+else ifeq ($(GW_KECCAK),1)
 PNR_UNITS    := $(GW_KECCAK_UNITS)
 PNR_DIR      := $(FLOW_DIR)/keccak
 PNR_TOP_HOME := $(KECCAK_HOME)
@@ -300,7 +316,7 @@ pnr:
 	  home=$(PNR_DIR)/$$top; \
 	  [ $$top != gw_top ] || home=$(PNR_TOP_HOME); \
 	  mkdir -p $$home; \
-	  flow="$(FLOW) WORK_HOME=$$home DESIGN_NAME=$$top GW_KECCAK=$(GW_KECCAK)"; \
+	  flow="$(FLOW) WORK_HOME=$$home DESIGN_NAME=$$top GW_KECCAK=$(GW_KECCAK) GW_RIPEMD=$(GW_RIPEMD)"; \
 	  echo "layout of $$top started, log in $$home/pnr.log"; \
 	  start=$$(date +%s); \
 	  clean="clean_floorplan clean_place clean_cts clean_route clean_finish"; \
