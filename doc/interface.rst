@@ -233,7 +233,7 @@ ID (0x000)
 bits     field        access  reset          meaning
 =======  ===========  ======  =============  ===========================
 31:16    MAGIC        RO      0x6757         fixed
-15:8     VERSION      RO      0x11           fixed
+15:8     VERSION      RO      0x12           fixed
 7:6      reserved     RO      0
 5        RIPEMD       RO      RIPEMD         1 when the build has RIPEMD-160
 4        KECCAK       RO      KECCAK         1 when the build has Keccak-256

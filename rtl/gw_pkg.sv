@@ -253,7 +253,7 @@ package gw_pkg;
   localparam logic [AxilAddrW-1:0] RegCntBeats  = 12'h07c;
 
   localparam logic [15:0] IdMagic = 16'h6757;
-  localparam logic [7:0] IdVersion = 8'h11;
+  localparam logic [7:0] IdVersion = 8'h12;
 
   // ID bits that name the hashes of the build
   localparam int unsigned IdHashSha256 = 3;

@@ -32,7 +32,7 @@ constexpr bool kRipemdBuild = GW_RIPEMD_BUILD;
 
 // ID register value of an instance of this build
 constexpr uint32_t expected_id(int instance) {
-  return 0x67571108u | uint32_t{kRipemdBuild} << 5 | uint32_t{kKeccakBuild} << 4 | static_cast<uint32_t>(instance);
+  return 0x67571208u | uint32_t{kRipemdBuild} << 5 | uint32_t{kKeccakBuild} << 4 | static_cast<uint32_t>(instance);
 }
 
 std::string hash_name(int hash);

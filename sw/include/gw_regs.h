@@ -34,7 +34,7 @@
 #define GW_ID_MAGIC           0x6757u
 #define GW_ID_VERSION_SHIFT   8
 #define GW_ID_VERSION_MASK    0x0000FF00u
-#define GW_ID_VERSION         0x11u
+#define GW_ID_VERSION         0x12u
 #define GW_ID_INSTANCE_SHIFT  0
 #define GW_ID_INSTANCE_MASK   0x00000007u
 /* Hashes the build has */
