@@ -480,4 +480,18 @@ package gw_pkg;
     32'h00000000, 32'h7a6d76e9, 32'h6d703ef3, 32'h5c4dd124, 32'h50a28be6
   };
 
+  // logUp helper columns. Helper cells live in BabyBear's degree-4
+  // extension F_p[x]/(x^4 - 11), four base cells per extension cell with the
+  // coefficient of x^0 first. The inverse table holds 1/(alpha - v_i) for
+  // every entry, in the banks and lines of gw_mult's counters.
+  localparam int unsigned ExtDegree = 4;
+  localparam int unsigned BaseW = 31;
+  localparam int unsigned ExtW = ExtDegree * BaseW;
+  localparam logic [BaseW-1:0] ExtNonResidue = 31'd11;
+  localparam int unsigned LogupSlotW = 6;
+  localparam int unsigned LogupPairs = LkpLanes / 2;
+
+  typedef logic [BaseW-1:0] base_t;
+  typedef base_t [ExtDegree-1:0] ext_t;
+
 endpackage
