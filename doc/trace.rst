@@ -8,7 +8,8 @@ descriptor order, and the rows from ``65 * blocks`` up to ``height - 1`` are
 padding rows. A Keccak-256 or SHA3-256 batch fills 170 rows per block instead
 (see Keccak rows) and a RIPEMD-160 batch 41 (see RIPEMD-160 rows), and
 everything else on this page applies to them unless those sections say
-otherwise. This page
+otherwise. A logUp pass writes helper rows of its own width in place of
+these rows (see logUp helper rows). This page
 fixes every column, every constraint a valid trace satisfies and every lookup
 a row makes. It is written so that a reference model and a constraint checker
 can be built from it alone.
@@ -809,3 +810,409 @@ of 8) and a block 5,786. One entry takes at most 96 hits in a row: XOR
 ``(0, 0)`` from both function groups and the zero check of S in each of the
 four step-lines. A count over 2^22 rows therefore stays below ``96 * 2^22 =
 402,653,184``.
+
+logUp helper rows
+-----------------
+
+A build with ``LOGUP`` can run a batch a second time as a logUp pass (see
+Interface, logUp batches). The pass hashes the messages again and rebuilds
+every row exactly as the trace pass did, but it writes helper rows in place
+of the trace and the table side in place of the multiplicity table. Together
+they are the helper columns of a logUp lookup argument over the batch's
+trace, for a challenge ``α`` that the host supplies after it has committed
+the trace. A logUp pass is always BabyBear and row-major.
+
+Extension field
+~~~~~~~~~~~~~~~
+
+Helper values are elements of ``F = F_p[x] / (x^4 - 11)`` with ``p =
+2,013,265,921`` (``0x7800_0001``), the BabyBear modulus. Since ``p`` is 1 mod
+4 and 11 is not a square mod ``p``, ``x^4 - 11`` is irreducible. The element
+``a0 + a1 x + a2 x^2 + a3 x^3`` is held as an extension cell, four base cells
+with ``a0`` first. Products reduce with ``x^4 = 11``::
+
+  (a b)_k = sum of a_i b_j over i + j = k  +  11 * sum of a_i b_j over i + j = k + 4
+
+for ``k`` from 0 to 3, mod ``p``. Every base cell is written in the batch's
+encoding, canonical or Montgomery (see Field encodings). Both encodings are
+linear, so the cell of a sum is the sum of the cells in either.
+
+The challenge ``α = α0 + α1 x + α2 x^2 + α3 x^3`` comes from the batch's
+challenge descriptor. Its coefficients of ``x``, ``x^2`` and ``x^3`` are not
+all zero, so ``α`` is not in the base field and ``α - v`` has an inverse for
+every base-field ``v``.
+
+Keys
+~~~~
+
+Every lookup has a key ``v``, a base-field integer that packs the entry's
+index with the cells the lane looks up, so that two lookups of one index
+with different cells get different keys. Entry ``i`` of the 824 has exactly
+one valid key ``v_i``:
+
+============  ==================  ================================================
+table         entries             ``v_i``
+============  ==================  ================================================
+bitwise       ``i < 768``         ``i + 1024 z``, where ``z`` is the table's result
+                                  for ``p = (i mod 256) / 16`` and ``q = i mod 16``
+rotate split  ``768 <= i < 816``  ``i + 1024 (x mod 2^s) + 16384 (x >> s)``, where
+                                  ``s = (i - 768) / 16 + 1`` and
+                                  ``x = (i - 768) mod 16``
+carry range   ``816 <= i < 824``  ``816 + 1024 (i - 816)``
+============  ==================  ================================================
+
+The 824 keys are distinct and below 2^17 (the largest is 116,495). A lane
+that makes a lookup has the key::
+
+  bitwise:       index + 1024 own
+  rotate split:  index + 1024 own + 16384 hi
+  carry range:   816 + 1024 own
+
+where ``index`` is the index expression of Lookup tables (``16 p + q`` plus
+the table's base, or ``768 + 16 (s - 1) + x``), ``own`` is the lane's own
+cell and ``hi`` is the same lane of the paired ``hi`` group. For a valid
+lookup this is ``v_i`` of its entry. For example, an XOR lane with ``p =
+5``, ``q = 3`` and ``z = 6`` has the key ``83 + 6,144 = 6,227``, and a
+split ``(2, 13)`` with ``lo = 1`` and ``hi = 3`` has ``797 + 1,024 + 49,152
+= 50,973``.
+
+The index expression is linear in the operand limbs, and a rotated limb is
+a linear form in split cells, so every key is a linear form in cells of the
+trace plus a constant. The sections below give these forms for each hash.
+
+The packing is one-to-one only for operand limbs below 16. An XOR lane with
+``p = 16``, ``q = 0`` and ``z = 0`` has the key 256, which is the key of AND
+``(0, 0)``. The trace's own rules reject such a lane, because every lookup
+must be valid. The constraint checker therefore goes on checking every
+lookup of the trace directly, and the helper rows add the logUp identity to
+that check rather than replace it.
+
+Each lane also has a selector ``s``, 1 when the lane makes a lookup in its
+row and 0 when it does not. Selectors are linear forms in the control cells
+``real`` and ``final``, so every padding row has ``s = 0`` in every lane.
+
+Helper row
+~~~~~~~~~~
+
+Each group position that makes lookups in any row of the hash owns a helper
+slot of 16 cells, in position order, so a slot takes its keys from the same
+cells in every row. Slot ``k`` is cells ``16 k`` to ``16 k + 15``. Pair
+``j`` of the slot (lanes ``2 j`` and ``2 j + 1`` of the group) is the
+extension cell at cells ``16 k + 4 j`` to ``16 k + 4 j + 3``::
+
+  h = s0 / (α - v0) + s1 / (α - v1)
+
+with ``v0`` and ``s0`` of lane ``2 j`` and ``v1`` and ``s1`` of lane
+``2 j + 1``. A slot whose group makes no lookup in the row is zero. The
+``n`` slots are followed by the Z group of 8 cells, which holds ``Z``, one
+extension cell, and then four zero cells. A helper row is therefore ``W_h =
+16 n + 8`` cells.
+
+==================  ========================================  ====  =====  =====  ======  ==========
+hash                slot positions                            n     W_h    beats  bytes   Z cells
+==================  ========================================  ====  =====  =====  ======  ==========
+SHA-256             odd groups 1 to 47, group ``2 k + 1`` in  24    392    49     1,568   384 to 387
+                    slot ``k``
+RIPEMD-160          odd groups 1 to 39, group ``2 k + 1`` in  20    328    41     1,312   320 to 323
+                    slot ``k``
+Keccak-256,         every group but 6, 13, 20, 27, 34, 41     42    680    85     2,720   672 to 675
+SHA3-256            and 48, operation ``k`` (group
+                    ``k + floor(k / 6)``) in slot ``k``
+==================  ========================================  ====  =====  =====  ======  ==========
+
+``Z`` of row ``r`` is the sum of every pair cell ``h`` of rows 0 to ``r``.
+Each row therefore steps it by its own pairs::
+
+  Z_r = Z_(r-1) + (sum of the 4 n pair cells of row r),    Z_(-1) = 0
+
+A padding row has every selector zero, so its slots are zero and its ``Z``
+equals the batch's total, ``Z`` of the last real row (0 in a batch with no
+entries).
+
+Since ``α - v`` is never zero, the definition of ``h`` is the same as the
+pair equation::
+
+  h (α - v0) (α - v1) = s0 (α - v1) + s1 (α - v0)
+
+which is the form the constraint checker evaluates, with ``v`` and ``s``
+taken from the trace of the same batch.
+
+SHA-256 keys
+~~~~~~~~~~~~
+
+Every SHA-256 key is one linear form in the row's own cells, the same in
+round rows and in the finalization row. We write ``gN[j]`` for lane ``j`` of
+group ``N`` of the row, with lane numbers taken mod 8 except where noted.
+The key of lane ``j`` of each slot is:
+
+=====  ====  =======================================================  =====================
+group  slot  key of lane ``j``                                        selector
+=====  ====  =======================================================  =====================
+1      0     ``784 + g2[j] + 1024 g1[j] + 16384 g26[j]``              real - final
+3      1     ``784 + g6[j] + 1024 g3[j] + 16384 g30[j]``              real - final
+5      2     ``256 + 16 g6[j] + g14[j] + 1024 g5[j]``                 real - final
+7      3     ``800 + g8[j] + 1024 g7[j] + 16384 g36[j]``              real - final
+9      4     ``16 g2[j] + g10[j] + 1024 g9[j]``                       real - final
+11     5     ``768 + g16[j] + 1024 g11[j] + 16384 g40[j]``            real - final
+13     6     ``768 + g2[j] + 1024 g13[j] + 16384 g28[j]``             real - final
+15     7     ``512 + 16 g6[j] + g22[j] + 1024 g15[j]``                real - final
+17     8     ``800 + g6[j] + 1024 g17[j] + 16384 g32[j]``             real - final
+19     9     ``256 + 16 g2[j] + g10[j] + 1024 g19[j]``                real - final
+21     10    ``784 + g8[j] + 1024 g21[j] + 16384 g38[j]``             real - final
+23     11    ``800 + g16[j] + 1024 g23[j] + 16384 g42[j]``            real - final
+25     12    ``816 + 1024 g25[j]``                                    real on lanes 0 to 5,
+                                                                      final on 6 and 7
+27     13    ``768 + 48 final + g6[j] + 1024 g27[j] + 16384 g34[j]``  real
+29     14    ``256 + 16 g18[j] + g9[j] + 1024 g29[j]``                real - final
+31     15    ``784 + g16[j] + 1024 g31[j] + 16384 g44[j]``            real - final
+33     16    ``16 A2[j] + A13[j] + 1024 g33[j]``                      real - final
+35     17    ``16 E6[j] + E11[j] + 1024 g35[j]``                      real - final
+37     18    ``16 V7[j] + V18[j] + 1024 g37[j]``                      real - final
+39     19    ``16 U17[j] + U19[j] + 1024 g39[j]``                     real - final
+41     20    ``16 g33[j] + A22[j] + 1024 g41[j]``                     real - final
+43     21    ``16 g35[j] + E25[j] + 1024 g43[j]``                     real - final
+45     22    ``16 g37[j] + V3[j] + 1024 g45[j]``                      real - final
+47     23    ``16 g39[j] + U10[j] + 1024 g47[j]``                     real - final
+=====  ====  =======================================================  =====================
+
+``final`` is lane 2 of group 48. The rotated limbs are the linear forms of
+Rotate splits in the split cells:
+
+==========  ===================  ==============================================
+form        rotation             lane ``j``
+==========  ===================  ==============================================
+``A2``      ``ROTR(a, 2)``       ``g26[j] + 4 g1[j+1]``
+``A13``     ``ROTR(a, 13)``      ``g28[j+3] + 8 g13[j+4]``
+``A22``     ``ROTR(a, 22)``      ``g26[j+5] + 4 g1[j+6]``
+``E6``      ``ROTR(e, 6)``       ``g30[j+1] + 4 g3[j+2]``
+``E11``     ``ROTR(e, 11)``      ``g32[j+2] + 2 g17[j+3]``
+``E25``     ``ROTR(e, 25)``      ``g34[j+6] + 8 g27[j+7]``
+``V7``      ``ROTR(w15, 7)``     ``g36[j+1] + 2 g7[j+2]``
+``V18``     ``ROTR(w15, 18)``    ``g38[j+4] + 4 g21[j+5]``
+``V3``      ``SHR(w15, 3)``      ``g36[j] + 2 g7[j+1]``, with ``g7[8] = 0``
+``U17``     ``ROTR(w2, 17)``     ``g40[j+4] + 8 g11[j+5]``
+``U19``     ``ROTR(w2, 19)``     ``g42[j+4] + 2 g23[j+5]``
+``U10``     ``SHR(w2, 10)``      ``g44[j+2] + 4 g31[j+3]``, lane numbers above 7
+                                 reading 0
+==========  ===================  ==============================================
+
+Group 27 is the one position that serves two tables. In a round row it is
+the split of ``e`` at 1, and ``final`` is 0. In the finalization row groups
+6 and 34 are zero and ``final`` is 1, so the same form gives ``816 + 1024
+c``, the carry key. Group 25 makes carry lookups in both kinds of row, on
+lanes 0 to 5 in round rows and on every lane in the finalization row, which
+its selectors follow. In the finalization row every other slot has selector
+``real - final = 0`` and is zero.
+
+RIPEMD-160 keys
+~~~~~~~~~~~~~~~
+
+In a step row the groups ``b + 1``, ``b + 3``, ``b + 5``, ``b + 7`` and
+``b + 9`` of each step-line make lookups, and in the feed-forward row groups
+1, 3, 5 and 7. The slot positions are the odd groups 1 to 39.
+
+A step reads ``B``, ``C`` and ``D`` from earlier step-lines, some of them in
+the row before (see RIPEMD-160 constraints). We write ``gN[m]`` for lane ``m``
+of group ``N`` of the row and ``gN'[m]`` for the same cell of the row before,
+where the row before row 0 is row ``height - 1``. Lane numbers are taken mod
+8. The block groups 41 to 43 are zero outside row 0 of a block, and the
+groups a step reads from the row before are zero in a feed-forward row and
+in a padding row, which are the only rows that can come before row 0 of a
+block. So one form serves every step row:
+
+=========  ==  ====================  ====================  ====================================
+step-line  b   ``B_m``               ``C_m``               ``D_m``
+=========  ==  ====================  ====================  ====================================
+0          0   ``g24'[m] + g41[m]``  ``g4'[m] + g42[m]``   ``g28'[m+5] + 4 g27'[m+6] + g43[m]``
+1          10  ``g34'[m] + g41[m]``  ``g14'[m] + g42[m]``  ``g38'[m+5] + 4 g37'[m+6] + g43[m]``
+2          20  ``g4[m]``             ``g24'[m] + g41[m]``  ``g8[m+5] + 4 g7[m+6]``
+3          30  ``g14[m]``            ``g34'[m] + g41[m]``  ``g18[m+5] + 4 g17[m+6]``
+=========  ==  ====================  ====================  ====================================
+
+In row 0 this gives ``B = h1``, ``C = h2`` and ``D = h3`` for step 0 of
+both lines, and ``C = h1`` for step 1, as the word relations of Words of a
+line require.
+
+The keys of a step row, for step-line ``b`` and lane ``m``, are below. The
+function is that of the step-line's line in the row's round ``i =
+floor(row / 8)``, ``f_(i+1)`` on the left line and ``f_(5-i)`` on the right.
+
+=========  ===========================================================================
+group      key of lane ``m``
+=========  ===========================================================================
+``b + 1``  ``1024 g(b+1)[m]`` plus, by function: ``f1`` ``16 B + C``, ``f2``
+           ``256 + 16 B + C``, ``f3`` ``512 + 16 B + C``, ``f4`` ``256 + 16 B + D``,
+           ``f5`` ``512 + 16 C + D``
+``b + 3``  ``1024 g(b+3)[m]`` plus, with ``F1 = g(b+1)[m]``: ``f1`` ``16 F1 + D``, ``f2``
+           ``512 + 16 B + D``, ``f3`` ``240 - 16 F1 + D``, ``f4`` ``512 + 16 D + C``,
+           ``f5`` ``240 - 16 F1 + B``
+``b + 5``  ``768 + 16 (σ - 1) + g(b+2)[m] + 1024 g(b+5)[m] + 16384 g(b+6)[m]`` for a split
+           at ``σ`` of 1 to 3, and ``16 g(b+2)[m] + 1024 g(b+5)[m]`` when ``σ`` is 0
+``b + 7``  ``784 + C_m + 1024 g(b+7)[m] + 16384 g(b+8)[m]``
+``b + 9``  ``816 + 1024 g(b+9)[m]``, lanes 0 to 3
+=========  ===========================================================================
+
+In the feed-forward row the keys are ``816 + 1024 g1[m]`` (group 1), ``816 +
+1024 g3[m]`` (group 3, lanes 0 and 1), ``16 g24'[m] + 1024 g5[m]`` (group 5)
+and ``16 g34'[m] + 1024 g7[m]`` (group 7), where ``g24'`` and ``g34'`` are the
+``T_79`` limbs of the left and right line in row 39.
+
+The selectors are linear in ``real`` and ``final``:
+
+==================================================  ====================================
+groups                                              selector
+==================================================  ====================================
+1, 5, 7                                             real
+3                                                   real on lanes 0 and 1, real - final
+                                                    on lanes 2 to 7
+11, 13, 15, 17, 21, 23, 25, 27, 31, 33, 35, 37      real - final
+9, 19, 29, 39                                       real - final on lanes 0 to 3, 0 on
+                                                    lanes 4 to 7
+==================================================  ====================================
+
+Seven slots have one key form for every row: groups 9, 19, 29 and 39
+(carries) and 17, 27 and 37 (the split of ``C``, whose selector is zero in
+the feed-forward row). Group 7 is the split of ``C`` in step rows and an XOR
+with zero in the feed-forward row, with different operand cells, so its pair
+equation is taken as ``(1 - final) E_step + final E_ff``, where ``E`` is the
+pair equation with each row kind's keys. The other twelve slots (groups 1,
+3, 5, 11, 13, 15, 21, 23, 25, 31, 33 and 35) change table or operands with
+the round's function or with the step's split ``σ``, so their keys depend on
+where the row sits in its block. No low-degree form of the control cells
+tells the places apart (as a polynomial in ``row`` the selector of one place
+has degree 40), so for these slots we take 41 fixed selector columns
+``e_k``, where ``e_k`` is 1 in the rows whose index is ``k`` mod 41 (the
+place ``k`` of every block, since blocks fill rows from 0), and the pair
+equation is the sum of ``e_k`` times the pair equation with place ``k``'s
+keys.
+
+Keccak keys
+~~~~~~~~~~~
+
+A Keccak lane's key is the key of the operation its group holds:
+
+==============  ====================================================
+operation       key of lane ``j``
+==============  ====================================================
+XOR(P, Q)       ``16 p_j + q_j + 1024 own``
+ANDN(P, Q)      ``512 + 16 p_j + q_j + 1024 own``
+SPLIT_LO(Q, s)  ``768 + 16 (s - 1) + q_j + 1024 own + 16384 hi_j``
+==============  ====================================================
+
+``p_j`` and ``q_j`` are the operand limbs that Keccak rows (Operations) names,
+cells of earlier rows of the block or of the block before, a rotated lane's
+limb as its form in split cells, the round constant's limb as a constant of
+the row, and a limb of ``S`` in the first block of an entry as 0. ``hi_j``
+is lane ``j`` of the paired SPLIT_HI group, which comes two operations later
+and can be in the next row. LIMBS and SPLIT_HI groups make no lookup. Every
+lookup group makes a lookup on all 8 lanes, so the selector of a lane is
+``real`` where the row's operation looks up and 0 elsewhere.
+
+Every one of the 42 operation positions makes lookups in some row, and each
+of them holds different operations in different rows. The groups without a
+lookup in each kind of row are:
+
+============  ======  ===================================================================
+row           lookup  groups without a lookup (besides 6, 13, 20, 27, 34, 41 and 48)
+              groups
+============  ======  ===================================================================
+absorb 0      20      0, 1, 4, 5, 9, 10, 14, 15, 18, 19, 23, 24, 28, 29, 32, 33, 37, 38,
+                      42, 43, 46, 47
+absorb 1      14      2, 3, 7, 8, 11, 12, 16, 17, 21, 22, 25, 26, 30 to 33, 35 to 40,
+                      42 to 47
+step 0        42      none
+step 1        32      0, 1, 7, 8, 14, 15, 21, 22, 28, 29
+step 2        40      44, 45
+step 3        32      0, 1, 4, 5, 32, 33, 37, 38, 42, 43
+step 4        34      21, 22, 25, 26, 30, 31, 35, 36
+step 5        36      14, 15, 18, 19, 23, 24
+step 6        32      2, 3, 7, 8, 11, 12, 16, 17, 21, 22
+============  ======  ===================================================================
+
+So every Keccak slot takes its keys from where the row sits in its block,
+as the RIPEMD-160 slots of the function groups do: 170 fixed selector
+columns ``e_k``, 1 in the rows whose index is ``k`` mod 170, each times the
+pair equation with place ``k``'s keys, which also fixes the round constant
+of the iota groups. The XOR groups of the absorb rows need ``first`` as
+well, because their operand ``S`` is a cell of the block before in a later
+block of an entry and zero in its first block. Their pair equation is taken
+as ``first E_first + (1 - first) E_later``.
+
+Degree
+~~~~~~
+
+We count the degree of a helper constraint in the trace cells, the helper
+cells and the fixed selector columns, each of degree 1. With linear keys
+and selectors the pair equation has degree 3, a selector that multiplies a
+whole pair equation adds 1, and the Z step and table-side rules are linear.
+
+==========  ======  ==============================================================
+hash        degree  because
+==========  ======  ==============================================================
+SHA-256     3       Every key and selector is one linear form for every row.
+RIPEMD-160  4       Seven slots have degree 3. Group 7 goes through ``final`` and
+                    twelve slots through the place selectors, which gives 4.
+Keccak      5       Every slot goes through the place selectors (4), and the absorb
+                    XOR groups also through ``first`` (5).
+==========  ======  ==============================================================
+
+Table side
+~~~~~~~~~~
+
+The table side replaces the multiplicity table. Entry ``i`` is one 32-byte
+beat, cells 0 to 3 holding ``t_i`` and cells 4 to 7 holding ``S_i``::
+
+  t_i = m_i / (α - v_i)        S_i = t_0 + t_1 + ... + t_i
+
+where ``m_i`` is the count of entry ``i`` over the batch, the value the
+trace pass writes into its multiplicity table (see Lookup counts). The 824
+beats are 26,368 bytes. The logUp identity is that the two totals agree::
+
+  S_823 = Z of row height - 1
+
+The checker confirms ``t_i (α - v_i) = m_i``, ``S_i = S_(i-1) + t_i`` with
+``S_(-1) = 0``, and the identity, with ``m_i`` from its own recount of the
+trace.
+
+Memory image of a logUp pass
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Cells are 4 bytes and the layout is row-major. Helper cell ``c`` of row
+``r`` is written at::
+
+  trace_base + 4 (W_h r + c)
+
+and cell ``c`` (0 to 7) of table-side entry ``i`` at ``mult_base + 32 i +
+4 c``. The trace region of a logUp pass is the ``4 W_h height`` bytes from
+the trace base, the same size as the trace pass's region for SHA-256,
+smaller for RIPEMD-160 and larger for Keccak. The multiplicity region is the
+26,368 bytes of the table side. Result slots are as in Memory image and hold
+the same 32 bytes as in the trace pass. Every byte of these regions is
+written exactly once by a logUp pass that completes without error.
+
+Example
+~~~~~~~
+
+Take a SHA-256 round row whose carries of ``new_e`` are ``ce.lo = 3`` and
+``ce.hi = 1``, so lanes 0 and 1 of group 25 look up carry entries 819 and
+817 with keys ``816 + 3,072 = 3,888`` and ``816 + 1,024 = 1,840``, both with
+``s = real = 1``. With the challenge ``α = x`` (valid, since ``α1 = 1``) the
+inverses have a short closed form, because ``(x - v)(x^3 + v x^2 + v^2 x +
+v^3) = 11 - v^4``::
+
+  1 / (x - v) = (v^3 + v^2 x + v x^2 + x^3) / (11 - v^4)
+
+The pair is slot 12, pair 0, so ``h`` is cells 192 to 195 of the helper row:
+
+=====================  ===============  ===============  ===============  ===============
+value                  ``x^0``          ``x^1``          ``x^2``          ``x^3``
+=====================  ===============  ===============  ===============  ===============
+``1 / (α - 3,888)``    ``0x03DE_E6BB``  ``0x3D63_CF78``  ``0x754C_BBC7``  ``0x45F0_050E``
+``1 / (α - 1,840)``    ``0x4485_1CF3``  ``0x061A_3A97``  ``0x34C3_A1B4``  ``0x6928_BB80``
+``h``, canonical       ``0x4864_03AE``  ``0x437E_0A0F``  ``0x3210_5D7A``  ``0x3718_C08D``
+``h``, Montgomery      ``0x1D91_0939``  ``0x6804_2ED1``  ``0x4532_6BCA``  ``0x7275_DCB3``
+=====================  ===============  ===============  ===============  ===============
+
+In a canonical batch cell 192 is the bytes ``ae 03 64 48``. ``Z``
+of this row is ``Z`` of the row before plus this ``h`` and the other 95 pair
+cells of the row, taken coefficient by coefficient mod ``p``.
