@@ -22,6 +22,9 @@ name             type          range   use
 ``RIPEMD``       bit           0 or 1  1 builds the RIPEMD-160 path. Default
                                        0. It is the same in every instance
                                        of a chip.
+``LOGUP``        bit           0 or 1  1 builds the logUp helper-column path
+                                       (see logUp batches). Default 0. It is
+                                       the same in every instance of a chip.
 ===============  ============  ======  =======================================
 
 Ports
@@ -142,7 +145,9 @@ What the read master reads:
 What the write master writes:
 
 * Trace cells, result slots and the multiplicity table of the running
-  batch, within the regions defined in Trace layout (Memory image).
+  batch, within the regions defined in Trace layout (Memory image). In a
+  logUp pass these are the helper rows, the result slots and the table side
+  (Trace layout, Memory image of a logUp pass).
 * The completion record, one beat at ``CRING_BASE + 32 i``.
 
 ``wstrb`` is all ones except in two cases. In column-major layout, the
@@ -234,7 +239,9 @@ bits     field        access  reset          meaning
 =======  ===========  ======  =============  ===========================
 31:16    MAGIC        RO      0x6757         fixed
 15:8     VERSION      RO      0x12           fixed
-7:6      reserved     RO      0
+7        reserved     RO      0
+6        LOGUP        RO      LOGUP          1 when the build has the logUp
+                                             path
 5        RIPEMD       RO      RIPEMD         1 when the build has RIPEMD-160
 4        KECCAK       RO      KECCAK         1 when the build has Keccak-256
                                              and SHA3-256
@@ -420,12 +427,20 @@ type  descriptor
 2     message
 3     continuation
 4     batch-end
+5     challenge
 ====  ================
 
 A batch is a batch-start, ``count - 2`` entries (messages and continuations
 in any mix) and a batch-end, in consecutive ring entries. Entries are
 numbered from 0 in ring order. Entry ``m`` writes result slot ``m``. Every
 reserved field must be zero.
+
+A logUp batch (see logUp batches) has a challenge right behind its
+batch-start, at offset 1. Its entries are the descriptors at offsets 2 to
+``count - 2``, ``count - 3`` of them, numbered from 0, so entry ``m`` sits
+at offset ``m + 2`` and still writes result slot ``m``. ``count`` counts
+every descriptor from the batch-start to the batch-end, the challenge
+included.
 
 Batch-start
 ~~~~~~~~~~~
@@ -440,7 +455,8 @@ w0    6:5      field              0 BabyBear, 1 KoalaBear, 2 Goldilocks,
 w0    7        encoding           0 canonical, 1 Montgomery
 w0    9:8      hash               0 SHA-256, 1 Keccak-256, 2 SHA3-256,
                                   3 RIPEMD-160
-w0    15:10    reserved           0
+w0    10       logUp              1 runs the batch as a logUp pass
+w0    15:11    reserved           0
 w0    31:16    count              descriptors from this batch-start up to and
                                   including its batch-end, 2 to 65,535 and at
                                   most the ring's size
@@ -531,6 +547,27 @@ w0    31:5     reserved    0
 w1    31:0     reserved    0 (and likewise ``w2`` to ``w7``)
 ====  =======  ==========  ====================================================
 
+Challenge
+~~~~~~~~~
+
+====  =======  ==========  ====================================================
+word  bits     field       values
+====  =======  ==========  ====================================================
+w0    3:0      type        5
+w0    31:4     reserved    0
+w1    31:0     ``α0``      coefficient of 1, below ``p``
+w2    31:0     ``α1``      coefficient of ``x``, below ``p``
+w3    31:0     ``α2``      coefficient of ``x^2``, below ``p``
+w4    31:0     ``α3``      coefficient of ``x^3``, below ``p``
+w5    31:0     reserved    0 (and likewise ``w6`` and ``w7``)
+====  =======  ==========  ====================================================
+
+The challenge is ``α = α0 + α1 x + α2 x^2 + α3 x^3`` in BabyBear's
+degree-4 extension (Trace layout, Extension field). Each coefficient is a
+plain integer below ``p = 2,013,265,921`` (``0x7800_0001``), in every
+encoding, and ``α1``, ``α2`` and ``α3`` must not all be zero. A challenge
+belongs at offset 1 of a logUp batch and nowhere else.
+
 Example
 ~~~~~~~
 
@@ -551,6 +588,24 @@ The message makes one block, so 65 real rows and 63 padding rows. The batch
 writes 200,704 trace bytes from ``0x8000_0000``, one 32-byte result slot and
 3,296 table bytes, and sets ``IRQ_STATUS.DONE`` when its record is posted.
 
+The logUp pass of the same batch, with tag ``0x0043``, helper rows at
+``0x8800_0000``, the table side at ``0x8020_0000`` and the challenge ``α =
+0x1234_5678 + 0x0BAD_F00D x + 0x00C0_FFEE x^3``, is four descriptors:
+
+==============  ==========  ==========  ==========  ==========  ==========  ==========  ==========  ==========
+descriptor      w0          w1          w2          w3          w4          w5          w6          w7
+==============  ==========  ==========  ==========  ==========  ==========  ==========  ==========  ==========
+batch-start     0x00040401  0x00000080  0x00000000  0x00000000  0x88000000  0x80100000  0x80200000  0x00430000
+challenge       0x00000005  0x12345678  0x0BADF00D  0x00000000  0x00C0FFEE  0x00000000  0x00000000  0x00000000
+message         0x00000002  0x00000000  0x00000037  0x00000000  0x90000013  0x00000000  0x00000000  0x00000000
+batch-end       0x00000014  0x00000000  0x00000000  0x00000000  0x00000000  0x00000000  0x00000000  0x00000000
+==============  ==========  ==========  ==========  ==========  ==========  ==========  ==========  ==========
+
+It writes 128 helper rows of 1,568 bytes (200,704 bytes) from
+``0x8800_0000``, result slot 0 again with the same 32 bytes, and 26,368
+table-side bytes from ``0x8020_0000``, 7,098 W beats with the record. The
+trace and table of the trace pass are left as they are.
+
 Batch checks
 ------------
 
@@ -567,7 +622,7 @@ into the record.
 ======  ====================  ===================================================
 reason  name                  the descriptor is malformed when
 ======  ====================  ===================================================
-1       type                  Its type is not 1 to 4, or it is at the start of a
+1       type                  Its type is not 1 to 5, or it is at the start of a
                               batch (the ring head) and is not a batch-start.
 2       reserved field        A reserved field is not zero.
 3       alignment             The trace base is not 64-byte aligned, the result or
@@ -585,7 +640,7 @@ reason  name                  the descriptor is malformed when
                               Montgomery encoding.
 8       chaining state        A continuation's chaining state lies in the
                               batch's result region, ``[result base, result base
-                              + 32 (count - 2))``.
+                              + 32 e)`` for a batch of ``e`` entries.
 9       column stride         In column-major layout, the stride is not a
                               multiple of 64 or is below ``height * cell bytes``
                               (4 for BabyBear and KoalaBear, 8 for Goldilocks).
@@ -597,7 +652,31 @@ reason  name                  the descriptor is malformed when
                               and the build has ``RIPEMD`` 0.
 12      Keccak continuation   A continuation sits in a Keccak-256 or SHA3-256
                               batch.
+13      logUp not built       The batch-start has the logUp bit and the build has
+                              ``LOGUP`` 0.
+14      logUp field           The batch-start has the logUp bit and a field other
+                              than BabyBear.
+15      logUp layout          The batch-start has the logUp bit and column-major
+                              layout.
+16      challenge place       In a batch with the logUp bit, the descriptor at
+                              offset 1 is not a challenge (reported at offset 1).
+                              Or a challenge sits at any other offset, or in a
+                              batch without the logUp bit (reported at its own
+                              offset).
+17      challenge range       A challenge coefficient (``w1`` to ``w4``) is not
+                              below ``p``.
+18      challenge in base     The challenge's ``α1``, ``α2`` and ``α3`` are all
+        field                 zero.
 ======  ====================  ===================================================
+
+Reasons 13 to 18 apply in every build, so the default build rejects a
+logUp batch-start with reason 13 and a challenge in an ordinary batch with
+reason 16. A logUp batch-start in KoalaBear on that build is reason 13, and
+one in Goldilocks with Montgomery encoding is reason 7 on any build. A
+challenge with a reserved bit set and a coefficient of ``p`` is reason 2. A
+batch-end at offset 1 of a logUp batch is reason 6 when the count is 3 or
+more, and reason 16 when the count is 2, because offset 1 is then where the
+batch-end belongs.
 
 The check pass also sums the rows. In a SHA-256 batch a message of length
 ``L`` makes ``floor((L + 72) / 64)`` blocks, a continuation makes its block
@@ -607,8 +686,10 @@ message makes ``floor(L / 136) + 1`` blocks of 170 rows. When the running total 
 the batch ends with status OVERFLOW, reported at that entry's offset. A
 malformed fault in the same descriptor wins over the overflow.
 
-A batch with no entries (count 2) is valid. It writes ``height`` padding rows
-and an all-zero multiplicity table and posts a completion. A SHA-256 batch fills its
+A batch with no entries (count 2, or 3 for a logUp batch) is valid. It
+writes ``height`` padding rows and an all-zero multiplicity table (in a
+logUp pass, helper rows with ``Z`` zero and an all-zero table side) and
+posts a completion. A SHA-256 batch fills its
 height exactly only when the height is a multiple of 65 (so never a power of
 two), and heights below 65 hold only an empty batch. A Keccak batch fills it
 only at a multiple of 170, and heights below 170 hold only an empty batch.
@@ -624,7 +705,10 @@ Regions and overlaps
 A batch writes its trace region, its result region (``32 (count - 2)``
 bytes from the result base) and its multiplicity region (824 cells from the
 multiplicity base), as defined in Trace layout (Memory image), and then one
-completion record.
+completion record. A logUp pass writes the regions of Trace layout (Memory
+image of a logUp pass) instead: ``4 W_h height`` bytes of helper rows from
+the trace base, ``32 (count - 3)`` bytes of result slots and the 26,368
+bytes of the table side from the multiplicity base.
 
 Reads and writes of one batch are not ordered against each other. A message
 or chaining state that overlaps the batch's own trace, result or
@@ -635,6 +719,59 @@ rejected (reason 8), because its read would race the write of that slot.
 
 The block does not check that a region or a source stays below 2^48, and the
 host must keep every one inside the address space.
+
+logUp batches
+-------------
+
+A build with ``LOGUP`` (``ID.LOGUP`` reads 1) runs a batch whose batch-start
+has the logUp bit as a logUp pass. The pass computes the helper columns of
+a logUp lookup argument over the trace that the same batch makes, for the
+challenge in its challenge descriptor (see Trace layout, logUp helper rows).
+A prover draws the challenge only after it has committed the trace and its
+multiplicities, so the host runs each batch twice: first as an ordinary
+trace pass, and then, with the challenge, as a logUp pass.
+
+The logUp pass reads and hashes the messages again and rebuilds every row.
+In place of the trace it writes helper rows, ``W_h`` cells each (392 for
+SHA-256, 328 for RIPEMD-160 and 680 for Keccak-256 and SHA3-256),
+row-major from the trace base. It writes every result slot again with the
+same 32 bytes as the trace pass. In place of the multiplicity table it
+writes the table side, 824 beats of 32 bytes from the multiplicity base.
+Then it posts its completion record as any batch does.
+
+The block keeps nothing from the trace pass. For the helper rows to belong
+to a committed trace, the host must post the same batch: the same entries
+in the same order, over the same message bytes and chaining states, with a
+batch-start of the same height and hash. The trace base and multiplicity
+base of the logUp pass say where the helper rows and the table side go, and
+the host would normally choose them so that the committed trace and table
+stay intact. A logUp batch is BabyBear and row-major, whatever layout and
+encoding the trace pass used.
+
+The inverse table
+~~~~~~~~~~~~~~~~~
+
+The block keeps the inverses ``1 / (α - v_i)`` of the 824 keys in a table
+of its own, in the encoding of the batch it was built for, and tags the
+table with that challenge and encoding. After the check pass of a logUp
+batch it builds the table again if the table is invalid or its tag differs
+from the batch's challenge or encoding. The build takes at most 50,000
+cycles (see Performance), and the batch's helper rows wait for it. A logUp
+batch whose challenge and encoding match the tag uses the table as it
+stands. Every table of one proof uses one challenge, so normally only the
+first logUp batch of a proof builds.
+
+* Reset leaves the table invalid.
+* An error or abort while a build runs leaves the table invalid, so the
+  next logUp batch builds it whatever its challenge.
+* An error or abort after the build has ended leaves the table valid.
+* A malformed or overflowing logUp batch ends in its check pass and does not
+  build, so the table keeps its state and tag.
+* Trace passes neither use nor change the table.
+
+Software never needs to know the table's state. A logUp batch writes the
+same bytes and posts the same record whether or not it built the table,
+and only the time it takes differs.
 
 Completion record
 -----------------
@@ -658,9 +795,10 @@ w2    22:0     real rows         ``65 * blocks`` (SHA-256), ``41 * blocks``
                                  (RIPEMD-160) or ``170 * blocks`` (Keccak-256,
                                  SHA3-256) for status OK, else 0
 w2    31:23    reserved          0
-w3    31:0     entries           ``count - 2`` when the descriptor at the start
-                                 index was a readable batch-start with a count
-                                 of at least 2, else 0
+w3    31:0     entries           ``count - 2`` (``count - 3`` with the logUp
+                                 bit) when the descriptor at the start index
+                                 was a readable batch-start with a count of at
+                                 least 2 (3 with the logUp bit), else 0
 w4    15:0     offset            status 3 and 4, and status 1 on a descriptor
                                  beat: offset of the descriptor from the
                                  batch-start. Else 0.
@@ -733,6 +871,8 @@ record's B has returned. While it is high:
   beat of every burst it has already issued (with ``wstrb`` zero where it has
   no data left) and collects every B.
 * gw_mult runs its clearing pass instead of writing the table.
+* gw_logup stops a build that is running and marks the inverse table
+  invalid, and drops its helper and table-side beats.
 
 When every unit is empty and every B has returned, the record is written
 with the error status. Nothing of the failed batch can reach the next one.
@@ -874,6 +1014,8 @@ output                                             first cycle it can be high
 * gw_mult clears its counter banks in a pass of 103 cycles, while
   ``STATUS.CLEARING`` reads 1. Only the counting of lookups waits for it, and
   the first lookup of a batch comes long after the pass has ended.
+* The inverse table of a ``LOGUP`` build is marked invalid. Its contents
+  are not cleared, and nothing reads them before the next build.
 * No other SRAM content is cleared, and nothing depends on it.
 
 Same-cycle and overlapping outcomes
@@ -926,4 +1068,12 @@ Regions of two instances overlap              The order is free. Instances are n
                                               against each other.
 A read error on a descriptor past the         Dropped with that descriptor.
 running batch's end
+A logUp pass writes the result slots that     Both write the same bytes, and the logUp pass's
+its trace pass wrote                          writes land after the trace pass's.
+An abort or an error in the cycle the         The order is free. The table is left valid or
+inverse table's build ends                    invalid, the batch ends with the abort's or the
+                                              error's status either way, and every later batch
+                                              writes the same bytes either way.
+A logUp batch whose challenge and encoding    No build. The batch writes the same bytes and
+match the inverse table's tag                 record as it would after a build.
 ============================================  ===================================================
