@@ -14,7 +14,10 @@ multiplicity table and posts a completion record. A build with the
 Keccak rows), and a build with the ``RIPEMD`` parameter takes RIPEMD-160
 batches, whose 64-byte blocks become 41 rows each (Trace layout, RIPEMD-160
 rows). RIPEMD-160 runs as a second mode of the SHA-256 hash core rather
-than on a core of its own.
+than on a core of its own. A build with the ``LOGUP`` parameter can also run
+a BabyBear batch a second time as a logUp pass, which writes the helper
+columns of a logUp lookup argument for a challenge the host supplies (Trace
+layout, logUp helper rows).
 
 A chip carries eight identical instances. Each has its own AXI4-Lite register
 port, descriptor ring, completion ring, interrupt and AXI ports into the
@@ -58,19 +61,19 @@ Block diagram
                                                                | row              results |
                                                                v records                  |
                                 +---------+  lookups      +-----------+                   |
-                                | gw_mult |<--------------| gw_decomp |                   |
-                                +---------+               +-----------+                   |
-                                  |    ^                       | cells                    |
-                                  |    |                       v                          |
-                                  |    |                  +-----------+                   |
-                                  |    |  count           |  gw_tile  |                   |
-                                  |    |  encoding        +-----------+                   |
-                                  |    v                       | cells                    |
-                                  |  +---------------------------------+                  |
-                                  |  |             gw_fenc             |                  |
-                                  |  +---------------------------------+                  |
-                                  | table                      | trace                    |
-                                  v                            v beats                    v
+                                | gw_mult |<--------------| gw_decomp |---------+         |
+                                +---------+               +-----------+ lookups |         |
+                                  |    ^                       | cells          |         |
+                                  |    |                       v                v         |
+                                  |    |                  +-----------+    +----------+   |
+                                  |    |  count           |  gw_tile  |    | gw_logup |   |
+                                  |    |  encoding        +-----------+    +----------+   |
+                                  |    v                       | cells       ^     |      |
+                                  |  +---------------------------------+     |     |      |
+                                  |  |             gw_fenc             |-----+     |      |
+                                  |  +---------------------------------+ counts    |      |
+                                  | table                      | trace helper      |      |
+                                  v                            v beats rows, side  v      v
                                 +---------------------------------------------------------------+
   m_axi_aw/w/b <----------------|                            gw_wdma                            |
                                 +---------------------------------------------------------------+
@@ -114,6 +117,9 @@ gw_fenc       Eight closed-form encoding lanes for trace cells and one
 gw_wdma       The AW, W and B channels. Bursts of up to 16 beats that never
               cross 4 KiB, 32 bursts outstanding, B tracking and write error
               capture.
+gw_logup      Built with ``LOGUP`` only. The inverse table and its build on a
+              pipelined Montgomery multiplier, the helper builder, the
+              padding rows of a logUp pass and the table side (logUp path).
 ============  ================================================================
 
 Units talk through SystemVerilog interfaces with modports (``rtl/if``), and
@@ -303,6 +309,10 @@ In normal operation a batch goes through these steps.
     record. When that record's own B returns OKAY, ``CRING_TAIL`` and
     ``DRING_HEAD`` move, the counters count and the interrupt is raised if
     asked for.
+
+A logUp pass follows the same steps, except that gw_logup writes the rows
+and the table side in place of gw_tile, gw_fenc and gw_mult's flush (see
+logUp path).
 
 Only one batch is in the datapath at a time. Within a batch the order of
 writes is free, since only the final memory image and the completion record
@@ -622,6 +632,269 @@ words of its chaining-state read. Any further words of that read are
 dropped up to its last word, so the chaining state works whether gw_desc
 fetches 20 bytes or 32. Continuation blocks pass through unpadded.
 
+logUp path
+----------
+
+In a build with ``LOGUP`` a batch can run a second time as a logUp pass
+(Interface, logUp batches), which writes the helper rows and the table side
+of Trace layout (logUp helper rows) in place of the trace and the
+multiplicity table. The path reuses gw_decomp's lookup events, gw_mult's
+counts and gw_wdma. Everything it adds sits in gw_logup and in generate
+blocks of the units below, so a build with ``LOGUP`` 0 is unchanged.
+
+=========  ===================================================================
+unit       in a logUp pass
+=========  ===================================================================
+gw_desc    Checks the logUp bit and the challenge (reasons 13 to 18), numbers
+           the entries from offset 2, sizes the regions of a logUp pass and
+           hands the challenge to gw_logup with the batch configuration.
+gw_decomp  Builds every group as usual and sends its lookups to gw_mult. It
+           also offers each group to gw_logup with its position, lane mask,
+           indices and a row-end flag, and sends no cell groups to gw_tile.
+gw_tile    Idle. Its padding generator does not run.
+gw_mult    Counts as in any batch. At batch end it runs no encoding pass and
+           streams its counts in index order through gw_fenc to gw_logup,
+           clearing each as it is read.
+gw_fenc    Its multiply-reduce turns each count ``c`` into ``c R mod p`` on
+           the way, in both encodings.
+gw_logup   The inverse table and its build, the helper builder, the padding
+           rows of the pass and the table side.
+gw_wdma    Takes helper beats as the trace source and table-side bursts as
+           the multiplicity source.
+gw_regs    ``ID.LOGUP``.
+=========  ===================================================================
+
+A logUp pass goes through these steps.
+
+1. The check pass reads the batch-start, the challenge and the entries. A
+   fault ends the batch as in any batch, and the inverse table keeps its
+   state.
+2. When the run pass reads the challenge again, gw_logup compares it and
+   the encoding with the table's tag, word by word. If they differ, or the
+   table is invalid, it writes the new tag and builds the table. Taking the
+   challenge from the run pass means the tag never changes for a batch
+   that fails its check pass, and no register holds the challenge twice.
+3. The run pass goes on as usual. gw_logup writes the zero beats of the
+   head padding rows at once, during a build too.
+4. Once the table is valid, the helper builder takes gw_decomp's groups and
+   sends one helper row for every row to gw_wdma. Until then gw_decomp
+   waits.
+5. After the last real row gw_logup writes the tail padding rows and the
+   Z beats of the head rows (see Write order of a logUp pass). The table
+   side runs beside them as soon as gw_mult's counts arrive.
+6. When every B has returned, gw_desc writes the completion record.
+
+Inverse table
+~~~~~~~~~~~~~
+
+The table holds ``1 / (α - v_i)`` for the 824 entries, four 31-bit
+coefficients with ``x^0`` in bits 30:0, in the encoding of the batch it was
+built for. It uses gw_mult's bank function: entry ``i`` sits at line
+``i[9:3]`` of bank ``i[2:0] ^ fold(i[9:3])``, with ``fold(l) = l[2:0] ^
+l[5:3] ^ {2'b00, l[6]}``, so each bank holds one entry of each of the 103
+lines. A bank is 128 x 124 bits in two 128 x 64 1R1W register files
+(``gw_ram_1r1w`` with ``FORCE_MACRO``), 16 KiB for the eight banks. The build
+uses lines 103 and 104 as scratch space. The helper builder and the table
+side read through ``gw_inv_if``, one read per bank per cycle, with the data
+in the next cycle for one cycle only.
+
+A tag of flops holds the challenge, the encoding and a valid bit. A build
+writes the challenge and encoding into the tag and clears the valid bit when
+it starts, and sets the bit when it ends. Reset clears the bit, and batch
+stop during a build leaves it clear.
+
+Build
+~~~~~
+
+We build the table by Montgomery's batch inversion on gw_logup_mul, a
+pipelined 31-bit Montgomery multiplier that takes one product a cycle and
+returns ``REDC(a b) = a b R^-1 mod p`` about 8 cycles later. An extension
+product is 16 base products, one a cycle, each added into its coefficient,
+times 11 for the terms past ``x^3``. The denominators ``d_i = α - v_i`` are
+never stored. ``v_i`` is wiring and a 4-bit table operation on ``i``, and
+``d_i`` differs from ``α`` only in its ``x^0`` coefficient, ``α0 - v_i mod
+p``.
+
+1. Prefix chains. Each bank is one chain over its 103 entries in line
+   order. Line ``l`` of bank ``b`` receives ``P_l = P_(l-1) d_l``, the
+   product of the chain's denominators up to that line, where ``d_l`` is the
+   denominator of the entry at line ``l``. A chain's next product needs
+   the one before, which takes longer than its 16 cycles, so the eight
+   chains issue in turn and the pipeline stays full.
+2. Join. The eight chain products ``T_b`` are multiplied into prefixes
+   ``U_b = U_(b-1) T_b``, kept in line 103 of each bank.
+3. One extension inverse of ``U_7``, through the norm. For ``a = a0 + a1 x
+   + a2 x^2 + a3 x^3`` let ``a' = a0 - a1 x + a2 x^2 - a3 x^3``. Then ``a a'
+   = c0 + c2 x^2`` has no odd terms, ``N = c0^2 - 11 c2^2`` is in the base
+   field, ``N^-1 = N^(p-2)`` by square and multiply (``p - 2 =
+   0x77FF_FFFF``, 30 squares and 29 products), and ``a^-1 = a' (c0 - c2 x^2)
+   N^-1``.
+4. Split. From ``1 / U_b`` the step back gives ``1 / T_b = (1 / U_b)
+   U_(b-1)`` and ``1 / U_(b-1) = (1 / U_b) T_b``, for ``b`` from 7 down to
+   1, and ``1 / T_0 = 1 / U_0``. Each ``1 / T_b`` goes to line 104 of its
+   bank.
+5. Backward chains. Each chain starts from ``I = 1 / T_b`` and, for ``l``
+   from 102 down to 1, writes ``I P_(l-1)`` over line ``l`` and steps ``I``
+   to ``I d_l``. Line 0 receives the last ``I``. The chains again take turns.
+
+Every product loses one factor ``R``, which we simply track. A prefix of
+``l + 1`` denominators carries ``R^-l``, and the backward step cancels that
+scale exactly, so every inverse comes out as ``R^e / d_i`` where ``R^e`` is
+the scale of the one extension inverse. Step 3 sets ``e`` to 0 for a
+canonical batch and to 1 for a Montgomery batch with one constant product,
+so the same build serves both encodings.
+
+================================  ==========  ================================
+step                              products    cycles
+================================  ==========  ================================
+prefix chains (8 x 102)           816         13,056
+join                              7           about 200, each waits for the
+                                              one before
+extension inverse                 about 80    about 700, the power is a
+                                  base        chain of 59 products
+split                             14          about 300
+backward chains (8 x 102 x 2)     1,632       26,112
+pipeline fill, drain and tag                  about 100
+total                             2,469       about 40,500
+================================  ==========  ================================
+
+The build starts once the run pass has read the challenge again, about 70
+cycles after the check pass, so it ends about 40,600 cycles after the check
+pass, within the 50,000 of Performance. Batch stop ends it at once and
+leaves the table invalid.
+
+Helper builder
+~~~~~~~~~~~~~~
+
+gw_decomp offers gw_logup every group of a row, one a cycle at most, with
+the group's position, its lane mask and its eight 10-bit indices. A table
+per hash maps the position to a slot or to none (Trace layout, Helper row).
+A group without a slot is dropped. A slot group becomes two beats of four
+lanes each, and a slot group with no lookup becomes two zero beats with no
+reads.
+
+A beat enters the builder when its reads fit in the bank queues. Lanes with
+the same index share one read, and each read waits in the queue of its
+bank, four entries deep. Every bank takes the oldest read of its queue each
+cycle, and its data lands in every lane of the beat that asked for that
+index. Up to three beats are in flight, and they leave in order once all
+their lanes have landed. A beat leaves as its two pair cells ``h = s0 inv0
++ s1 inv1``, where a lane without a lookup gives zero, and its two pair
+cells are added into the running ``Z``.
+
+A SHA-256 round row needs 48 lookup beats in its 49 cycles, about four reads
+a cycle. Bank conflicts hold one beat in flight to about 0.6 beats a cycle
+with uniformly random keys. By our estimate with a cycle model of the
+queues, two beats in flight give about 0.90 and three about 0.98, and the
+keys of SHA-256 rows, which repeat in rounds 0 to 15, give 0.95 and 0.99.
+Three beats cost about 1% of the writer's rate in round rows, so
+gw_decomp waits for a cycle now and then. A Keccak row is 85 beats against
+49 groups, so there the writer holds gw_decomp back, and a RIPEMD-160 row is
+41 beats in the 49 cycles gw_decomp takes for it.
+
+``Z`` is kept in carry-save form per coefficient, 39 bits wide, which holds
+a Keccak row's 168 pair cells. After a row's last slot beat it is reduced
+mod ``p`` over a few cycles on the multiplier's accumulator adder, which is
+idle while rows are built, and held for the row's Z beat. A SHA-256 row has
+no cycle to spare for that, because its 48 slot beats and its Z beat fill
+the 49 cycles in which gw_decomp emits the row. The Z beat of a real row is
+therefore written after the slot beats of the next row (see Write order of
+a logUp pass), by which time it has long been ready.
+
+Table side
+~~~~~~~~~~
+
+The table side starts when gw_mult's counts arrive after the last lookup.
+Each count has already passed gw_fenc's multiply-reduce, which gives ``c
+R mod p`` in either encoding (DR-25). For entry ``i`` the side reads the
+inverse, in the batch's encoding ``E``, and takes four products on the
+multiplier::
+
+  REDC(c R * E(1 / (α - v_i))_k) = E(c / (α - v_i))_k     for k = 0 to 3
+
+so ``t_i`` is right in both encodings. The running sum ``S_i`` is added on
+the accumulator adder. One entry takes four cycles, 3,296 cycles for the
+824.
+
+Table-side beats go into a 64-beat buffer of four 64 x 64 1R1W register
+files (2 KiB). A table burst of up to 16 beats, cut at 4 KiB as every burst
+is, raises its AW only once all its beats are in the buffer, so W never
+waits for a table beat (DR-26). In a logUp pass gw_wdma keeps at most four
+trace bursts whose AW is out and whose W beats are not all sent, so a ready
+table burst reaches W within about 64 cycles and the buffer never fills.
+
+Write order of a logUp pass
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+gw_logup raises every helper row as two commands to gw_wdma, its ``2 n``
+slot beats and its Z beat, and sends the beats in the order of its
+commands. A padding row has zero slots, and its ``Z`` is the batch's total,
+known only after the last real row. With ``R`` real rows, height ``H`` and
+``T = min(H - R, 8)``, the order is:
+
+1. At the start of the run pass, the slot beats of the head rows ``H - T``
+   to ``H - 1``.
+2. For each real row ``r``, its slot beats and then the Z beat of row
+   ``r - 1`` (none after row 0).
+3. The Z beat of row ``R - 1``.
+4. The tail rows ``R`` to ``H - T - 1`` in full, in row order.
+5. The Z beats of the head rows.
+
+The head covers the run-pass reread of the descriptors, the message read
+and the first row, about 180 cycles, which a logUp pass could otherwise not
+hide (the SHA-256 head is 384 beats). The tail gives the table side 3,296
+cycles of other beats to run beside. In the 128-row latency case that is
+55 tail rows, the 8 head Z beats and the result slot beside the 824 table
+beats. Each Z beat is a burst of one beat, one more AW a row, which the 32
+bursts outstanding carry easily.
+
+Cells
+~~~~~
+
+The LOGUP build's share is budgeted at 25,000 cells. Our breakdown, at the
+unit costs of Budgets (a 32-bit carry-propagate adder about 250 cells, a
+register bit loaded under an enable 3), is:
+
+==================================  ======  ====================================================
+part                                cells   basis
+==================================  ======  ====================================================
+multiplier (gw_logup_mul)           5,900   31 x 31 with radix-4 recoding (17 partial products
+                                            of 33 bits, about 500 full adders), the two-step
+                                            BabyBear reduction by shifts and adds of gw_fenc,
+                                            eight pipeline stages
+lane places                         4,500   3 beats x 4 lanes x 124 bits loaded under an
+                                            enable, and their index and landing bits
+steering from the banks             3,800   each lane place picks one of the eight 124-bit bank
+                                            outputs, about 2.5 cells a bit beside its load
+                                            select
+bank queues                         900     8 queues of 4 entries (line, lane tag, valid)
+pair sums                           3,900   8 modular adds a cycle and their pipeline
+                                            registers. A modular add is one carry-propagate
+                                            add, and its reduction by ``p = 15 * 2^27 + 1`` a
+                                            decrement and a 5-bit subtract.
+``Z`` accumulator and Z beat        2,200   four 39-bit carry-save accumulators loaded per
+                                            beat, and the reduced ``Z`` held for its beat
+accumulator adder                   1,100   one modular adder with the x11 path and four
+                                            coefficient registers, shared by the extension
+                                            products, ``S`` and the reduction of ``Z``
+build sequencer, keys and tag       1,100   chain, line and exponent counters, ``v_i`` from
+                                            ``i``, the 126-bit tag and its word compare
+padding rows, side and pass         1,200   row addresses and counters, head and tail parts,
+control                                     table bursts and buffer pointers
+other units                         1,100   gw_desc challenge checks and reasons (400),
+                                            gw_wdma source select and the limit on trace bursts
+                                            ahead (200), gw_decomp group offer (200), gw_mult
+                                            and gw_fenc count stream (300)
+total                               25,700
+==================================  ======  ====================================================
+
+In the plan's terms that is 5,900 for the multiplier, 9,200 for the lanes
+and their steering, 7,200 for the adders and 3,400 for the rest. The total
+is about 3% over the budget, inside the error of an estimate at these unit
+costs, so the budget is at risk and has no margin. The steering and the
+pair-sum pipeline are where we would look first. The SRAM of the path is the
+16 KiB inverse table and the 2 KiB table-side buffer.
+
 Memories
 --------
 
@@ -646,7 +919,16 @@ burst queues    2 queues of 32 x 46 bit, 1R1W             gw_wdma    368 bytes
 schedule        32 x 46 bit, 1R1W                         gw_sched   184 bytes
 window
 Keccak state    128 x 64 bit, 1R1W (``KECCAK`` only)      gw_keccak  1 KiB
+inverse table   8 banks of 128 x 124 bit, each two        gw_logup   16 KiB
+                128 x 64 bit 1R1W macros (``LOGUP``
+                only)
+table-side      64 x 256 bit in four 64 x 64 bit 1R1W     gw_logup   2 KiB
+buffer          macros (``LOGUP`` only)
 ==============  ========================================  =========  ===============
+
+The default and RIPEMD-160 builds have 43,560 bytes of macros, and the
+builds with ``KECCAK`` 44,584. ``LOGUP`` adds 18,432, which gives 61,992 and
+63,016 bytes, so every build stays within the 65,536 bytes of 64 KiB.
 
 A tile buffer holds 16 rows of 392 cells, so the two need 24.5 KiB of cells.
 A bank word is one row group of 8 cells across its two macros, and row r
@@ -679,7 +961,10 @@ standard cells            Under 50,000 per instance in the flat
                           flop.
 SRAM macros               At most 64 KiB: tile buffers 32 KiB, counters
                           8 KiB, read buffer 2 KiB, burst queues 368
-                          bytes, schedule window 184 bytes.
+                          bytes, schedule window 184 bytes. ``KECCAK``
+                          adds 1 KiB and ``LOGUP`` 18 KiB.
+logUp share               25,000 cells for the LOGUP build's share (see
+                          logUp path, Cells).
 row-major W occupancy     One beat a cycle from the producer, 16-beat
                           bursts, 32 bursts in flight against a 64-cycle B.
 column-major W occupancy  Two-beat bursts, 32 in flight against about 66
@@ -745,6 +1030,36 @@ Row-major trace commands cover     Row commands are counted in rows and run
 one row each, raised up to 15      ahead of the data, so no beat product is
 rows ahead of the data.            formed. A 49-beat row is cut into bursts
                                    of mostly 16, 16, 16 and 1 beats.
+The slot beats of up to 8          The plan wrote every padding row after
+padding rows of a logUp pass go    the last real row. Nothing then hides the
+first, and their Z beats last.     run-pass reread, the message read and the
+                                   first row, about 180 cycles, and the
+                                   latency case comes to about 7,420 cycles
+                                   against its bound of 7,398.
+The Z beat of a real row goes      ``Z`` is known a few cycles after the
+after the slot beats of the next   row's last pair, and a SHA-256 row has no
+row.                               cycle to spare for it. Written in place it
+                                   would cost a few cycles a row.
+Table-side beats gather in a       One-beat bursts raised as each beat is
+2 KiB buffer and leave as bursts   ready would wait behind whole trace
+of up to 16 beats, each raised     bursts, and at one beat every four cycles
+once all its beats are in.         the side would stall on them. The buffer
+                                   leaves the largest build at 63,016 bytes
+                                   of SRAM (DR-26).
+The build runs eight prefix        A single chain waits about 28 cycles for
+chains, one per bank, in turn.     each 16-cycle product. Taking turns keeps
+                                   the multiplier full, and the build takes
+                                   about 40,500 cycles against 50,000.
+gw_logup takes the challenge from  The tag then never changes for a batch
+the run pass's reread of the       that fails its check pass, and no
+challenge descriptor.              register holds the challenge twice.
+RIPEMD-160 helper constraints      The plan expected linear keys from the
+have degree 4 and Keccak ones      same rule as SHA-256. The function groups
+degree 5, with fixed selector      and the splits of S in RIPEMD-160 rows,
+columns for a row's place in its   and every Keccak position, hold other
+block.                             tables or operands in other rows, and no
+                                   low-degree form of the control cells
+                                   tells those rows apart (DR-29).
 =================================  ==========================================
 
 The DR numbers refer to Design review.
