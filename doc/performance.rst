@@ -200,6 +200,88 @@ column-major layout, fewer than the five of a SHA-256 block. In Montgomery
 form the count encoding pass hides behind the 18 tail padding rows, as in a
 SHA-256 batch.
 
+logUp passes
+------------
+
+A logUp pass writes helper rows in place of trace rows and the table side in
+place of the multiplicity table (Trace layout, logUp helper rows). Its
+targets are measured under the conditions above, the SHA-256 ones on the
+build with ``LOGUP`` alone and the Keccak and RIPEMD-160 ones on the build
+with every path and ``LOGUP``.
+
+=====================  ====================================================  ============================
+target                 requirement                                           measured by
+=====================  ====================================================  ============================
+latency                A 55-byte SHA-256 message in a 128-row logUp batch,   ``make test``,
+                       BabyBear canonical and Montgomery, with the inverse   ``top_log_latency``,
+                       table already built: doorbell to completion record    ``top_log_latency_mont``
+                       takes at most the batch's write-beat count plus 300
+                       cycles.
+table build            The build ends at most 50,000 cycles after the check  ``make test``,
+                       pass of the batch that needs it.                      ``top_log_build``
+W occupancy, SHA-256   A logUp pass of a 64 KiB message (1,025 blocks,       ``make test``,
+                       66,625 rows, in a batch of that height), at least     ``top_log_rate``
+                       90% between the first and last helper beat.
+W occupancy, Keccak    A logUp pass of a 64 KiB Keccak-256 message (482      ``make test``,
+                       blocks, 81,940 rows, in a batch of that height), at   ``top_log_rate_kec``
+                       least 90%.
+RIPEMD-160 row rate    A logUp pass of a 64 KiB RIPEMD-160 message (1,025    ``make test``,
+                       blocks, 42,025 rows, in a batch of that height)       ``top_log_rate_rmd``
+                       writes one row every 49 cycles or better on average
+                       between the first and last helper beat.
+area                   ``make synth`` reports the LOGUP build's share        ``make synth``
+                       against 25,000 cells, and every build stays within
+                       64 KiB of SRAM macros.
+=====================  ====================================================  ============================
+
+The latency case is measured on a logUp batch that follows a logUp batch
+with the same challenge and encoding, so its table is built. The batch
+writes 128 helper rows of 49 beats (6,272), 824 table-side beats, one result
+slot and the completion record, 7,098 beats, so the bound is 7,398 cycles.
+``top_log_latency`` also counts the W handshakes from the last real row's
+last slot beat to the last table-side beat and fails when they are fewer
+than 95% of those cycles, because padding and table beats are both ready
+there and the writer should never wait.
+
+The build has no port event of its own. ``top_log_build`` runs the same
+logUp batch with the table invalid and with it built, requires the first to
+take at most 50,000 cycles more, doorbell to completion record, and prints
+the cycles from the end of the check pass to the end of the build, which
+the harness takes from gw_desc and gw_logup.
+
+A SHA-256 helper row is 49 beats, as many as the cycles gw_decomp takes for
+the row, and a Keccak row is 85 beats against its 49 groups, so both passes
+are bound by the writer. A RIPEMD-160 helper row is 41 beats, so that pass
+is bound by gw_decomp at 49 cycles a row and the W channel is busy on about
+84% of its cycles, which is why its target is a row rate.
+
+The latency case runs as below, by our estimate (see Glasswort-SWE
+specification, Write order of a logUp pass).
+
+=========================================================  =============  ==============
+step                                                       beats          cycles exposed
+=========================================================  =============  ==============
+Descriptor line read (64 cycles to the first R beat) and   0              about 75
+the check pass of four descriptors.
+Slot beats of the 8 head padding rows. They cover the      384            0
+run-pass reread, the message read and the first row,
+about 180 cycles.
+Real rows, 65 rows of 48 slot beats and 64 Z beats. Bank   3,184          about 30
+conflicts in the helper builder cost about 1%.
+Z beat of the last real row, 55 tail padding rows, the 8   3,529          0
+head Z beats, the result slot and the table side. The
+table side's 3,296 cycles start about 40 cycles after the
+last lookup and end before the tail does.
+Last B, 64 cycles after the last AW.                       0              64
+Completion record AW and W.                                1              about 5
+Total                                                      7,098          about 175
+=========================================================  =============  ==============
+
+That leaves about 125 cycles of margin. Without the head, the first helper
+beat would come about 255 cycles after the doorbell and the batch would need
+about 7,420 cycles. A batch that builds its table adds the build, about
+40,600 cycles.
+
 Rates outside the targets
 -------------------------
 
