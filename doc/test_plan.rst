@@ -523,6 +523,207 @@ variants, ``top_rmd_occupancy_*``   rows) and W occupancy of a 64 KiB message, a
                                     column-major KoalaBear Montgomery.
 ==================================  ===========================================================
 
+logUp path
+----------
+
+The logUp path is verified like the other paths, from the specification and
+against the model. Every top-level test below runs a batch twice, first as
+a trace pass and then as a logUp pass of the same batch, and checks both
+byte for byte against the model: trace, results and multiplicity table of
+the first, and helper rows, result slots and table side of the second. The
+checker then finds every helper constraint valid and the two totals equal,
+``S_823 = Z`` of the last row.
+
+Model and checker
+~~~~~~~~~~~~~~~~~
+
+==================  ========================================================
+part                addition
+==================  ========================================================
+reference model     Parses the challenge and applies reasons 13 to 18 and
+                    the entry numbering of a logUp batch. Computes extension
+                    arithmetic from its definition (products with ``x^4 =
+                    11``, inverses by raising to ``p^4 - 2``, not by batch
+                    inversion), the keys ``v_i``, every helper row and its
+                    ``Z``, the padding rows and the table side, in both
+                    encodings, and the expected memory image of a logUp
+                    pass. It keeps the inverse table's state and tag as the
+                    specification gives them, which only the timing
+                    figures use.
+constraint checker  Decodes the helper rows and the table side for the
+                    batch's encoding. For every pair it computes the keys and
+                    selectors as the linear forms of Trace layout (logUp
+                    helper rows) from the trace pass's cells, not from lookup
+                    indices, and checks the pair equation. It checks the
+                    zero cells of the Z group, every ``Z`` step, ``t_i (α -
+                    v_i) = m_i`` with ``m_i`` from its own recount, every
+                    running sum and ``S_823 = Z`` of row ``height - 1``. It
+                    reports the first failing row, slot, pair and rule.
+write recorder      Uses the regions of a logUp pass (``4 W_h height`` trace
+                    bytes, ``32 (count - 3)`` result bytes, 26,368 table-side
+                    bytes) and requires every byte of them to be written
+                    exactly once.
+==================  ========================================================
+
+``model_selftest`` grows by a logUp part. The model's helper rows pass the
+checker for random batches of every hash in both encodings, and forged
+helper traces are each rejected by the rule they break:
+
+* one pair cell ``h`` changed in one coefficient, by the pair equation;
+* one ``Z`` off by one in one coefficient, by the ``Z`` step of that row;
+* two slots of one row swapped, by the pair equations of both slots;
+* one table-side ``t_i`` off by one, by ``t_i (α - v_i) = m_i``, and the
+  running sums after it;
+* a padding row with a nonzero slot, and a Z group with a nonzero cell 4
+  to 7.
+
+The self-test also evaluates the helper constraints of each hash as
+polynomials in the cells of a row, the rows its keys read and the fixed
+place selectors, and asserts their degree: 3 for SHA-256, 4 for RIPEMD-160
+and 5 for Keccak. It checks that each linear form of Trace layout gives
+``v_i`` for the valid lookups of random rows, and that the 824 keys are
+distinct and below 2^17.
+
+Unit tests
+~~~~~~~~~~
+
+gw_logup gets testbenches of its own for its four parts, each with its own
+model written from the specification.
+
+=====================  ==========================================================
+test                   what it checks
+=====================  ==========================================================
+``log_mul``            gw_logup_mul against ``a b R^-1 mod p`` for random and
+                       edge operands (0, 1, ``p - 1``, ``R mod p``), one product
+                       a cycle with no gap, and extension products against the
+                       definition, in both encodings.
+``log_table``          The build against the model's inverses for random
+                       challenges and edge ones (only ``α3`` nonzero, ``α0``
+                       equal to a key, coefficients ``p - 1``), canonical and
+                       Montgomery. It fails when a build takes 50,000 cycles or
+                       more. A matching tag skips the build and a changed
+                       challenge or encoding does not. Stop and reset at random
+                       points of the build leave the table invalid, and the next
+                       build is right. Bank reads follow ``gw_inv_if``.
+``log_helper``         Random group streams of every hash with lane masks,
+                       repeated indices, all lanes of a beat in one bank and
+                       random backpressure. Pair cells, ``Z``, zero slots, the
+                       write order of head, real and tail rows and of the Z
+                       beats. On SHA-256 rows with the writer always ready it
+                       must give at least 0.97 beats a cycle.
+``log_side``           Counts streamed with random gaps against the model's
+                       ``t_i`` and ``S_i`` in both encodings, four products per
+                       entry, the 64-beat buffer full and empty, no burst before
+                       all its beats are in, bursts cut at 4 KiB, stop with a
+                       burst half gathered.
+``desc_log``           The logUp bit, reasons 13 to 18 ranked against each other
+                       and against lower reasons of the same descriptor, a
+                       batch-end at offset 1 with counts 2 and 3, entry
+                       numbering and result regions of ``count - 3``, reason 8
+                       on a logUp batch's region, the record's entry count, on
+                       the build with ``LOGUP``.
+``desc_log_off``       The same batches on the default build: reason 13 wherever
+                       no lower reason applies, and a challenge in an ordinary
+                       batch is reason 16.
+``desc_log_random``    Random rings mixing trace and logUp batches of every hash
+                       with random faults and run-pass errors.
+=====================  ==========================================================
+
+Top-level tests
+~~~~~~~~~~~~~~~
+
+The ``top_log_*`` tests run on the build with every path and ``LOGUP``, so
+that trace and logUp batches of every hash meet in one instance, except
+where a row names another build. Each checks the trace pass and the logUp
+pass as above, and every error case is followed by good batches checked the
+same way.
+
+==================================  ===========================================================
+test                                what it checks
+==================================  ===========================================================
+``top_log_accept``,                 Random batches of 1 to 200 SHA-256 messages of 0 to 4 KiB,
+``top_log_accept_mont``             canonical and Montgomery, each as a trace pass and a logUp
+                                    pass with a random challenge.
+``top_log_keccak``,                 logUp passes of Keccak-256, SHA3-256 and RIPEMD-160 batches,
+``top_log_rmd``                     with continuations in the RIPEMD-160 ones.
+``top_log_lengths``                 Messages of 0, 55, 56, 63 and 64 bytes, alone and in one
+                                    batch.
+``top_log_page_cross``              A source range crossing a 4 KiB page at an odd address.
+``top_log_continuation``            Continuations mixed with messages.
+``top_log_exact_fill``              Batches that fill their height exactly, with no padding
+                                    row and so no head, and with one and with 7 padding rows.
+``top_log_empty``                   A logUp batch with no entries (count 3).
+``top_log_keep``                    Three logUp batches with one challenge and encoding. Only
+                                    the first builds, which the test reads from the batch
+                                    times, and all three are checked in full.
+``top_log_change``                  A logUp batch with a changed challenge, and one that
+                                    changes only ``α0``, each building.
+``top_log_encoding``                The same challenge in canonical and then Montgomery
+                                    encoding, and back. Each change builds.
+``top_log_abort_build``,            An abort during the build, and one in the helper rows of a
+``top_log_abort_pass``              logUp pass while 32 write bursts are outstanding. Both
+                                    end aborted, and the next logUp batch with the same
+                                    challenge builds after the first and not after the second.
+``top_log_errors_build``,           SLVERR and DECERR at random read beats and B responses
+``top_log_errors_pass``             during the build and in the middle of a logUp pass, table
+                                    bursts included.
+``top_log_reset_build``,            A reset during the build and one in the middle of a logUp
+``top_log_reset_pass``              pass, each with the memory model's port reset alongside and
+                                    a register access in the first cycle after it. The next
+                                    logUp batch builds.
+``top_log_trace_between``           A trace batch after an aborted build, then a logUp batch
+                                    with the old challenge, which must build again.
+``top_log_two_instances``           Two instances on one memory with different challenges,
+                                    logUp and trace batches interleaved, one aborted during a
+                                    build while the other runs. Neither writes into the
+                                    other's regions.
+``top_log_malformed``               Every reason 13 to 18 in a batch of its own, each
+                                    followed by a good logUp batch. Then a logUp batch with
+                                    another challenge that fails its check pass at a later
+                                    descriptor, between two with the same challenge. The
+                                    third must not build.
+``top_log_not_built``               On the default build, a logUp batch-start is reason 13 at
+                                    offset 0 and a challenge in a trace batch reason 16, and
+                                    the batch behind each runs. ``ID.LOGUP`` reads 0 there
+                                    and 1 on the builds with the path.
+``top_log_latency``,                The targets of Performance (logUp passes).
+``top_log_latency_mont``,
+``top_log_build``,
+``top_log_rate``,
+``top_log_rate_kec``,
+``top_log_rate_rmd``
+==================================  ===========================================================
+
+Cover points
+~~~~~~~~~~~~
+
+=============================  =====================================================
+cover point                    covers
+=============================  =====================================================
+``cp_log_hash``                A logUp pass in each hash.
+``cp_log_encoding``            A logUp pass in each encoding.
+``cp_log_build``               A build that runs to its end.
+``cp_log_reuse``               A logUp batch that skips the build.
+``cp_log_build_encoding``      A build forced by an encoding change alone.
+``cp_log_stop_build``          Batch stop during a build.
+``cp_log_reset_build``         A reset during a build.
+``cp_log_reason``              Each malformed reason 13 to 18.
+``cp_log_empty``               A logUp batch with no entries.
+``cp_log_exact_fill``          A logUp batch with no padding row.
+``cp_log_short_head``          A logUp batch with 1 to 7 padding rows.
+``cp_log_merge``               Lanes of one beat sharing a read.
+``cp_log_bank_conflict``       All four lanes of a beat sent to one bank.
+``cp_log_inflight_3``          Three beats in flight.
+``cp_log_queue_full``          A beat held back by a full bank queue.
+``cp_log_side_buffer``         The table-side buffer holding two bursts.
+``cp_log_side_split``          A table burst cut at 4 KiB.
+=============================  =====================================================
+
+The coverage run adds the build with every path and ``LOGUP``, and these
+cover points join those of Coverage. The lines that the logUp path adds get
+their own draw of 12 mutants, as the Keccak and RIPEMD-160 paths did, with
+the unit tests above as their tests.
+
 Corner cases
 ------------
 
