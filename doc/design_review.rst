@@ -8,7 +8,8 @@ requirement was eased. DR-12 to DR-15 came from later cases, DR-16 and DR-17
 from the rework of the units for area, DR-18 to DR-22 from the review of
 the port rules and of the Keccak-256 and SHA3-256 path, and DR-23 and DR-24
 from the review of the RIPEMD-160 path. They were reviewed
-the same way. The last column names the tests of ``make test`` and the make
+the same way. DR-25 to DR-29 came from the review of the logUp path and are
+listed under logUp path below. The last column names the tests of ``make test`` and the make
 targets that cover each fault.
 
 .. list-table::
@@ -301,3 +302,81 @@ targets that cover each fault.
 Two notes from the review are not faults. Heights below 65 hold only an
 empty batch, and the column-major write ceiling with two-beat bursts is about
 97%.
+
+logUp path
+----------
+
+The logUp path was reviewed before its specification was written, chiefly
+on a 55-byte SHA-256 message in a 128-row logUp batch (65 real rows, 63
+padding rows, 7,098 write beats). The build's budget, the lookup rate of
+the helper builder, the SRAM and the adds per stage were recomputed and
+held. Each fault below changed the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 35 35 15
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - covered by
+   * - DR-25
+     - data corruption
+     - A canonical logUp batch. The Montgomery multiplier returns ``a b
+       R^-1``, while the counts arrive plain and the table holds plain
+       inverses, so an entry with ``m = 1`` gets its inverse times 2^-32 and
+       the last running sum is ``Z`` times 2^-32. The logUp identity fails in
+       every canonical batch with a lookup.
+     - The counts pass gw_fenc's multiply-reduce (``c`` to ``c R``) on their
+       way to gw_logup in both encodings, so the product is ``E(c x
+       inverse)``.
+     - ``top_log_accept``, ``top_log_accept_mont`` (table side byte for byte
+       against the model and the totals equal), ``log_side``
+   * - DR-26
+     - missed target
+     - The table side makes a beat every four cycles and was cut into
+       16-beat bursts. Once a burst's AW is out, W waits about 64 cycles for
+       its beats and no padding beat can pass. The tail takes about 6,380
+       cycles for 3,911 beats and the latency case about 9,800 against
+       7,398.
+     - A table burst raises its AW only once all its beats are in a 2 KiB
+       buffer, and in a logUp pass gw_wdma keeps at most four trace bursts
+       ahead of their W beats.
+     - ``top_log_latency``, ``top_log_latency_mont`` (with the W occupancy
+       over the tail), ``log_side``
+   * - DR-27
+     - missed target
+     - A Montgomery logUp batch with gw_mult's in-place encoding pass of
+       about 830 cycles before the table side, and padding rows that can no
+       longer go first. About 7,560 cycles against 7,398.
+     - The counts are converted in stream (DR-25), so no encoding pass runs.
+       The slot beats of up to 8 padding rows go first, since without them
+       the run-pass start is exposed too.
+     - ``top_log_latency_mont``, ``top_log_latency``
+   * - DR-28
+     - missed budget
+     - The helper builder priced per part: in-flight lanes for three whole
+       groups (2,976 bits, about 8,900 cells), eight 124-bit 8-to-1 selects
+       from the banks (about 5,000), pair sums at one beat a cycle (about
+       4,500) and the ``Z`` adders (about 3,000). About 20,000 against 6,000,
+       and a share near 28,000 against 14,000.
+     - The share is budgeted at 25,000, beats of four lanes are in flight
+       rather than whole groups, and the specification gives its own
+       breakdown before any RTL (about 25,700, so the budget has no margin).
+     - ``make synth`` (the LOGUP build's share against 25,000)
+   * - DR-29
+     - unsound or wrong degree
+     - Putting a row's k-th lookup group in slot k puts the SHA-256
+       finalization row's carry groups 25 and 27 in slots 0 and 1, which
+       round rows use for the splits of ``a`` and ``e``. No single linear
+       form gives both keys, so a selector makes the key degree 2 and the
+       pair constraint degree 5, and a checker that computes keys row by row
+       would not notice.
+     - Each group position that makes lookups owns a fixed slot, zero where
+       a row makes none, and the key stays linear through ``final`` where a
+       position serves two tables. The degree is stated per hash: 3 for
+       SHA-256, 4 for RIPEMD-160 and 5 for Keccak.
+     - ``model_selftest`` (helper constraints as polynomials with their
+       degree per hash asserted, forged helper rows rejected), every
+       ``top_log_*`` test
