@@ -888,8 +888,8 @@ lookup of the trace directly, and the helper rows add the logUp identity to
 that check rather than replace it.
 
 Each lane also has a selector ``s``, 1 when the lane makes a lookup in its
-row and 0 when it does not. Selectors are linear forms in the control cells
-``real`` and ``final``, so every padding row has ``s = 0`` in every lane.
+row and 0 when it does not. Every selector is zero when ``real`` is zero, so
+a padding row has ``s = 0`` in every lane.
 
 Helper row
 ~~~~~~~~~~
@@ -1100,7 +1100,7 @@ SPLIT_LO(Q, s)  ``768 + 16 (s - 1) + q_j + 1024 own + 16384 hi_j``
 ==============  ====================================================
 
 ``p_j`` and ``q_j`` are the operand limbs that Keccak rows (Operations) names,
-cells of earlier rows of the block or of the block before, a rotated lane's
+cells of this row, of earlier rows of the block or of the block before, a rotated lane's
 limb as its form in split cells, the round constant's limb as a constant of
 the row, and a limb of ``S`` in the first block of an entry as 0. ``hi_j``
 is lane ``j`` of the paired SPLIT_HI group, which comes two operations later
@@ -1109,7 +1109,7 @@ lookup group makes a lookup on all 8 lanes, so the selector of a lane is
 ``real`` where the row's operation looks up and 0 elsewhere.
 
 Every one of the 42 operation positions makes lookups in some row, and each
-of them holds different operations in different rows. The groups without a
+holds other operations or operands in other rows. The groups without a
 lookup in each kind of row are:
 
 ============  ======  ===================================================================
