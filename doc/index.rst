@@ -310,9 +310,9 @@ In normal operation a batch goes through these steps.
     ``DRING_HEAD`` move, the counters count and the interrupt is raised if
     asked for.
 
-A logUp pass follows the same steps, except that gw_logup writes the rows
-and the table side in place of gw_tile, gw_fenc and gw_mult's flush (see
-logUp path).
+A logUp pass follows the same steps, except that gw_logup writes helper rows
+in place of gw_tile's rows and the table side in place of the multiplicity
+table (see logUp path).
 
 Only one batch is in the datapath at a time. Within a batch the order of
 writes is free, since only the final memory image and the completion record
@@ -647,7 +647,8 @@ unit       in a logUp pass
 =========  ===================================================================
 gw_desc    Checks the logUp bit and the challenge (reasons 13 to 18), numbers
            the entries from offset 2, sizes the regions of a logUp pass and
-           hands the challenge to gw_logup with the batch configuration.
+           passes the challenge to gw_logup when the run pass reads it
+           again.
 gw_decomp  Builds every group as usual and sends its lookups to gw_mult. It
            also offers each group to gw_logup with its position, lane mask,
            indices and a row-end flag, and sends no cell groups to gw_tile.
