@@ -569,13 +569,13 @@ write recorder      Uses the regions of a logUp pass (``4 W_h height`` trace
 checker for random batches of every hash in both encodings, and forged
 helper traces are each rejected by the rule they break:
 
-* one pair cell ``h`` changed in one coefficient, by the pair equation;
-* one ``Z`` off by one in one coefficient, by the ``Z`` step of that row;
-* two slots of one row swapped, by the pair equations of both slots;
-* one table-side ``t_i`` off by one, by ``t_i (α - v_i) = m_i``, and the
-  running sums after it;
+* one pair cell ``h`` changed in one coefficient, by the pair equation
+* one ``Z`` off by one in one coefficient, by the ``Z`` step of that row
+* two slots of one row swapped, by the pair equations of both slots
+* one table-side ``t_i`` off by one, by ``t_i (α - v_i) = m_i`` and the
+  running sums after it
 * a padding row with a nonzero slot, and a Z group with a nonzero cell 4
-  to 7.
+  to 7, by the pair equation and the zero cells of the Z group
 
 The self-test also evaluates the helper constraints of each hash as
 polynomials in the cells of a row, the rows its keys read and the fixed
