@@ -3,6 +3,7 @@
 #include <openssl/evp.h>
 #include <openssl/ripemd.h>
 
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 #include <functional>
@@ -10,6 +11,7 @@
 #include <string>
 
 #include "checker.h"
+#include "logup.h"
 #include "model.h"
 #include "stimulus.h"
 
@@ -1496,6 +1498,104 @@ void ripemd_corruptions() {
   report("ripemd_corrupt_restored", after.ok ? "" : after.message());
 }
 
+// logUp: extension arithmetic
+
+// Fermat: a^(p^4 - 2) is the inverse of a nonzero a
+logup::Ext fermat_inverse(const logup::Ext& a) {
+  const unsigned __int128 p = logup::kPrime;
+  unsigned __int128 e = p * p * p * p - 2;
+  logup::Ext r = logup::ext(1), x = a;
+  for (; e; e >>= 1, x = logup::mul(x, x)) {
+    if (e & 1) r = logup::mul(r, x);
+  }
+  return r;
+}
+
+// Solves M y = 1 by Gaussian elimination, with column k of M the
+// coefficients of a x^k. Returns false when M is singular.
+bool system_inverse(const logup::Ext& a, logup::Ext* y) {
+  using namespace logup;
+  uint32_t m[kDegree][kDegree + 1] = {};
+  Ext column = a;
+  for (int k = 0; k < kDegree; k++) {
+    for (int i = 0; i < kDegree; i++) m[i][k] = column.c[i];
+    column = mul(column, ext(0, 1));
+  }
+  m[0][kDegree] = 1;
+  for (int k = 0; k < kDegree; k++) {
+    int pivot = k;
+    while (pivot < kDegree && m[pivot][k] == 0) pivot++;
+    if (pivot == kDegree) return false;
+    for (int c = 0; c <= kDegree; c++) std::swap(m[k][c], m[pivot][c]);
+    const uint32_t scale_by = base_inverse(m[k][k]);
+    for (int c = 0; c <= kDegree; c++) m[k][c] = base_mul(m[k][c], scale_by);
+    for (int i = 0; i < kDegree; i++) {
+      if (i == k || m[i][k] == 0) continue;
+      const uint32_t f = m[i][k];
+      for (int c = 0; c <= kDegree; c++) m[i][c] = base_sub(m[i][c], base_mul(f, m[k][c]));
+    }
+  }
+  for (int i = 0; i < kDegree; i++) y->c[i] = m[i][kDegree];
+  return true;
+}
+
+void logup_arithmetic() {
+  using namespace logup;
+  std::mt19937_64 rng(4242);
+  const uint32_t edge[] = {0, 1, kPrime - 1};
+  auto random_ext = [&](int n) {
+    // The first 81 values take every component from 0, 1 and p - 1
+    if (n < 81) return ext(edge[n % 3], edge[n / 3 % 3], edge[n / 9 % 3], edge[n / 27 % 3]);
+    return ext(rng() % kPrime, rng() % kPrime, rng() % kPrime, rng() % kPrime);
+  };
+
+  std::string error;
+  const Ext x = ext(0, 1);
+  if (mul(mul(x, x), mul(x, x)) != ext(kNonResidue)) error = "x^4 is not 11";
+  if (base_mul(kPrime - 1, kPrime - 1) != 1) error = "(p-1)^2 is not 1";
+  if (sub(ext(0), ext(1)) != ext(kPrime - 1)) error = "0 - 1 is not p - 1";
+  if (add(ext(kPrime - 1), ext(1)) != ext(0)) error = "p - 1 + 1 is not 0";
+  report("logup_ext_constants", error);
+
+  // Ring laws against a schoolbook product over plain integers
+  error.clear();
+  for (int n = 0; n < 600 && error.empty(); n++) {
+    const Ext a = random_ext(n), b = random_ext(n * 7 % 600 + 1), c = random_ext((n * 13 + 5) % 600);
+    unsigned __int128 wide[7] = {};
+    for (int i = 0; i < 4; i++) {
+      for (int j = 0; j < 4; j++) wide[i + j] += static_cast<unsigned __int128>(a.c[i]) * b.c[j];
+    }
+    Ext plain;
+    for (int k = 0; k < 4; k++) {
+      unsigned __int128 v = wide[k] + (k < 3 ? 11 * wide[k + 4] : 0);
+      plain.c[k] = static_cast<uint32_t>(v % kPrime);
+    }
+    if (mul(a, b) != plain) error = "product of " + a.str() + " and " + b.str();
+    if (mul(a, b) != mul(b, a)) error = "product does not commute";
+    if (mul(mul(a, b), c) != mul(a, mul(b, c))) error = "product does not associate";
+    if (mul(a, add(b, c)) != add(mul(a, b), mul(a, c))) error = "product does not distribute";
+    if (add(sub(a, b), b) != a) error = "sub then add";
+    if (add(a, neg(a)) != ext(0)) error = "negation";
+  }
+  report("logup_ext_ring_laws", error);
+
+  // Inverses: multiplied back, against Fermat and against the linear system
+  error.clear();
+  int checked = 0;
+  for (int n = 0; n < 400 && error.empty(); n++) {
+    const Ext a = random_ext(n);
+    if (a.zero()) continue;
+    const Ext inv = inverse(a);
+    Ext solved;
+    if (mul(a, inv) != ext(1)) error = "a * inverse(a) is not 1 for " + a.str();
+    else if (fermat_inverse(a) != inv) error = "Fermat inverse differs for " + a.str();
+    else if (!system_inverse(a, &solved)) error = "singular product matrix for " + a.str();
+    else if (solved != inv) error = "linear-system inverse differs for " + a.str();
+    checked++;
+  }
+  report("logup_ext_inverse (" + std::to_string(checked) + " values)", error);
+}
+
 }  // namespace
 
 int main() {
@@ -1511,6 +1611,7 @@ int main() {
   ripemd_batches();
   ripemd_ring_cases();
   ripemd_corruptions();
+  logup_arithmetic();
   std::printf("%s model_selftest (%d failures)\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
 }
