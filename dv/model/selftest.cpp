@@ -1594,6 +1594,15 @@ void logup_arithmetic() {
     checked++;
   }
   report("logup_ext_inverse (" + std::to_string(checked) + " values)", error);
+
+  // The challenge minus every key, as the inverse table holds it
+  error.clear();
+  const Ext alpha = ext(1234567, 89, 0, kPrime - 1);
+  for (int i = 0; i < kTableEntries && error.empty(); i++) {
+    const Ext d = sub(alpha, ext(entry_key(i)));
+    if (mul(d, inverse(d)) != ext(1) || fermat_inverse(d) != inverse(d)) error = "entry " + std::to_string(i);
+  }
+  report("logup_ext_inverse_table", error);
 }
 
 }  // namespace

@@ -27,7 +27,10 @@ uint32_t limb(uint32_t x, int j) { return (x >> (4 * j)) & 15; }
 // Writes the cells of one row and counts its lookups
 class RowWriter {
  public:
-  RowWriter(Row& row, Counts* counts) : row_(row), counts_(counts) { row_.fill(0); }
+  RowWriter(Row& row, Counts* counts, LaneIndex* lanes) : row_(row), counts_(counts), lanes_(lanes) {
+    row_.fill(0);
+    if (lanes_) lanes_->fill(-1);
+  }
 
   void cell(int group, int lane, uint32_t value) { row_[group * kLanes + lane] = static_cast<uint16_t>(value); }
 
@@ -40,8 +43,9 @@ class RowWriter {
     for (int j = 0; j < kLanes; j++) cell(group, j, limb(word, j));
   }
 
-  void lookup(int index) {
+  void lookup(int group, int lane, int index) {
     if (counts_) (*counts_)[index]++;
+    if (lanes_) (*lanes_)[group * kLanes + lane] = static_cast<int16_t>(index);
   }
 
   // Split at bit s: lo limbs in group lo_group with lookups, hi limbs without
@@ -50,7 +54,7 @@ class RowWriter {
       uint32_t x = limb(word, j);
       cell(lo_group, j, x & ((1u << s) - 1));
       cell(hi_group, j, x >> s);
-      lookup(kSplitBase + 16 * (s - 1) + static_cast<int>(x));
+      lookup(lo_group, j, kSplitBase + 16 * (s - 1) + static_cast<int>(x));
     }
   }
 
@@ -58,13 +62,13 @@ class RowWriter {
   void bitwise(int group, int base, uint32_t p, uint32_t q, uint32_t z) {
     for (int j = 0; j < kLanes; j++) {
       cell(group, j, limb(z, j));
-      lookup(base + 16 * static_cast<int>(limb(p, j)) + static_cast<int>(limb(q, j)));
+      lookup(group, j, base + 16 * static_cast<int>(limb(p, j)) + static_cast<int>(limb(q, j)));
     }
   }
 
   void carry(int group, int lane, uint32_t c) {
     cell(group, lane, c);
-    lookup(kCarryBase + static_cast<int>(c));
+    lookup(group, lane, kCarryBase + static_cast<int>(c));
   }
 
   void control(int round, bool final_row, bool sched, const BlockControl& ctl) {
@@ -81,6 +85,7 @@ class RowWriter {
  private:
   Row& row_;
   Counts* counts_;
+  LaneIndex* lanes_;
 };
 
 // Sum of 32-bit terms by halves, giving the two carries
@@ -103,12 +108,12 @@ HalfSum half_sum(const uint32_t (&terms)[N]) {
 
 }  // namespace
 
-State block_rows(const Block& block, Row* rows, Counts* counts) {
+State block_rows(const Block& block, Row* rows, Counts* counts, LaneIndex* lanes) {
   uint32_t w[64];
   State s = block.h_in;
 
   for (int t = 0; t < kRoundRows; t++) {
-    RowWriter row(rows[t], counts);
+    RowWriter row(rows[t], counts, lanes ? &lanes[t] : nullptr);
     const uint32_t a = s[0], b = s[1], c = s[2], d = s[3], e = s[4], f = s[5], g = s[6], h = s[7];
     const bool sched = t >= 16;
     const uint32_t w2 = sched ? w[t - 2] : 0;
@@ -213,7 +218,7 @@ State block_rows(const Block& block, Row* rows, Counts* counts) {
   }
 
   // Finalization row
-  RowWriter row(rows[kRoundRows], counts);
+  RowWriter row(rows[kRoundRows], counts, lanes ? &lanes[kRoundRows] : nullptr);
   State h_out;
   for (int i = 0; i < 8; i++) {
     const uint32_t terms[] = {block.h_in[i], s[i]};

@@ -34,6 +34,9 @@ using Row = std::array<uint16_t, kCells>;
 using Counts = std::array<uint64_t, kTableEntries>;
 using State = std::array<uint32_t, 8>;
 
+// Table index of the lookup each cell makes, -1 where the cell makes none
+using LaneIndex = std::array<int16_t, kCells>;
+
 extern const uint32_t kSha256K[64];
 extern const State kSha256Iv;
 
@@ -50,9 +53,10 @@ struct Block {
   BlockControl control;
 };
 
-// Builds the 65 rows of one block, adds its lookups to counts when given and
-// returns the chaining state after the block.
-State block_rows(const Block& block, Row* rows, Counts* counts);
+// Builds the 65 rows of one block, adds its lookups to counts and records
+// them in lanes (one per row) when given, and returns the chaining state
+// after the block.
+State block_rows(const Block& block, Row* rows, Counts* counts, LaneIndex* lanes = nullptr);
 
 // Field encodings
 uint64_t field_prime(int field);
