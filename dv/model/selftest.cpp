@@ -1605,6 +1605,346 @@ void logup_arithmetic() {
   report("logup_ext_inverse_table", error);
 }
 
+// logUp: keys, forms and degree
+
+void logup_keys() {
+  using namespace logup;
+  std::string error;
+  std::vector<uint32_t> keys;
+  for (int i = 0; i < kTableEntries; i++) {
+    keys.push_back(entry_key(i));
+    if (entry_key(i) >= (1u << 17)) error = "key of entry " + std::to_string(i) + " not below 2^17";
+  }
+  std::sort(keys.begin(), keys.end());
+  if (std::adjacent_find(keys.begin(), keys.end()) != keys.end()) error = "two entries share a key";
+  if (entry_key(816 + 5) != 816 + 5 * 1024 || entry_key(768 + 16 + 13) != 768 + 16 + 13 + 1024 * 1 + 16384 * 3 ||
+      entry_key(512 + 16 * 5 + 12) != 512 + 92 + 1024 * 8) {
+    error = "a spot-checked key";
+  }
+  report("logup_entry_keys", error);
+
+  error.clear();
+  if (helper_width(kHashSha256) != 392) error = "SHA-256 helper width " + std::to_string(helper_width(kHashSha256));
+  if (lane_forms(kHashSha256).size() != 24) error = "SHA-256 slots";
+  for (const SlotForms& slot : lane_forms(kHashSha256)) {
+    for (int j = 0; j < kLanes; j++) {
+      if (slot.lane[j].key.degree() != 1 || slot.lane[j].selector.degree() != 1) {
+        error = "group " + std::to_string(slot.position) + " lane " + std::to_string(j) + " not affine";
+      }
+    }
+  }
+  report("logup_sha256_forms_affine", error);
+
+  const Ext alpha = ext(5, 7, 11, 13);
+  const int degree = helper_degree(kHashSha256, alpha);
+  report("logup_sha256_degree", degree == stated_degree(kHashSha256) && degree == 3
+                                    ? ""
+                                    : "degree " + std::to_string(degree) + ", stated " +
+                                          std::to_string(stated_degree(kHashSha256)));
+
+  // A key that needs a control-cell product raises the pair constraint to 5
+  {
+    const Poly h = Poly::var(kHelperVar);
+    const Poly own = Poly::var(27 * 8), final_row = Poly::var(kCtlGroup * 8 + kCtlFinal);
+    const Poly key = Poly::constant(768) + final_row * own;
+    const Poly d = Poly::constant(alpha) - key;
+    const Poly c = h * d * d - Poly::var(kCtlGroup * 8) * d - Poly::var(kCtlGroup * 8) * d;
+    report("logup_degree_of_product_key", key.degree() == 2 && c.degree() == 5
+                                              ? ""
+                                              : "degrees " + std::to_string(key.degree()) + " and " +
+                                                    std::to_string(c.degree()));
+  }
+}
+
+// logUp: good passes and forged helper traces
+
+// A trace pass in one memory and the logUp pass of the same batch in another
+struct LogupBench {
+  Bench bench;
+  Batch batch;
+  logup::Ext alpha;
+  bool montgomery;
+  Memory helpers;
+
+  LogupBench(uint64_t seed, const BatchSpec& spec, const logup::Ext& challenge, bool pass_montgomery)
+      : bench(seed), alpha(challenge), montgomery(pass_montgomery) {
+    post(bench.memory, bench.rings, bench.stimulus.build(spec));
+    bench.model.next(bench.rings, &batch);
+    write_image(batch, bench.memory);
+    logup::write_image(batch, alpha, montgomery, helpers);
+  }
+
+  logup::HelperInput input() const {
+    logup::HelperInput in;
+    in.memory = &helpers;
+    in.helper_base = batch.config.trace_base;
+    in.side_base = batch.config.mult_base;
+    in.montgomery = montgomery;
+    in.alpha = alpha;
+    return in;
+  }
+  CheckReport check() const { return logup::check(check_input(batch, bench.memory), input()); }
+
+  uint64_t helper_addr(uint64_t r, unsigned cell) const {
+    return batch.config.trace_base + 4ull * (logup::helper_width(batch.config.hash) * r + cell);
+  }
+  uint32_t value(uint64_t addr) const {
+    uint64_t v = 0;
+    decode_cell(kBabyBear, montgomery, helpers.word(addr), &v);
+    return static_cast<uint32_t>(v);
+  }
+  void set_value(uint64_t addr, uint32_t v) {
+    helpers.set_word(addr, static_cast<uint32_t>(encode_cell(kBabyBear, montgomery, v % logup::kPrime)));
+  }
+};
+
+std::string run_logup_good(uint64_t seed, const BatchSpec& spec, const logup::Ext& alpha, bool montgomery) {
+  LogupBench t(seed, spec, alpha, montgomery);
+  if (t.batch.status != kStatusOk) return t.batch.describe();
+  const CheckReport trace = check_trace(check_input(t.batch, t.bench.memory));
+  if (!trace.ok) return "trace checker: " + trace.message();
+  const std::string image = logup::compare_image(t.batch, alpha, montgomery, t.helpers);
+  if (!image.empty()) return "image: " + image;
+  const CheckReport r = t.check();
+  if (!r.ok) return "logUp checker: " + r.message();
+
+  // The materialized pass against the streamed one, and its total against the
+  // last row's Z
+  const logup::Pass pass = logup::expected_pass(t.batch, alpha, montgomery);
+  if (pass.width != logup::helper_width(t.batch.config.hash)) return "pass width";
+  if (pass.helper.size() != 4ull * pass.width * t.batch.config.height) return "helper image size";
+  if (pass.side.size() != logup::kSideBytes) return "table side size";
+  std::vector<uint8_t> seen(pass.helper.size());
+  t.helpers.read(t.batch.config.trace_base, seen.data(), seen.size());
+  if (seen != pass.helper) return "materialized helper rows differ";
+  const uint64_t last = t.batch.config.height - 1;
+  logup::Ext z;
+  for (int k = 0; k < 4; k++) z.c[k] = t.value(t.helper_addr(last, pass.width - 8 + k));
+  if (z != pass.total) return "last Z " + z.str() + " total " + pass.total.str();
+  if (pass.results.size() != t.batch.result_count()) return "result slots";
+  return "";
+}
+
+// Keys and selectors evaluated on the model's rows against the lookups the
+// model recorded for each lane
+std::string logup_forms_against_lookups(uint64_t seed) {
+  using namespace logup;
+  BatchSpec spec;
+  spec.entries = {message(0), message(55), message(200), continuation(2)};
+  Bench bench(seed);
+  post(bench.memory, bench.rings, bench.stimulus.build(spec));
+  Batch batch;
+  bench.model.next(bench.rings, &batch);
+  std::vector<Row> rows(kBlockRows);
+  std::vector<LaneIndex> lanes(kBlockRows);
+  uint64_t lookups = 0;
+  for (const Block& block : batch.blocks) {
+    block_rows(block, rows.data(), nullptr, lanes.data());
+    for (int r = 0; r < kBlockRows; r++) {
+      auto value = [&](int v) { return uint32_t{rows[r][v]}; };
+      for (const SlotForms& slot : lane_forms(kHashSha256)) {
+        for (int j = 0; j < kLanes; j++) {
+          const int index = lanes[r][slot.position * kLanes + j];
+          const std::string where =
+              "row " + std::to_string(r) + " group " + std::to_string(slot.position) + " lane " + std::to_string(j);
+          const Ext s = slot.lane[j].selector.eval(value);
+          if (s != ext(index >= 0 ? 1 : 0)) return where + ": selector " + s.str();
+          if (index < 0) continue;
+          lookups++;
+          const Ext key = slot.lane[j].key.eval(value);
+          if (key != ext(entry_key(index))) return where + ": key " + key.str() + " for entry " + std::to_string(index);
+        }
+      }
+    }
+  }
+  if (lookups != 12176 * batch.blocks.size()) return "lookups " + std::to_string(lookups);
+  return "";
+}
+
+void logup_passes() {
+  using namespace logup;
+  const Ext alpha = ext(0x12345678, 0x0abcdef0, 3, 0x77ffffff);
+  report("logup_forms_against_lookups", logup_forms_against_lookups(60));
+  report("logup_lengths", run_logup_good(61, lengths_spec({0, 55, 56, 63, 64, 119, 120, 1000}, kRowMajor, kBabyBear,
+                                                          false), alpha, false));
+  report("logup_lengths_mont", run_logup_good(62, lengths_spec({0, 55, 56, 63, 64, 119, 120, 1000}, kRowMajor,
+                                                               kBabyBear, true), alpha, true));
+  BatchSpec mixed;
+  mixed.entries = {message(100), continuation(3), message(0), continuation(1), message(64)};
+  report("logup_continuations", run_logup_good(63, mixed, ext(1, 2, 3, 4), true));
+  BatchSpec exact;
+  exact.entries = {message(55), message(56), message(200)};
+  exact.extra_rows = 0;
+  report("logup_exact_fill", run_logup_good(64, exact, ext(0, 0, 0, 1), false));
+  BatchSpec empty;
+  empty.height = 64;
+  report("logup_empty_batch", run_logup_good(65, empty, ext(kPrime - 1, kPrime - 1, kPrime - 1, kPrime - 1), false));
+  {
+    // Trace pass column-major and canonical, logUp pass in Montgomery form
+    BatchSpec col = lengths_spec({55, 300}, kColMajor, kBabyBear, false);
+    report("logup_col_trace_mont_pass", run_logup_good(66, col, ext(9, 0, 1, 0), true));
+  }
+  for (uint64_t seed = 1101; seed <= 1104; seed++) {
+    Memory scratch;
+    Stimulus s(scratch, seed);
+    const Ext a = ext(s.random(0, kPrime - 1), s.random(0, kPrime - 1), s.random(0, kPrime - 1), s.random(1, 9));
+    report("logup_random_" + std::to_string(seed),
+           run_logup_good(seed, s.random_spec(1, 20, 1024, kRowMajor, kBabyBear, seed % 2, 0.2), a, seed % 2));
+  }
+}
+
+// Applies a change, expects the checker to name the rule, then undoes it
+std::string expect_rule(LogupBench& t, const std::string& rule, int64_t row, const std::function<void()>& change,
+                        const std::function<void()>& undo) {
+  change();
+  const CheckReport r = t.check();
+  const std::string image = logup::compare_image(t.batch, t.alpha, t.montgomery, t.helpers);
+  undo();
+  if (r.ok) return "checker accepted it";
+  if (r.rule != rule) return "rejected by " + r.message() + ", expected " + rule;
+  if (row >= -1 && r.row != row) return "rejected at row " + std::to_string(r.row) + ": " + r.message();
+  if (image.empty()) return "image compare accepted it";
+  return "";
+}
+
+void logup_forgeries() {
+  using namespace logup;
+  BatchSpec spec;
+  spec.entries = {message(55), message(120)};
+  spec.extra_rows = 20;
+  for (int mont = 0; mont < 2; mont++) {
+    const std::string suffix = mont ? "_mont" : "";
+    LogupBench t(70 + mont, spec, ext(77, 0, 5, 1), mont);
+    const CheckReport base = t.check();
+    report("logup_forge_baseline" + suffix, base.ok ? "" : base.message());
+    if (!base.ok) continue;
+    const unsigned width = helper_width(kHashSha256);
+    const uint64_t height = t.batch.config.height, real = t.batch.real_rows();
+
+    auto bump = [&](uint64_t addr, uint32_t by) {
+      const uint32_t old = t.helpers.word(addr);
+      return std::make_pair([&t, addr, by] { t.set_value(addr, t.value(addr) + by); },
+                            [&t, addr, old] { t.helpers.set_word(addr, old); });
+    };
+    auto run = [&](const std::string& name, const std::string& rule, int64_t row, uint64_t addr, uint32_t by) {
+      auto change = bump(addr, by);
+      report(name + suffix, expect_rule(t, rule, row, change.first, change.second));
+    };
+
+    // One wrong h in a round row, in a finalization row's carry slot, and in
+    // the x^3 coefficient of an unused lane pair
+    run("logup_forge_wrong_h", "pair equation", 70, t.helper_addr(70, 16 * 3 + 4 * 1 + 2), 1);
+    run("logup_forge_wrong_h_final", "pair equation", 64, t.helper_addr(64, 16 * 13 + 4 * 3), 1);
+    run("logup_forge_wrong_h_unused_slot", "pair equation", 129, t.helper_addr(129, 16 * 5 + 3), 1);
+
+    // Z step off by one, and Z of a padding row
+    run("logup_forge_z_step", "Z step", 100, t.helper_addr(100, width - 8), 1);
+    run("logup_forge_z_padding", "padding row Z", static_cast<int64_t>(height - 1), t.helper_addr(height - 1, width - 7),
+        1);
+    run("logup_forge_z_zero_cell", "Z group zero cells", 3, t.helper_addr(3, width - 2), 1);
+    run("logup_forge_padding_helper", "padding row helper zero", static_cast<int64_t>(real),
+        t.helper_addr(real, 16 * 7), 1);
+
+    // Two slots of one row swapped
+    {
+      const uint64_t r = 80, a = t.helper_addr(r, 16 * 2), b = t.helper_addr(r, 16 * 9);
+      std::vector<uint8_t> first(64), second(64);
+      t.helpers.read(a, first.data(), 64);
+      t.helpers.read(b, second.data(), 64);
+      report("logup_forge_slots_swapped" + suffix,
+             expect_rule(
+                 t, "pair equation", static_cast<int64_t>(r),
+                 [&] {
+                   t.helpers.write(a, second.data(), 64);
+                   t.helpers.write(b, first.data(), 64);
+                 },
+                 [&] {
+                   t.helpers.write(a, first.data(), 64);
+                   t.helpers.write(b, second.data(), 64);
+                 }));
+    }
+
+    // Table side: t_i off by one, S_i off by one
+    run("logup_forge_side_entry", "table side entry", -1, t.batch.config.mult_base + 32 * 300 + 4, 1);
+    run("logup_forge_side_sum", "table side running sum", -1, t.batch.config.mult_base + 32 * 500 + 16, 1);
+
+    // A count off by one in the trace pass's table with a table side that
+    // agrees with it: only the logUp identity sees it
+    {
+      const int i = kCarryBase;
+      const uint64_t count_addr = t.batch.config.mult_base + 4 * i;
+      const uint32_t old_count = t.bench.memory.word(count_addr);
+      std::vector<uint8_t> old_side(kSideBytes);
+      t.helpers.read(t.batch.config.mult_base, old_side.data(), old_side.size());
+      auto change = [&] {
+        Counts counts = t.batch.counts;
+        counts[i]++;
+        t.bench.memory.set_word(count_addr,
+                                static_cast<uint32_t>(encode_cell(kBabyBear, t.batch.config.montgomery, counts[i])));
+        Batch forged = t.batch;
+        forged.counts = counts;
+        const Pass pass = expected_pass(forged, t.alpha, t.montgomery);
+        t.helpers.write(t.batch.config.mult_base, pass.side.data(), pass.side.size());
+      };
+      auto undo = [&] {
+        t.bench.memory.set_word(count_addr, old_count);
+        t.helpers.write(t.batch.config.mult_base, old_side.data(), old_side.size());
+      };
+      report("logup_forge_count_with_side" + suffix, expect_rule(t, "logUp totals", -1, change, undo));
+    }
+
+    // A helper cell that is not a canonical field element
+    {
+      const uint64_t addr = t.helper_addr(10, 16 * 4);
+      const uint32_t old = t.helpers.word(addr);
+      report("logup_forge_noncanonical" + suffix,
+             expect_rule(
+                 t, "helper cell encoding", 10, [&] { t.helpers.set_word(addr, old + kPrime); },
+                 [&] { t.helpers.set_word(addr, old); }));
+    }
+
+    const CheckReport after = t.check();
+    report("logup_forge_restored" + suffix, after.ok ? "" : after.message());
+  }
+}
+
+// The pair constraints as whole polynomials in the cells: zero on the model's
+// rows, nonzero where one helper coefficient is off
+void logup_polynomials() {
+  using namespace logup;
+  BatchSpec spec;
+  spec.entries = {message(64)};
+  spec.extra_rows = 5;
+  const Ext alpha = ext(3, 1, 4, 1);
+  LogupBench t(80, spec, alpha, false);
+  const unsigned width = helper_width(kHashSha256);
+  std::string error;
+  int evaluated = 0;
+  for (uint64_t r : {uint64_t{0}, uint64_t{17}, uint64_t{64}, uint64_t{65 + 40}, uint64_t{129}, uint64_t{130}}) {
+    std::vector<uint32_t> cells(kCells);
+    for (int c = 0; c < kCells; c++) {
+      uint64_t v = 0;
+      decode_cell(kBabyBear, false, t.bench.memory.word(t.batch.config.geometry().cell_addr(r, c)), &v);
+      cells[c] = static_cast<uint32_t>(v);
+    }
+    std::vector<uint32_t> helper(width);
+    for (unsigned c = 0; c < width; c++) helper[c] = t.value(t.helper_addr(r, c));
+    auto value = [&](int v) { return v >= kHelperVar ? helper[v - kHelperVar] : cells[v]; };
+    for (int slot = 0; slot < 24 && error.empty(); slot++) {
+      for (int pair = 0; pair < 4; pair++) {
+        const Poly c = pair_constraint(kHashSha256, slot, pair, alpha);
+        if (!c.eval(value).zero()) error = "row " + std::to_string(r) + " slot " + std::to_string(slot) + " nonzero";
+        const unsigned cell = 16 * slot + 4 * pair + static_cast<unsigned>(r % 4);
+        helper[cell] = base_add(helper[cell], 1);
+        if (c.eval(value).zero()) error = "row " + std::to_string(r) + " slot " + std::to_string(slot) + " forged zero";
+        helper[cell] = base_sub(helper[cell], 1);
+        evaluated++;
+      }
+    }
+  }
+  report("logup_pair_polynomials (" + std::to_string(evaluated) + " pairs)", error);
+}
+
 }  // namespace
 
 int main() {
@@ -1621,6 +1961,10 @@ int main() {
   ripemd_ring_cases();
   ripemd_corruptions();
   logup_arithmetic();
+  logup_keys();
+  logup_passes();
+  logup_forgeries();
+  logup_polynomials();
   std::printf("%s model_selftest (%d failures)\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
 }
