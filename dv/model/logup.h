@@ -83,18 +83,22 @@ std::string compare_image(const Batch& batch, const Ext& alpha, bool montgomery,
 std::vector<Region> regions(const Batch& batch);
 
 // Checker input: the helper rows and table side of a logUp pass, checked
-// against the trace and multiplicity table of the trace pass
+// against the emitted trace of the trace pass
 struct HelperInput {
   const Memory* memory = nullptr;
   uint64_t helper_base = 0;
   uint64_t side_base = 0;
   bool montgomery = false;
   Ext alpha;
+  // Counts the table side is checked against, the recount of the trace when
+  // not given
+  const Counts* counts = nullptr;
 };
 
-// Pair equations with keys and selectors from the trace row's cells, Z steps,
-// padding rows, the table side and the equality of the two totals. The
-// report's group is the slot's position and its lane the pair's first lane.
+// The trace checker first, then pair equations with keys and selectors from
+// the trace row's cells, Z steps, padding rows, the table side and the
+// equality of the two totals. The report's group is the slot's position and
+// its lane the pair's first lane.
 CheckReport check(const CheckInput& trace, const HelperInput& helpers);
 
 // Polynomials over the extension in the cells of one row: trace cell c is

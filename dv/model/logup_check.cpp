@@ -163,7 +163,7 @@ class HelperChecker {
                 const std::string& what);
   bool load_trace_row(uint64_t r);
   bool check_row(uint64_t r);
-  bool check_side();
+  bool check_side(const Counts& counts);
 
   const CheckInput& trace_;
   const HelperInput& helpers_;
@@ -250,17 +250,12 @@ bool HelperChecker::check_row(uint64_t r) {
   return true;
 }
 
-// t_i (alpha - v_i) = m_i with m_i from the trace pass's table, S_i the
-// running sum, and S_823 the last row's Z
-bool HelperChecker::check_side() {
+// t_i (alpha - v_i) = m_i, S_i the running sum, and S_823 the last row's Z
+bool HelperChecker::check_side(const Counts& counts) {
   static const std::array<uint32_t, kTableEntries> keys = table_keys();
-  const TraceGeometry& g = trace_.geometry;
   Ext running;
   for (int i = 0; i < kTableEntries; i++) {
-    uint64_t count = 0;
-    if (!decode_cell(g.field, g.montgomery, trace_.memory->word(trace_.mult_base + 4 * i), &count)) {
-      return fail(-1, -1, i, "multiplicity encoding", "entry " + std::to_string(i));
-    }
+    const uint64_t count = counts[i] % kPrime;
     const uint64_t beat = helpers_.side_base + kSideBeatBytes * static_cast<uint64_t>(i);
     Ext t, s;
     if (!read_ext(*helpers_.memory, beat, &t, -1, -1, i, "table side")) return false;
@@ -301,10 +296,18 @@ CheckReport HelperChecker::run() {
     fail(-1, -1, -1, "challenge in base field", helpers_.alpha.str());
     return report_;
   }
+
+  // Every row and lookup of the trace, and the recount
+  const CheckReport trace = check_trace(trace_);
+  if (!trace.ok) return trace;
+
   for (uint64_t r = 0; r < trace_.geometry.height; r++) {
     if (!load_trace_row(r) || !check_row(r)) return report_;
   }
-  check_side();
+  check_side(helpers_.counts ? *helpers_.counts : trace.recount);
+  report_.recount = trace.recount;
+  report_.blocks = trace.blocks;
+  report_.entries = trace.entries;
   return report_;
 }
 

@@ -1603,6 +1603,23 @@ void logup_arithmetic() {
     if (mul(d, inverse(d)) != ext(1) || fermat_inverse(d) != inverse(d)) error = "entry " + std::to_string(i);
   }
   report("logup_ext_inverse_table", error);
+
+  // The pair of the trace layout's example: carries 3 and 1 at alpha = x
+  {
+    const Ext x_alpha = ext(0, 1);
+    const Ext first = inverse(sub(x_alpha, ext(3888))), second = inverse(sub(x_alpha, ext(1840)));
+    const Ext h = add(first, second);
+    std::string e;
+    if (first != ext(0x03dee6bb, 0x3d63cf78, 0x754cbbc7, 0x45f0050e)) e = "1/(x - 3888) " + first.str();
+    if (second != ext(0x44851cf3, 0x061a3a97, 0x34c3a1b4, 0x6928bb80)) e = "1/(x - 1840) " + second.str();
+    if (h != ext(0x486403ae, 0x437e0a0f, 0x32105d7a, 0x3718c08d)) e = "h " + h.str();
+    const uint32_t mont[4] = {0x1d910939, 0x68042ed1, 0x45326bca, 0x7275dcb3};
+    for (int k = 0; k < 4; k++) {
+      if (encode_cell(kBabyBear, true, h.c[k]) != mont[k]) e = "Montgomery cell " + std::to_string(k);
+    }
+    if (entry_key(kCarryBase + 3) != 3888 || entry_key(kCarryBase + 1) != 1840) e = "carry keys";
+    report("logup_example_pair", e);
+  }
 }
 
 // logUp: keys, forms and degree
@@ -1617,8 +1634,8 @@ void logup_keys() {
   }
   std::sort(keys.begin(), keys.end());
   if (std::adjacent_find(keys.begin(), keys.end()) != keys.end()) error = "two entries share a key";
-  if (entry_key(816 + 5) != 816 + 5 * 1024 || entry_key(768 + 16 + 13) != 768 + 16 + 13 + 1024 * 1 + 16384 * 3 ||
-      entry_key(512 + 16 * 5 + 12) != 512 + 92 + 1024 * 8) {
+  if (entry_key(816 + 5) != 816 + 5 * 1024 || entry_key(83) != 6227 || entry_key(797) != 50973 ||
+      entry_key(512 + 16 * 5 + 12) != 512 + 92 + 1024 * 8 || keys.back() != 116495) {
     error = "a spot-checked key";
   }
   report("logup_entry_keys", error);
@@ -1868,29 +1885,35 @@ void logup_forgeries() {
     run("logup_forge_side_entry", "table side entry", -1, t.batch.config.mult_base + 32 * 300 + 4, 1);
     run("logup_forge_side_sum", "table side running sum", -1, t.batch.config.mult_base + 32 * 500 + 16, 1);
 
-    // A count off by one in the trace pass's table with a table side that
-    // agrees with it: only the logUp identity sees it
+    // A count off by one with a table side that agrees with it: only the
+    // logUp identity sees it
     {
-      const int i = kCarryBase;
-      const uint64_t count_addr = t.batch.config.mult_base + 4 * i;
-      const uint32_t old_count = t.bench.memory.word(count_addr);
+      Batch forged = t.batch;
+      forged.counts[kCarryBase]++;
       std::vector<uint8_t> old_side(kSideBytes);
       t.helpers.read(t.batch.config.mult_base, old_side.data(), old_side.size());
-      auto change = [&] {
-        Counts counts = t.batch.counts;
-        counts[i]++;
-        t.bench.memory.set_word(count_addr,
-                                static_cast<uint32_t>(encode_cell(kBabyBear, t.batch.config.montgomery, counts[i])));
-        Batch forged = t.batch;
-        forged.counts = counts;
-        const Pass pass = expected_pass(forged, t.alpha, t.montgomery);
-        t.helpers.write(t.batch.config.mult_base, pass.side.data(), pass.side.size());
-      };
-      auto undo = [&] {
-        t.bench.memory.set_word(count_addr, old_count);
-        t.helpers.write(t.batch.config.mult_base, old_side.data(), old_side.size());
-      };
-      report("logup_forge_count_with_side" + suffix, expect_rule(t, "logUp totals", -1, change, undo));
+      const Pass pass = expected_pass(forged, t.alpha, t.montgomery);
+      t.helpers.write(t.batch.config.mult_base, pass.side.data(), pass.side.size());
+      HelperInput in = t.input();
+      in.counts = &forged.counts;
+      const CheckReport r = check(check_input(t.batch, t.bench.memory), in);
+      t.helpers.write(t.batch.config.mult_base, old_side.data(), old_side.size());
+      report("logup_forge_count_with_side" + suffix,
+             r.ok ? "checker accepted it" : r.rule == "logUp totals" ? "" : r.message());
+    }
+
+    // The trace pass's table off by one: the trace checker's recount rejects it
+    {
+      const uint64_t addr = t.batch.config.mult_base + 4 * 100;
+      const uint32_t old = t.bench.memory.word(addr);
+      const CheckReport r = [&] {
+        t.bench.memory.set_word(addr, old + 1);
+        const CheckReport out = t.check();
+        t.bench.memory.set_word(addr, old);
+        return out;
+      }();
+      report("logup_forge_trace_table" + suffix,
+             r.ok ? "checker accepted it" : r.rule == "table entry against recount" ? "" : r.message());
     }
 
     // A helper cell that is not a canonical field element
