@@ -288,7 +288,7 @@ void keccak_block_ops(const KecBlock& block, std::vector<GroupOp>* ops) {
   }
 }
 
-KecState keccak_block_rows(const KecBlock& block, Row* rows, Counts* counts) {
+KecState keccak_block_rows(const KecBlock& block, Row* rows, Counts* counts, LaneIndex* lanes) {
   std::vector<GroupOp> ops;
   keccak_block_ops(block, &ops);
 
@@ -321,6 +321,7 @@ KecState keccak_block_rows(const KecBlock& block, Row* rows, Counts* counts) {
         }
         row[g * kLanes + lane] = static_cast<uint16_t>(cell);
         if (counts && index >= 0) (*counts)[index]++;
+        if (lanes) lanes[j][g * kLanes + lane] = static_cast<int16_t>(index);
       }
     }
   }

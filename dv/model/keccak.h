@@ -39,9 +39,10 @@ struct KecBlock {
   uint16_t slot = 0;
 };
 
-// Builds the 170 rows of one block, adds its lookups to counts when given and
-// returns the state after the block.
-KecState keccak_block_rows(const KecBlock& block, Row* rows, Counts* counts);
+// Builds the 170 rows of one block, adds its lookups to counts and records
+// them in lanes (one per row) when given, and returns the state after the
+// block.
+KecState keccak_block_rows(const KecBlock& block, Row* rows, Counts* counts, LaneIndex* lanes = nullptr);
 
 // One group operation as gw_keccak hands it to gw_decomp. p is only meaningful
 // for XOR and AND-NOT, q for every kind but zero and control, and shift for

@@ -108,19 +108,35 @@ uint32_t entry_key(int i) {
   return static_cast<uint32_t>(kCarryBase + 1024 * (i - kCarryBase));
 }
 
+// Odd groups for SHA-256 and RIPEMD-160, the 42 operation groups for Keccak
 const std::vector<int>& slot_positions(int hash) {
-  static const std::vector<int> sha256 = [] {
+  auto odd = [](int last) {
     std::vector<int> out;
-    for (int g = 1; g < kGroups - 1; g += 2) out.push_back(g);
+    for (int g = 1; g <= last; g += 2) out.push_back(g);
+    return out;
+  };
+  static const std::vector<int> sha256 = odd(47), ripemd = odd(39);
+  static const std::vector<int> keccak = [] {
+    std::vector<int> out;
+    for (int k = 0; k < kKecRowOps; k++) out.push_back(k + k / 6);
     return out;
   }();
-  static const std::vector<int> none;
-  return hash == kHashSha256 ? sha256 : none;
+  switch (hash) {
+    case kHashSha256: return sha256;
+    case kHashRipemd160: return ripemd;
+    default: return keccak;
+  }
 }
 
 unsigned helper_width(int hash) { return kSlotCells * static_cast<unsigned>(slot_positions(hash).size()) + kZCells; }
 
-int stated_degree(int hash) { return hash == kHashSha256 ? 3 : -1; }
+int stated_degree(int hash) {
+  switch (hash) {
+    case kHashSha256: return 3;
+    case kHashRipemd160: return 4;
+    default: return 5;
+  }
+}
 
 // Expected pass
 
@@ -192,13 +208,25 @@ void for_each_write(const Batch& batch, const Ext& alpha, bool montgomery, const
 
   // Helper rows
   uint64_t r = 0;
-  std::vector<Row> rows(kBlockRows);
-  std::vector<LaneIndex> lanes(kBlockRows);
-  for (const Block& block : batch.blocks) {
-    block_rows(block, rows.data(), nullptr, lanes.data());
-    for (int k = 0; k < kBlockRows; k++, r++) {
+  const int block_rows_of_hash = static_cast<int>(config.block_rows());
+  std::vector<Row> rows(block_rows_of_hash);
+  std::vector<LaneIndex> lanes(block_rows_of_hash);
+  auto emit_block = [&] {
+    for (int k = 0; k < block_rows_of_hash; k++, r++) {
       sink(Region::kTrace, config.trace_base + row_bytes * r, builder.row(lanes[k]).data(), row_bytes);
     }
+  };
+  for (const Block& block : batch.blocks) {
+    block_rows(block, rows.data(), nullptr, lanes.data());
+    emit_block();
+  }
+  for (const KecBlock& block : batch.keccak_blocks) {
+    keccak_block_rows(block, rows.data(), nullptr, lanes.data());
+    emit_block();
+  }
+  for (const RmdBlock& block : batch.ripemd_blocks) {
+    ripemd_block_rows(block, rows.data(), nullptr, nullptr, lanes.data());
+    emit_block();
   }
   for (; r < config.height; r++) {
     sink(Region::kTrace, config.trace_base + row_bytes * r, builder.padding().data(), row_bytes);

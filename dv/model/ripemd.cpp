@@ -78,7 +78,10 @@ const Introductions& introductions() {
 // Cells and lookups of one row
 class RowWriter {
  public:
-  RowWriter(Row& row, Counts* counts) : row_(row), counts_(counts) { row_.fill(0); }
+  RowWriter(Row& row, Counts* counts, LaneIndex* lanes) : row_(row), counts_(counts), lanes_(lanes) {
+    row_.fill(0);
+    if (lanes_) lanes_->fill(-1);
+  }
 
   void cell(int group, int lane, uint32_t value) { row_[group * kLanes + lane] = static_cast<uint16_t>(value); }
 
@@ -91,15 +94,16 @@ class RowWriter {
     for (int m = 0; m < kLanes; m++) cell(group, m, limb(word, m));
   }
 
-  void lookup(int index) {
+  void lookup(int group, int lane, int index) {
     if (counts_) (*counts_)[index]++;
+    if (lanes_) (*lanes_)[group * kLanes + lane] = static_cast<int16_t>(index);
   }
 
   // Limb group of z = op(p, q) keyed in the table at base
   void bitwise(int group, int base, uint32_t p, uint32_t q, uint32_t z) {
     for (int m = 0; m < kLanes; m++) {
       cell(group, m, limb(z, m));
-      lookup(base + 16 * static_cast<int>(limb(p, m)) + static_cast<int>(limb(q, m)));
+      lookup(group, m, base + 16 * static_cast<int>(limb(p, m)) + static_cast<int>(limb(q, m)));
     }
   }
 
@@ -108,13 +112,13 @@ class RowWriter {
       const uint32_t x = limb(word, m);
       cell(lo_group, m, x & ((1u << s) - 1));
       cell(hi_group, m, x >> s);
-      lookup(kSplitBase + 16 * (s - 1) + static_cast<int>(x));
+      lookup(lo_group, m, kSplitBase + 16 * (s - 1) + static_cast<int>(x));
     }
   }
 
   void carry(int group, int lane, uint32_t c) {
     cell(group, lane, c);
-    lookup(kCarryBase + static_cast<int>(c));
+    lookup(group, lane, kCarryBase + static_cast<int>(c));
   }
 
   void control(int row, bool final_row, const BlockControl& ctl) {
@@ -130,6 +134,7 @@ class RowWriter {
  private:
   Row& row_;
   Counts* counts_;
+  LaneIndex* lanes_;
 };
 
 // The two function groups of a step
@@ -324,12 +329,13 @@ void ripemd_block_steps(const RmdState& h_in, const RmdWords& x, RmdBlockSteps* 
   }
 }
 
-RmdState ripemd_block_rows(const RmdBlock& block, Row* rows, Counts* counts, const RmdForce* force) {
+RmdState ripemd_block_rows(const RmdBlock& block, Row* rows, Counts* counts, const RmdForce* force,
+                           LaneIndex* lanes) {
   RmdBlockSteps steps;
   ripemd_block_steps(block.h_in, block.x, &steps, force);
 
   for (int k = 0; k < kRmdStepRows; k++) {
-    RowWriter row(rows[k], counts);
+    RowWriter row(rows[k], counts, lanes ? &lanes[k] : nullptr);
     for (int position = 0; position < 4; position++) {
       const int line = position % 2, j = 2 * k + position / 2;
       step_line(row, kRmdLineGroups * position, steps.line[line][j]);
@@ -347,7 +353,7 @@ RmdState ripemd_block_rows(const RmdBlock& block, Row* rows, Counts* counts, con
   }
 
   // Feed-forward row
-  RowWriter row(rows[kRmdStepRows], counts);
+  RowWriter row(rows[kRmdStepRows], counts, lanes ? &lanes[kRmdStepRows] : nullptr);
   for (int i = 0; i < 5; i++) {
     const int group = i < 4 ? 0 : 2, lane = 2 * (i % 4);
     row.halves(group, lane, steps.h_out[i]);

@@ -83,8 +83,10 @@ struct RmdBlock {
   BlockControl control;
 };
 
-// Builds the 41 rows of one block, adds its lookups to counts when given and
-// returns the chaining state after the block.
-RmdState ripemd_block_rows(const RmdBlock& block, Row* rows, Counts* counts, const RmdForce* force = nullptr);
+// Builds the 41 rows of one block, adds its lookups to counts and records
+// them in lanes (one per row) when given, and returns the chaining state
+// after the block.
+RmdState ripemd_block_rows(const RmdBlock& block, Row* rows, Counts* counts, const RmdForce* force = nullptr,
+                           LaneIndex* lanes = nullptr);
 
 }  // namespace gw
