@@ -389,6 +389,14 @@ Poly Poly::operator*(const Poly& o) const {
   return r;
 }
 
+bool Poly::operator==(const Poly& o) const {
+  if (terms_.size() != o.terms_.size()) return false;
+  for (size_t i = 0; i < terms_.size(); i++) {
+    if (terms_[i].coefficient != o.terms_[i].coefficient || terms_[i].vars != o.terms_[i].vars) return false;
+  }
+  return true;
+}
+
 int Poly::degree() const {
   int d = -1;
   for (const Term& t : terms_) d = std::max(d, static_cast<int>(t.vars.size()));

@@ -101,9 +101,10 @@ struct HelperInput {
 // its lane the pair's first lane.
 CheckReport check(const CheckInput& trace, const HelperInput& helpers);
 
-// Polynomials over the extension in the cells of one row: trace cell c is
-// variable c and base cell d of the helper row is variable kHelperVar + d
-constexpr int kHelperVar = 1 << 12;
+// Polynomials over the extension in the cells of a row: cell c of the trace
+// row b rows before this one is variable 392 b + c (b = -1 for the next row),
+// and base cell d of the helper row is variable kHelperVar + d
+constexpr int kHelperVar = 1 << 20;
 
 class Poly {
  public:
@@ -120,6 +121,7 @@ class Poly {
   Poly operator+(const Poly& o) const;
   Poly operator-(const Poly& o) const;
   Poly operator*(const Poly& o) const;
+  bool operator==(const Poly& o) const;
   int degree() const;  // -1 for the zero polynomial
   const std::vector<Term>& terms() const { return terms_; }
   Ext eval(const std::function<uint32_t(int)>& value) const;
@@ -137,11 +139,15 @@ struct SlotForms {
   int position = 0;
   std::array<LaneForm, kLanes> lane;
 };
-const std::vector<SlotForms>& lane_forms(int hash);
+// Forms differ by place in the block (row index mod the block's rows) for
+// RIPEMD-160 and Keccak, and by first block or later block for Keccak
+int form_places(int hash);
+bool forms_by_first(int hash);
+const std::vector<SlotForms>& lane_forms(int hash, int place = 0, bool first = false);
 
 // h (alpha - v0)(alpha - v1) - s0 (alpha - v1) - s1 (alpha - v0) of pair j of
 // slot k, with alpha as a constant and h the slot's helper cell
-Poly pair_constraint(int hash, int slot, int pair, const Ext& alpha);
+Poly pair_constraint(int hash, int slot, int pair, const Ext& alpha, int place = 0, bool first = false);
 // Highest degree over every pair constraint of the hash
 int helper_degree(int hash, const Ext& alpha);
 

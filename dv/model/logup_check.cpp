@@ -1,5 +1,6 @@
 // Keys and selectors as polynomials in a row's cells, and the logUp checker
 #include <algorithm>
+#include <cstdint>
 #include <cstdio>
 
 #include "logup.h"
@@ -10,7 +11,10 @@ namespace logup {
 namespace {
 
 Poly cell(int group, int lane) { return Poly::var(group * kLanes + lane); }
+// The same cell of the row back rows before this one (-1 for the next row)
+Poly cell_back(int back, int group, int lane) { return Poly::var(kCells * back + group * kLanes + lane); }
 Poly k(uint32_t value) { return Poly::constant(value); }
+Poly k_neg(uint32_t value) { return Poly::constant(kPrime - value); }
 
 // SHA-256 round row, from the trace layout's group table
 
@@ -109,16 +113,178 @@ std::vector<SlotForms> sha256_forms() {
   return out;
 }
 
-// Base-field value of a polynomial with base coefficients at the row's cells
-uint32_t eval_cells(const Poly& p, const uint32_t* cells) {
+// RIPEMD-160 rows, by place in the block
+
+struct RmdOperands {
+  Poly b, c, d;
+};
+
+// B, C and D of lane m of step-line i, from the words of earlier step-lines
+RmdOperands rmd_operands(int line_slot, int m) {
+  const auto at = [](int group, int lane) { return cell(group, lane % kLanes); };
+  const auto before = [](int group, int lane) { return cell_back(1, group, lane % kLanes); };
+  switch (line_slot) {
+    case 0:
+      return {before(24, m) + at(41, m), before(4, m) + at(42, m),
+              before(28, m + 5) + k(4) * before(27, m + 6) + at(43, m)};
+    case 1:
+      return {before(34, m) + at(41, m), before(14, m) + at(42, m),
+              before(38, m + 5) + k(4) * before(37, m + 6) + at(43, m)};
+    case 2:
+      return {at(4, m), before(24, m) + at(41, m), at(8, m + 5) + k(4) * at(7, m + 6)};
+    default:
+      return {at(14, m), before(34, m) + at(41, m), at(18, m + 5) + k(4) * at(17, m + 6)};
+  }
+}
+
+std::vector<SlotForms> ripemd_forms(int place) {
+  const Poly real = cell(kCtlGroup, kRmdReal), final_row = cell(kCtlGroup, kRmdFinal);
+  std::vector<SlotForms> out;
+  for (int position : slot_positions(kHashRipemd160)) {
+    SlotForms slot;
+    slot.position = position;
+    const int b = position / 10 * 10, offset = position % 10;
+    for (int m = 0; m < kLanes; m++) {
+      LaneForm& f = slot.lane[m];
+      const Poly own = k(1024) * cell(position, m);
+
+      // Selectors
+      if (position == 1 || position == 5 || position == 7) {
+        f.selector = real;
+      } else if (position == 3) {
+        f.selector = m < 2 ? real : real - final_row;
+      } else if (offset == 9) {
+        f.selector = m < 4 ? real - final_row : Poly();
+      } else {
+        f.selector = real - final_row;
+      }
+
+      // Carries and the split of C have one form in every row
+      const RmdOperands o = rmd_operands(b / 10, m);
+      if (offset == 9) {
+        f.key = k(kCarryBase) + own;
+        continue;
+      }
+      if (offset == 7 && place < kRmdStepRows) {
+        f.key = k(784) + o.c + own + k(16384) * cell(b + 8, m);
+        continue;
+      }
+
+      // Feed-forward row
+      if (place == kRmdStepRows) {
+        if (position == 1 || position == 3) f.key = k(kCarryBase) + own;
+        if (position == 5) f.key = k(16) * cell_back(1, 24, m) + own;
+        if (position == 7) f.key = k(16) * cell_back(1, 34, m) + own;
+        if (offset == 7 && position != 7) f.key = k(784) + o.c + own + k(16384) * cell(b + 8, m);
+        continue;
+      }
+
+      // Function and split groups of the step in this place
+      const int line = (b / 10) % 2, j = 2 * place + b / 20;
+      const int function = ripemd_function(line, j);
+      const int sigma = (32 - kRipemdRotate[line][j]) % 4;
+      const Poly f1 = cell(b + 1, m);
+      if (offset == 1) {
+        switch (function) {
+          case 1: f.key = k(16) * o.b + o.c; break;
+          case 2: f.key = k(256) + k(16) * o.b + o.c; break;
+          case 3: f.key = k(512) + k(16) * o.b + o.c; break;
+          case 4: f.key = k(256) + k(16) * o.b + o.d; break;
+          default: f.key = k(512) + k(16) * o.c + o.d; break;
+        }
+        f.key = f.key + own;
+      } else if (offset == 3) {
+        switch (function) {
+          case 1: f.key = k(16) * f1 + o.d; break;
+          case 2: f.key = k(512) + k(16) * o.b + o.d; break;
+          case 3: f.key = k(240) + k_neg(16) * f1 + o.d; break;
+          case 4: f.key = k(512) + k(16) * o.d + o.c; break;
+          default: f.key = k(240) + k_neg(16) * f1 + o.b; break;
+        }
+        f.key = f.key + own;
+      } else if (offset == 5) {
+        f.key = sigma ? k(kSplitBase + 16 * (sigma - 1)) + cell(b + 2, m) + own + k(16384) * cell(b + 6, m)
+                      : k(16) * cell(b + 2, m) + own;
+      }
+    }
+    out.push_back(slot);
+  }
+  return out;
+}
+
+// Forms of every place in the block and, where the hash needs it, of an
+// entry's first block and of a later one
+struct HashForms {
+  int places = 1;
+  bool by_first = false;
+  int back = 0;  // most rows before the current one a form reads
+  std::vector<std::vector<SlotForms>> forms;
+
+  const std::vector<SlotForms>& at(int place, bool first) const {
+    return forms[by_first ? 2 * place + (first ? 1 : 0) : place];
+  }
+};
+
+int var_back(int v) { return v >= 0 ? v / kCells : -1; }
+
+HashForms build_forms(int hash) {
+  HashForms h;
+  if (hash == kHashSha256) {
+    h.forms.push_back(sha256_forms());
+  } else if (hash == kHashRipemd160) {
+    h.places = kRmdBlockRows;
+    for (int place = 0; place < kRmdBlockRows; place++) h.forms.push_back(ripemd_forms(place));
+  }
+  for (const auto& forms : h.forms) {
+    for (const SlotForms& slot : forms) {
+      for (const LaneForm& f : slot.lane) {
+        for (const Poly* p : {&f.key, &f.selector}) {
+          for (const Poly::Term& t : p->terms()) {
+            for (int v : t.vars) h.back = std::max(h.back, var_back(v));
+          }
+        }
+      }
+    }
+  }
+  return h;
+}
+
+const HashForms& hash_forms(int hash) {
+  static const HashForms sha256 = build_forms(kHashSha256);
+  static const HashForms ripemd = build_forms(kHashRipemd160);
+  static const HashForms keccak = build_forms(kHashKeccak256);
+  switch (hash) {
+    case kHashSha256: return sha256;
+    case kHashRipemd160: return ripemd;
+    default: return keccak;
+  }
+}
+
+// Base-field value of a polynomial with base coefficients, with rows[b + 1]
+// the cells of the row b rows back
+uint32_t eval_cells(const Poly& p, const uint32_t* const* rows) {
   uint32_t sum = 0;
   for (const Poly::Term& t : p.terms()) {
     uint32_t product = t.coefficient.c[0];
-    for (int v : t.vars) product = base_mul(product, cells[v]);
+    for (int v : t.vars) {
+      const int back = var_back(v);
+      product = base_mul(product, rows[back + 1][v - kCells * back]);
+    }
     sum = base_add(sum, product);
   }
   return sum;
 }
+
+// Degree of a pair constraint from the degrees of its factors
+int factor_degree(const LaneForm& a, const LaneForm& b) {
+  const int k0 = std::max(a.key.degree(), 0), k1 = std::max(b.key.degree(), 0);
+  int degree = 1 + k0 + k1;
+  if (a.selector.degree() >= 0) degree = std::max(degree, a.selector.degree() + k1);
+  if (b.selector.degree() >= 0) degree = std::max(degree, b.selector.degree() + k0);
+  return degree;
+}
+
+bool same_forms(const LaneForm& a, const LaneForm& b) { return a.key == b.key && a.selector == b.selector; }
 
 // Keys of every entry, table by table
 std::array<uint32_t, kTableEntries> table_keys() {
@@ -143,12 +309,13 @@ std::array<uint32_t, kTableEntries> table_keys() {
 class HelperChecker {
  public:
   HelperChecker(const CheckInput& trace, const HelperInput& helpers)
-      : trace_(trace), helpers_(helpers), hash_(trace.hash), forms_(lane_forms(hash_)),
-        width_(helper_width(hash_)) {}
+      : trace_(trace), helpers_(helpers), hash_(trace.hash), forms_(hash_forms(hash_)), width_(helper_width(hash_)) {}
 
   CheckReport run();
 
  private:
+  static constexpr int kWindow = 64;
+
   bool fail(int64_t row, int group, int lane, const std::string& rule, const std::string& detail) {
     report_.ok = false;
     report_.row = row;
@@ -161,16 +328,17 @@ class HelperChecker {
 
   bool read_ext(const Memory& memory, uint64_t addr, Ext* value, int64_t row, int group, int lane,
                 const std::string& what);
-  bool load_trace_row(uint64_t r);
+  const uint32_t* trace_row(int64_t r);
   bool check_row(uint64_t r);
   bool check_side(const Counts& counts);
 
   const CheckInput& trace_;
   const HelperInput& helpers_;
   const int hash_;
-  const std::vector<SlotForms>& forms_;
+  const HashForms& forms_;
   const unsigned width_;
-  uint32_t cells_[kCells] = {};
+  std::array<std::array<uint32_t, kCells>, kWindow> window_{};
+  std::array<int64_t, kWindow> window_row_{};
   Ext z_;
   CheckReport report_;
 };
@@ -190,27 +358,45 @@ bool HelperChecker::read_ext(const Memory& memory, uint64_t addr, Ext* value, in
   return true;
 }
 
-bool HelperChecker::load_trace_row(uint64_t r) {
-  const TraceGeometry& g = trace_.geometry;
-  for (int c = 0; c < kCells; c++) {
-    uint64_t decoded = 0;
-    if (!decode_cell(g.field, g.montgomery, trace_.memory->word(g.cell_addr(r, c)), &decoded) ||
-        decoded >= 0x10000) {
-      return fail(static_cast<int64_t>(r), c / kLanes, c % kLanes, "trace cell range", "");
+// Decoded cells of a trace row. Rows before row 0 and after the last wrap
+// around the trace, and the trace checker has already found every cell in
+// range. The window is tagged by the unwrapped index, so the rows one pair
+// equation reads never share a place in it.
+const uint32_t* HelperChecker::trace_row(int64_t unwrapped) {
+  const int64_t height = static_cast<int64_t>(trace_.geometry.height);
+  const int64_t r = (unwrapped % height + height) % height;
+  const int k = static_cast<int>((unwrapped % kWindow + kWindow) % kWindow);
+  if (window_row_[k] != unwrapped) {
+    const TraceGeometry& g = trace_.geometry;
+    for (int c = 0; c < kCells; c++) {
+      uint64_t decoded = 0;
+      decode_cell(g.field, g.montgomery, trace_.memory->word(g.cell_addr(static_cast<uint64_t>(r), c)), &decoded);
+      window_[k][c] = static_cast<uint32_t>(decoded);
     }
-    cells_[c] = static_cast<uint32_t>(decoded);
+    window_row_[k] = unwrapped;
   }
-  return true;
+  return window_[k].data();
 }
 
 bool HelperChecker::check_row(uint64_t r) {
   const int64_t rr = static_cast<int64_t>(r);
   const uint64_t base = helpers_.helper_base + 4ull * width_ * r;
-  const bool padding = cells_[kCtlGroup * kLanes + kCtlReal] == 0;
+  const uint32_t* cells = trace_row(rr);
+  const bool padding = cells[kCtlGroup * kLanes + kCtlReal] == 0;
+  const int place = static_cast<int>(r % static_cast<uint64_t>(forms_.places));
+  const std::vector<SlotForms>& forms = forms_.at(place, cells[kCtlGroup * kLanes + kCtlFirst] != 0);
+
+  // rows[b + 1] is the row b rows back, -1 being the next row
+  std::vector<const uint32_t*> rows(forms_.back + 2);
+  rows[1] = cells;
+  for (int b = -1; b <= forms_.back; b++) {
+    if (b != 0) rows[b + 1] = trace_row(rr - b);
+  }
+
   const Ext& alpha = helpers_.alpha;
   Ext sum;
-  for (size_t slot = 0; slot < forms_.size(); slot++) {
-    const SlotForms& f = forms_[slot];
+  for (size_t slot = 0; slot < forms.size(); slot++) {
+    const SlotForms& f = forms[slot];
     for (int j = 0; j < kLanes / 2; j++) {
       Ext h;
       if (!read_ext(*helpers_.memory, base + 4 * (kSlotCells * slot + kDegree * j), &h, rr, f.position, 2 * j,
@@ -219,21 +405,19 @@ bool HelperChecker::check_row(uint64_t r) {
       }
       const LaneForm& a = f.lane[2 * j];
       const LaneForm& b = f.lane[2 * j + 1];
-      const uint32_t s0 = eval_cells(a.selector, cells_), s1 = eval_cells(b.selector, cells_);
-      const Ext d0 = sub(alpha, ext(eval_cells(a.key, cells_))), d1 = sub(alpha, ext(eval_cells(b.key, cells_)));
-      const Ext left = mul(h, mul(d0, d1));
-      const Ext right = add(scale(d1, s0), scale(d0, s1));
-      if (left != right) {
+      const uint32_t s0 = eval_cells(a.selector, rows.data()), s1 = eval_cells(b.selector, rows.data());
+      const uint32_t v0 = eval_cells(a.key, rows.data()), v1 = eval_cells(b.key, rows.data());
+      const Ext d0 = sub(alpha, ext(v0)), d1 = sub(alpha, ext(v1));
+      if (mul(h, mul(d0, d1)) != add(scale(d1, s0), scale(d0, s1))) {
         return fail(rr, f.position, 2 * j, padding ? "padding row helper zero" : "pair equation",
                     "slot " + std::to_string(slot) + " h " + h.str() + " selectors " + std::to_string(s0) + " " +
-                        std::to_string(s1) + " keys " + std::to_string(eval_cells(a.key, cells_)) + " " +
-                        std::to_string(eval_cells(b.key, cells_)));
+                        std::to_string(s1) + " keys " + std::to_string(v0) + " " + std::to_string(v1));
       }
       sum = add(sum, h);
     }
   }
 
-  const uint64_t z_addr = base + 4ull * kSlotCells * forms_.size();
+  const uint64_t z_addr = base + 4ull * kSlotCells * forms.size();
   Ext z;
   if (!read_ext(*helpers_.memory, z_addr, &z, rr, -1, -1, "Z cell")) return false;
   const Ext want = add(z_, sum);
@@ -277,12 +461,16 @@ bool HelperChecker::check_side(const Counts& counts) {
 }
 
 CheckReport HelperChecker::run() {
-  const int stated = stated_degree(hash_);
-  if (stated < 0 || forms_.empty()) {
+  window_row_.fill(INT64_MIN);
+  if (forms_.forms.empty()) {
     fail(-1, -1, -1, "helper constraint degree", "no helper layout for this hash");
     return report_;
   }
-  const int degree = helper_degree(hash_, helpers_.alpha);
+  if (forms_.back + 2 > kWindow) {
+    fail(-1, -1, -1, "helper row window", "keys read " + std::to_string(forms_.back) + " rows back");
+    return report_;
+  }
+  const int degree = helper_degree(hash_, helpers_.alpha), stated = stated_degree(hash_);
   if (degree != stated) {
     fail(-1, -1, -1, "helper constraint degree",
          "degree " + std::to_string(degree) + ", stated " + std::to_string(stated));
@@ -302,7 +490,7 @@ CheckReport HelperChecker::run() {
   if (!trace.ok) return trace;
 
   for (uint64_t r = 0; r < trace_.geometry.height; r++) {
-    if (!load_trace_row(r) || !check_row(r)) return report_;
+    if (!check_row(r)) return report_;
   }
   check_side(helpers_.counts ? *helpers_.counts : trace.recount);
   report_.recount = trace.recount;
@@ -313,14 +501,17 @@ CheckReport HelperChecker::run() {
 
 }  // namespace
 
-const std::vector<SlotForms>& lane_forms(int hash) {
-  static const std::vector<SlotForms> sha256 = sha256_forms();
+int form_places(int hash) { return hash_forms(hash).places; }
+bool forms_by_first(int hash) { return hash_forms(hash).by_first; }
+
+const std::vector<SlotForms>& lane_forms(int hash, int place, bool first) {
   static const std::vector<SlotForms> none;
-  return hash == kHashSha256 ? sha256 : none;
+  const HashForms& h = hash_forms(hash);
+  return h.forms.empty() ? none : h.at(place, first);
 }
 
-Poly pair_constraint(int hash, int slot, int pair, const Ext& alpha) {
-  const SlotForms& f = lane_forms(hash)[slot];
+Poly pair_constraint(int hash, int slot, int pair, const Ext& alpha, int place, bool first) {
+  const SlotForms& f = lane_forms(hash, place, first)[slot];
   const LaneForm& a = f.lane[2 * pair];
   const LaneForm& b = f.lane[2 * pair + 1];
   Poly h;
@@ -333,12 +524,38 @@ Poly pair_constraint(int hash, int slot, int pair, const Ext& alpha) {
   return h * d0 * d1 - a.selector * d1 - b.selector * d0;
 }
 
+// A pair whose forms are the same in every place and block is one polynomial,
+// whose degree is taken from the product itself. Otherwise the pair equation
+// is the sum over places of a place selector times that place's equation,
+// and within a place first times the first block's equation plus (1 - first)
+// times a later block's, each selector adding one.
 int helper_degree(int hash, const Ext& alpha) {
+  const HashForms& h = hash_forms(hash);
+  if (h.forms.empty()) return -1;
+  const int firsts = h.by_first ? 2 : 1;
   int degree = -1;
-  const size_t slots = lane_forms(hash).size();
-  for (size_t slot = 0; slot < slots; slot++) {
+  for (size_t slot = 0; slot < h.forms[0].size(); slot++) {
     for (int pair = 0; pair < kLanes / 2; pair++) {
-      degree = std::max(degree, pair_constraint(hash, static_cast<int>(slot), pair, alpha).degree());
+      auto same = [&](int place_a, int first_a, int place_b, int first_b) {
+        const SlotForms& a = h.at(place_a, first_a)[slot];
+        const SlotForms& b = h.at(place_b, first_b)[slot];
+        return same_forms(a.lane[2 * pair], b.lane[2 * pair]) && same_forms(a.lane[2 * pair + 1], b.lane[2 * pair + 1]);
+      };
+      bool by_place = false, by_first = false;
+      int most = 0;
+      for (int place = 0; place < h.places; place++) {
+        for (int first = 0; first < firsts; first++) {
+          if (!same(place, first, 0, first)) by_place = true;
+          if (first && !same(place, 1, place, 0)) by_first = true;
+          const SlotForms& f = h.at(place, first)[slot];
+          most = std::max(most, factor_degree(f.lane[2 * pair], f.lane[2 * pair + 1]));
+        }
+      }
+      if (!by_place && !by_first) {
+        degree = std::max(degree, pair_constraint(hash, static_cast<int>(slot), pair, alpha).degree());
+      } else {
+        degree = std::max(degree, most + (by_place ? 1 : 0) + (by_first ? 1 : 0));
+      }
     }
   }
   return degree;

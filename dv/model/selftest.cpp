@@ -1659,6 +1659,32 @@ void logup_keys() {
                                     : "degree " + std::to_string(degree) + ", stated " +
                                           std::to_string(stated_degree(kHashSha256)));
 
+  const int ripemd_degree = helper_degree(kHashRipemd160, alpha);
+  report("logup_ripemd_degree", ripemd_degree == stated_degree(kHashRipemd160) && ripemd_degree == 4
+                                    ? ""
+                                    : "degree " + std::to_string(ripemd_degree) + ", stated " +
+                                          std::to_string(stated_degree(kHashRipemd160)));
+  {
+    // Seven slots keep one form in every row: carries and the split of C
+    std::string e;
+    int uniform = 0;
+    for (size_t slot = 0; slot < lane_forms(kHashRipemd160).size(); slot++) {
+      bool same = true;
+      for (int place = 1; place < form_places(kHashRipemd160); place++) {
+        for (int j = 0; j < kLanes; j++) {
+          const LaneForm& a = lane_forms(kHashRipemd160, 0)[slot].lane[j];
+          const LaneForm& b = lane_forms(kHashRipemd160, place)[slot].lane[j];
+          if (!(a.key == b.key) || !(a.selector == b.selector)) same = false;
+          if (a.key.degree() > 1 || b.key.degree() > 1 || b.selector.degree() > 1) e = "a form above degree 1";
+        }
+      }
+      uniform += same;
+    }
+    if (uniform != 7) e = std::to_string(uniform) + " uniform slots";
+    if (helper_width(kHashRipemd160) != 328) e = "width " + std::to_string(helper_width(kHashRipemd160));
+    report("logup_ripemd_forms", e);
+  }
+
   // A key that needs a control-cell product raises the pair constraint to 5
   {
     const Poly h = Poly::var(kHelperVar);
@@ -1685,6 +1711,8 @@ struct LogupBench {
 
   LogupBench(uint64_t seed, const BatchSpec& spec, const logup::Ext& challenge, bool pass_montgomery)
       : bench(seed), alpha(challenge), montgomery(pass_montgomery) {
+    bench.model.keccak_build = spec.hash == kHashKeccak256 || spec.hash == kHashSha3_256;
+    bench.model.ripemd_build = spec.hash == kHashRipemd160;
     post(bench.memory, bench.rings, bench.stimulus.build(spec));
     bench.model.next(bench.rings, &batch);
     write_image(batch, bench.memory);
@@ -1743,45 +1771,85 @@ std::string run_logup_good(uint64_t seed, const BatchSpec& spec, const logup::Ex
 }
 
 // Keys and selectors evaluated on the model's rows against the lookups the
-// model recorded for each lane
-std::string logup_forms_against_lookups(uint64_t seed) {
+// model recorded for each lane, rows before row 0 wrapping to the last row
+std::string logup_forms_against_lookups(uint64_t seed, const BatchSpec& spec) {
   using namespace logup;
-  BatchSpec spec;
-  spec.entries = {message(0), message(55), message(200), continuation(2)};
   Bench bench(seed);
+  bench.model.keccak_build = spec.hash == kHashKeccak256 || spec.hash == kHashSha3_256;
+  bench.model.ripemd_build = spec.hash == kHashRipemd160;
   post(bench.memory, bench.rings, bench.stimulus.build(spec));
   Batch batch;
   bench.model.next(bench.rings, &batch);
-  std::vector<Row> rows(kBlockRows);
-  std::vector<LaneIndex> lanes(kBlockRows);
+  if (batch.status != kStatusOk) return batch.describe();
+  const int block = static_cast<int>(batch.config.block_rows());
+  std::vector<Row> rows(batch.config.height, Row{});
+  std::vector<LaneIndex> lanes(batch.config.height);
+  for (LaneIndex& l : lanes) l.fill(-1);
+  uint64_t r = 0;
+  for (const Block& b : batch.blocks) {
+    block_rows(b, &rows[r], nullptr, &lanes[r]);
+    r += block;
+  }
+  for (const KecBlock& b : batch.keccak_blocks) {
+    keccak_block_rows(b, &rows[r], nullptr, &lanes[r]);
+    r += block;
+  }
+  for (const RmdBlock& b : batch.ripemd_blocks) {
+    ripemd_block_rows(b, &rows[r], nullptr, nullptr, &lanes[r]);
+    r += block;
+  }
+
+  const int64_t height = batch.config.height;
   uint64_t lookups = 0;
-  for (const Block& block : batch.blocks) {
-    block_rows(block, rows.data(), nullptr, lanes.data());
-    for (int r = 0; r < kBlockRows; r++) {
-      auto value = [&](int v) { return uint32_t{rows[r][v]}; };
-      for (const SlotForms& slot : lane_forms(kHashSha256)) {
-        for (int j = 0; j < kLanes; j++) {
-          const int index = lanes[r][slot.position * kLanes + j];
-          const std::string where =
-              "row " + std::to_string(r) + " group " + std::to_string(slot.position) + " lane " + std::to_string(j);
-          const Ext s = slot.lane[j].selector.eval(value);
-          if (s != ext(index >= 0 ? 1 : 0)) return where + ": selector " + s.str();
-          if (index < 0) continue;
-          lookups++;
-          const Ext key = slot.lane[j].key.eval(value);
-          if (key != ext(entry_key(index))) return where + ": key " + key.str() + " for entry " + std::to_string(index);
-        }
+  for (int64_t row = 0; row < height; row++) {
+    auto value = [&](int v) {
+      const int back = v >= 0 ? v / kCells : -1;
+      return uint32_t{rows[((row - back) % height + height) % height][v - kCells * back]};
+    };
+    const int place = static_cast<int>(row % form_places(spec.hash));
+    const bool first = rows[row][kCtlGroup * kLanes + 4] != 0;
+    for (const SlotForms& slot : lane_forms(spec.hash, place, first)) {
+      for (int j = 0; j < kLanes; j++) {
+        const int index = lanes[row][slot.position * kLanes + j];
+        const std::string where =
+            "row " + std::to_string(row) + " group " + std::to_string(slot.position) + " lane " + std::to_string(j);
+        const Ext s = slot.lane[j].selector.eval(value);
+        if (s != ext(index >= 0 ? 1 : 0)) return where + ": selector " + s.str();
+        if (index < 0) continue;
+        lookups++;
+        const Ext key = slot.lane[j].key.eval(value);
+        if (key != ext(entry_key(index))) return where + ": key " + key.str() + " for entry " + std::to_string(index);
       }
     }
   }
-  if (lookups != 12176 * batch.blocks.size()) return "lookups " + std::to_string(lookups);
+  uint64_t counted = 0;
+  for (uint64_t c : batch.counts) counted += c;
+  if (lookups != counted) return "lookups " + std::to_string(lookups) + ", counted " + std::to_string(counted);
   return "";
 }
 
 void logup_passes() {
   using namespace logup;
   const Ext alpha = ext(0x12345678, 0x0abcdef0, 3, 0x77ffffff);
-  report("logup_forms_against_lookups", logup_forms_against_lookups(60));
+  {
+    BatchSpec spec;
+    spec.entries = {message(0), message(55), message(200), continuation(2)};
+    report("logup_forms_against_lookups", logup_forms_against_lookups(60, spec));
+    spec.hash = kHashRipemd160;
+    report("logup_ripemd_forms_against_lookups", logup_forms_against_lookups(67, spec));
+    spec.extra_rows = 0;
+    report("logup_ripemd_forms_exact_fill", logup_forms_against_lookups(68, spec));
+  }
+  {
+    BatchSpec rmd;
+    rmd.hash = kHashRipemd160;
+    rmd.entries = {message(0), message(55), message(56), message(64), continuation(2), message(300)};
+    report("logup_ripemd", run_logup_good(90, rmd, alpha, false));
+    rmd.montgomery = true;
+    report("logup_ripemd_mont", run_logup_good(91, rmd, ext(5, 0, 0, 3), true));
+    rmd.extra_rows = 0;
+    report("logup_ripemd_exact_fill", run_logup_good(92, rmd, ext(8, 1, 2, 3), false));
+  }
   report("logup_lengths", run_logup_good(61, lengths_spec({0, 55, 56, 63, 64, 119, 120, 1000}, kRowMajor, kBabyBear,
                                                           false), alpha, false));
   report("logup_lengths_mont", run_logup_good(62, lengths_spec({0, 55, 56, 63, 64, 119, 120, 1000}, kRowMajor,
@@ -1931,6 +1999,51 @@ void logup_forgeries() {
   }
 }
 
+// Forged helper rows of a RIPEMD-160 pass, where most keys depend on the
+// row's place in its block and some on the row before
+void logup_ripemd_forgeries() {
+  using namespace logup;
+  BatchSpec spec;
+  spec.hash = kHashRipemd160;
+  spec.entries = {message(55), continuation(1)};
+  spec.extra_rows = 10;
+  LogupBench t(93, spec, ext(3, 0, 9, 0), true);
+  const CheckReport base = t.check();
+  report("logup_ripemd_forge_baseline", base.ok ? "" : base.message());
+  if (!base.ok) return;
+  const unsigned width = helper_width(kHashRipemd160);
+  auto run = [&](const std::string& name, const std::string& rule, int64_t row, uint64_t addr) {
+    const uint32_t old = t.helpers.word(addr);
+    report(name, expect_rule(
+                     t, rule, row, [&] { t.set_value(addr, t.value(addr) + 1); },
+                     [&] { t.helpers.set_word(addr, old); }));
+  };
+  run("logup_ripemd_forge_wrong_h", "pair equation", 5, t.helper_addr(5, 16 * 6 + 4 * 2 + 1));
+  run("logup_ripemd_forge_wrong_h_row0", "pair equation", 41, t.helper_addr(41, 16 * 0 + 4 * 3));
+  run("logup_ripemd_forge_wrong_h_feed_forward", "pair equation", 40, t.helper_addr(40, 16 * 2 + 4 * 1 + 3));
+  run("logup_ripemd_forge_z_step", "Z step", 30, t.helper_addr(30, width - 8 + 2));
+  run("logup_ripemd_forge_z_padding", "padding row Z", 82, t.helper_addr(82, width - 8));
+
+  // The slots of the two lines' function groups swapped in one row
+  const uint64_t r = 12, a = t.helper_addr(r, 16 * 0), b = t.helper_addr(r, 16 * 5);
+  std::vector<uint8_t> first(64), second(64);
+  t.helpers.read(a, first.data(), 64);
+  t.helpers.read(b, second.data(), 64);
+  report("logup_ripemd_forge_slots_swapped",
+         expect_rule(
+             t, "pair equation", static_cast<int64_t>(r),
+             [&] {
+               t.helpers.write(a, second.data(), 64);
+               t.helpers.write(b, first.data(), 64);
+             },
+             [&] {
+               t.helpers.write(a, first.data(), 64);
+               t.helpers.write(b, second.data(), 64);
+             }));
+  const CheckReport after = t.check();
+  report("logup_ripemd_forge_restored", after.ok ? "" : after.message());
+}
+
 // The pair constraints as whole polynomials in the cells: zero on the model's
 // rows, nonzero where one helper coefficient is off
 void logup_polynomials() {
@@ -1970,24 +2083,35 @@ void logup_polynomials() {
 
 }  // namespace
 
-int main() {
-  good_batches();
-  ring_cases();
-  corruptions();
-  keccak_digests();
-  keccak_blocks();
-  keccak_batches();
-  keccak_corruptions();
-  ripemd_digests();
-  ripemd_steps();
-  ripemd_batches();
-  ripemd_ring_cases();
-  ripemd_corruptions();
-  logup_arithmetic();
-  logup_keys();
-  logup_passes();
-  logup_forgeries();
-  logup_polynomials();
+int main(int argc, char** argv) {
+  // An argument names the one part to run, for a quick loop on that part
+  const std::string only = argc > 1 ? argv[1] : "";
+  if (only.empty() || only == "sha256") {
+    good_batches();
+    ring_cases();
+    corruptions();
+  }
+  if (only.empty() || only == "keccak") {
+    keccak_digests();
+    keccak_blocks();
+    keccak_batches();
+    keccak_corruptions();
+  }
+  if (only.empty() || only == "ripemd") {
+    ripemd_digests();
+    ripemd_steps();
+    ripemd_batches();
+    ripemd_ring_cases();
+    ripemd_corruptions();
+  }
+  if (only.empty() || only == "logup") {
+    logup_arithmetic();
+    logup_keys();
+    logup_passes();
+    logup_forgeries();
+    logup_ripemd_forgeries();
+    logup_polynomials();
+  }
   std::printf("%s model_selftest (%d failures)\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
 }
