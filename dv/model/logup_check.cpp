@@ -3,6 +3,7 @@
 #include <cstdint>
 #include <cstdio>
 
+#include "keccak_layout.h"
 #include "logup.h"
 
 namespace gw {
@@ -212,6 +213,70 @@ std::vector<SlotForms> ripemd_forms(int place) {
   return out;
 }
 
+// Keccak rows, by place in the block and by first or later block
+
+// Limb l (0 to 15) of an operand lane, as a form in the cells of the row at
+// place j of the block and the rows before it
+Poly kec_operand(const KecLayout& layout, const KecLane& lane, int l, int j, bool first) {
+  const auto group_cell = [&](int op, int lane_cell, int rows_back) {
+    const int k = op % kKecRowOps;
+    return cell_back(j - op / kKecRowOps + rows_back, k + k / 6, lane_cell);
+  };
+  switch (lane.from) {
+    case KecLane::kGroups: return group_cell(lane.ops[l / 8], l % 8, 0);
+    case KecLane::kState: {
+      if (first) return Poly();
+      const KecLane& out = layout.output[lane.index];
+      return group_cell(out.ops[l / 8], l % 8, kKecBlockRows);
+    }
+    case KecLane::kConstant: return k(static_cast<uint32_t>(kRoundConstants[lane.index] >> (4 * l)) & 15);
+    case KecLane::kRotated: {
+      const int n = (64 - lane.rotate) % 64, q = n / 4, s = n % 4;
+      const int hi = (l + q) % 16, lo = (l + q + 1) % 16;
+      if (s == 0) return group_cell(lane.ops[hi / 8], hi % 8, 0);
+      return group_cell(lane.split_hi[hi / 8], hi % 8, 0) +
+             k(1u << (4 - s)) * group_cell(lane.split_lo[lo / 8], lo % 8, 0);
+    }
+    default: return Poly();
+  }
+}
+
+std::vector<SlotForms> keccak_forms(int j, bool first) {
+  const KecLayout& layout = kec_layout();
+  const Poly real = cell(kCtlGroup, kKecReal);
+  std::vector<SlotForms> out;
+  for (int k_op = 0; k_op < kKecRowOps; k_op++) {
+    SlotForms slot;
+    slot.position = k_op + k_op / 6;
+    const int index = kKecRowOps * j + k_op;
+    const KecOperation& op = layout.ops[index];
+    for (int m = 0; m < kLanes; m++) {
+      LaneForm& f = slot.lane[m];
+      const int l = 8 * op.half + m;
+      const Poly own = k(1024) * cell(slot.position, m);
+      switch (op.kind) {
+        case kGopXor:
+        case kGopAndNot:
+          f.key = k(op.kind == kGopXor ? kXorBase : kAndNotBase) + k(16) * kec_operand(layout, op.p, l, j, first) +
+                  kec_operand(layout, op.q, l, j, first) + own;
+          f.selector = real;
+          break;
+        case kGopSplitLo: {
+          // The paired SPLIT_HI of the same half is two operations on
+          const int hi_op = index + 2, hi_k = hi_op % kKecRowOps;
+          f.key = k(kSplitBase + 16 * (op.shift - 1)) + kec_operand(layout, op.q, l, j, first) + own +
+                  k(16384) * cell_back(j - hi_op / kKecRowOps, hi_k + hi_k / 6, m);
+          f.selector = real;
+          break;
+        }
+        default: break;
+      }
+    }
+    out.push_back(slot);
+  }
+  return out;
+}
+
 // Forms of every place in the block and, where the hash needs it, of an
 // entry's first block and of a later one
 struct HashForms {
@@ -234,6 +299,13 @@ HashForms build_forms(int hash) {
   } else if (hash == kHashRipemd160) {
     h.places = kRmdBlockRows;
     for (int place = 0; place < kRmdBlockRows; place++) h.forms.push_back(ripemd_forms(place));
+  } else {
+    h.places = kKecBlockRows;
+    h.by_first = true;
+    for (int place = 0; place < kKecBlockRows; place++) {
+      h.forms.push_back(keccak_forms(place, false));
+      h.forms.push_back(keccak_forms(place, true));
+    }
   }
   for (const auto& forms : h.forms) {
     for (const SlotForms& slot : forms) {

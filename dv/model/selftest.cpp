@@ -1685,6 +1685,13 @@ void logup_keys() {
     report("logup_ripemd_forms", e);
   }
 
+  const int keccak_degree = helper_degree(kHashKeccak256, alpha);
+  report("logup_keccak_degree", keccak_degree == stated_degree(kHashKeccak256) && keccak_degree == 5 &&
+                                        helper_width(kHashKeccak256) == 680
+                                    ? ""
+                                    : "degree " + std::to_string(keccak_degree) + ", stated " +
+                                          std::to_string(stated_degree(kHashKeccak256)));
+
   // A key that needs a control-cell product raises the pair constraint to 5
   {
     const Poly h = Poly::var(kHelperVar);
@@ -1705,6 +1712,7 @@ void logup_keys() {
 struct LogupBench {
   Bench bench;
   Batch batch;
+  Batch pass;  // the same batch with the logUp pass's own regions
   logup::Ext alpha;
   bool montgomery;
   Memory helpers;
@@ -1716,14 +1724,18 @@ struct LogupBench {
     post(bench.memory, bench.rings, bench.stimulus.build(spec));
     bench.model.next(bench.rings, &batch);
     write_image(batch, bench.memory);
-    logup::write_image(batch, alpha, montgomery, helpers);
+    pass = batch;
+    pass.config.trace_base = 0x200000000000ull;
+    pass.config.result_base = 0x300000000000ull;
+    pass.config.mult_base = 0x380000000000ull;
+    logup::write_image(pass, alpha, montgomery, helpers);
   }
 
   logup::HelperInput input() const {
     logup::HelperInput in;
     in.memory = &helpers;
-    in.helper_base = batch.config.trace_base;
-    in.side_base = batch.config.mult_base;
+    in.helper_base = pass.config.trace_base;
+    in.side_base = pass.config.mult_base;
     in.montgomery = montgomery;
     in.alpha = alpha;
     return in;
@@ -1731,7 +1743,7 @@ struct LogupBench {
   CheckReport check() const { return logup::check(check_input(batch, bench.memory), input()); }
 
   uint64_t helper_addr(uint64_t r, unsigned cell) const {
-    return batch.config.trace_base + 4ull * (logup::helper_width(batch.config.hash) * r + cell);
+    return pass.config.trace_base + 4ull * (logup::helper_width(pass.config.hash) * r + cell);
   }
   uint32_t value(uint64_t addr) const {
     uint64_t v = 0;
@@ -1748,19 +1760,19 @@ std::string run_logup_good(uint64_t seed, const BatchSpec& spec, const logup::Ex
   if (t.batch.status != kStatusOk) return t.batch.describe();
   const CheckReport trace = check_trace(check_input(t.batch, t.bench.memory));
   if (!trace.ok) return "trace checker: " + trace.message();
-  const std::string image = logup::compare_image(t.batch, alpha, montgomery, t.helpers);
+  const std::string image = logup::compare_image(t.pass, alpha, montgomery, t.helpers);
   if (!image.empty()) return "image: " + image;
   const CheckReport r = t.check();
   if (!r.ok) return "logUp checker: " + r.message();
 
   // The materialized pass against the streamed one, and its total against the
   // last row's Z
-  const logup::Pass pass = logup::expected_pass(t.batch, alpha, montgomery);
+  const logup::Pass pass = logup::expected_pass(t.pass, alpha, montgomery);
   if (pass.width != logup::helper_width(t.batch.config.hash)) return "pass width";
   if (pass.helper.size() != 4ull * pass.width * t.batch.config.height) return "helper image size";
   if (pass.side.size() != logup::kSideBytes) return "table side size";
   std::vector<uint8_t> seen(pass.helper.size());
-  t.helpers.read(t.batch.config.trace_base, seen.data(), seen.size());
+  t.helpers.read(t.pass.config.trace_base, seen.data(), seen.size());
   if (seen != pass.helper) return "materialized helper rows differ";
   const uint64_t last = t.batch.config.height - 1;
   logup::Ext z;
@@ -1841,6 +1853,17 @@ void logup_passes() {
     report("logup_ripemd_forms_exact_fill", logup_forms_against_lookups(68, spec));
   }
   {
+    BatchSpec kec;
+    kec.hash = kHashKeccak256;
+    kec.entries = {message(0), message(135), message(136), message(300)};
+    report("logup_keccak_forms_against_lookups", logup_forms_against_lookups(69, kec));
+    report("logup_keccak", run_logup_good(94, kec, alpha, false));
+    kec.hash = kHashSha3_256;
+    kec.montgomery = true;
+    kec.extra_rows = 0;
+    report("logup_sha3_mont_exact_fill", run_logup_good(95, kec, ext(1, 1, 0, 0), true));
+  }
+  {
     BatchSpec rmd;
     rmd.hash = kHashRipemd160;
     rmd.entries = {message(0), message(55), message(56), message(64), continuation(2), message(300)};
@@ -1883,7 +1906,7 @@ std::string expect_rule(LogupBench& t, const std::string& rule, int64_t row, con
                         const std::function<void()>& undo) {
   change();
   const CheckReport r = t.check();
-  const std::string image = logup::compare_image(t.batch, t.alpha, t.montgomery, t.helpers);
+  const std::string image = logup::compare_image(t.pass, t.alpha, t.montgomery, t.helpers);
   undo();
   if (r.ok) return "checker accepted it";
   if (r.rule != rule) return "rejected by " + r.message() + ", expected " + rule;
@@ -1950,22 +1973,22 @@ void logup_forgeries() {
     }
 
     // Table side: t_i off by one, S_i off by one
-    run("logup_forge_side_entry", "table side entry", -1, t.batch.config.mult_base + 32 * 300 + 4, 1);
-    run("logup_forge_side_sum", "table side running sum", -1, t.batch.config.mult_base + 32 * 500 + 16, 1);
+    run("logup_forge_side_entry", "table side entry", -1, t.pass.config.mult_base + 32 * 300 + 4, 1);
+    run("logup_forge_side_sum", "table side running sum", -1, t.pass.config.mult_base + 32 * 500 + 16, 1);
 
     // A count off by one with a table side that agrees with it: only the
     // logUp identity sees it
     {
-      Batch forged = t.batch;
+      Batch forged = t.pass;
       forged.counts[kCarryBase]++;
       std::vector<uint8_t> old_side(kSideBytes);
-      t.helpers.read(t.batch.config.mult_base, old_side.data(), old_side.size());
+      t.helpers.read(t.pass.config.mult_base, old_side.data(), old_side.size());
       const Pass pass = expected_pass(forged, t.alpha, t.montgomery);
-      t.helpers.write(t.batch.config.mult_base, pass.side.data(), pass.side.size());
+      t.helpers.write(t.pass.config.mult_base, pass.side.data(), pass.side.size());
       HelperInput in = t.input();
       in.counts = &forged.counts;
       const CheckReport r = check(check_input(t.batch, t.bench.memory), in);
-      t.helpers.write(t.batch.config.mult_base, old_side.data(), old_side.size());
+      t.helpers.write(t.pass.config.mult_base, old_side.data(), old_side.size());
       report("logup_forge_count_with_side" + suffix,
              r.ok ? "checker accepted it" : r.rule == "logUp totals" ? "" : r.message());
     }
@@ -2044,6 +2067,33 @@ void logup_ripemd_forgeries() {
   report("logup_ripemd_forge_restored", after.ok ? "" : after.message());
 }
 
+// Forged helper rows of a Keccak pass: an absorb row of a later block, a
+// rho split whose hi cells sit in the next row, and the Z chain
+void logup_keccak_forgeries() {
+  using namespace logup;
+  BatchSpec spec;
+  spec.hash = kHashKeccak256;
+  spec.entries = {message(140)};
+  spec.extra_rows = 3;
+  LogupBench t(96, spec, ext(0, 2, 0, 7), false);
+  const CheckReport base = t.check();
+  report("logup_keccak_forge_baseline", base.ok ? "" : base.message());
+  if (!base.ok) return;
+  const unsigned width = helper_width(kHashKeccak256);
+  auto run = [&](const std::string& name, const std::string& rule, int64_t row, uint64_t addr) {
+    const uint32_t old = t.helpers.word(addr);
+    report(name, expect_rule(
+                     t, rule, row, [&] { t.set_value(addr, t.value(addr) + 1); },
+                     [&] { t.helpers.set_word(addr, old); }));
+  };
+  run("logup_keccak_forge_absorb_later_block", "pair equation", 170, t.helper_addr(170, 16 * 2 + 4));
+  run("logup_keccak_forge_round_row", "pair equation", 200, t.helper_addr(200, 16 * 30 + 4 * 3 + 2));
+  run("logup_keccak_forge_z_step", "Z step", 250, t.helper_addr(250, width - 8 + 3));
+  run("logup_keccak_forge_z_padding", "padding row Z", 341, t.helper_addr(341, width - 8 + 1));
+  const CheckReport after = t.check();
+  report("logup_keccak_forge_restored", after.ok ? "" : after.message());
+}
+
 // The pair constraints as whole polynomials in the cells: zero on the model's
 // rows, nonzero where one helper coefficient is off
 void logup_polynomials() {
@@ -2110,6 +2160,7 @@ int main(int argc, char** argv) {
     logup_passes();
     logup_forgeries();
     logup_ripemd_forgeries();
+    logup_keccak_forgeries();
     logup_polynomials();
   }
   std::printf("%s model_selftest (%d failures)\n", failures ? "FAIL" : "PASS", failures);
