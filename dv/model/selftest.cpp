@@ -3,6 +3,7 @@
 #include <openssl/evp.h>
 #include <openssl/ripemd.h>
 
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 #include <functional>
@@ -10,6 +11,7 @@
 #include <string>
 
 #include "checker.h"
+#include "logup.h"
 #include "model.h"
 #include "stimulus.h"
 
@@ -1496,21 +1498,671 @@ void ripemd_corruptions() {
   report("ripemd_corrupt_restored", after.ok ? "" : after.message());
 }
 
+// logUp: extension arithmetic
+
+// Fermat: a^(p^4 - 2) is the inverse of a nonzero a
+logup::Ext fermat_inverse(const logup::Ext& a) {
+  const unsigned __int128 p = logup::kPrime;
+  unsigned __int128 e = p * p * p * p - 2;
+  logup::Ext r = logup::ext(1), x = a;
+  for (; e; e >>= 1, x = logup::mul(x, x)) {
+    if (e & 1) r = logup::mul(r, x);
+  }
+  return r;
+}
+
+// Solves M y = 1 by Gaussian elimination, with column k of M the
+// coefficients of a x^k. Returns false when M is singular.
+bool system_inverse(const logup::Ext& a, logup::Ext* y) {
+  using namespace logup;
+  uint32_t m[kDegree][kDegree + 1] = {};
+  Ext column = a;
+  for (int k = 0; k < kDegree; k++) {
+    for (int i = 0; i < kDegree; i++) m[i][k] = column.c[i];
+    column = mul(column, ext(0, 1));
+  }
+  m[0][kDegree] = 1;
+  for (int k = 0; k < kDegree; k++) {
+    int pivot = k;
+    while (pivot < kDegree && m[pivot][k] == 0) pivot++;
+    if (pivot == kDegree) return false;
+    for (int c = 0; c <= kDegree; c++) std::swap(m[k][c], m[pivot][c]);
+    const uint32_t scale_by = base_inverse(m[k][k]);
+    for (int c = 0; c <= kDegree; c++) m[k][c] = base_mul(m[k][c], scale_by);
+    for (int i = 0; i < kDegree; i++) {
+      if (i == k || m[i][k] == 0) continue;
+      const uint32_t f = m[i][k];
+      for (int c = 0; c <= kDegree; c++) m[i][c] = base_sub(m[i][c], base_mul(f, m[k][c]));
+    }
+  }
+  for (int i = 0; i < kDegree; i++) y->c[i] = m[i][kDegree];
+  return true;
+}
+
+void logup_arithmetic() {
+  using namespace logup;
+  std::mt19937_64 rng(4242);
+  const uint32_t edge[] = {0, 1, kPrime - 1};
+  auto random_ext = [&](int n) {
+    // The first 81 values take every component from 0, 1 and p - 1
+    if (n < 81) return ext(edge[n % 3], edge[n / 3 % 3], edge[n / 9 % 3], edge[n / 27 % 3]);
+    return ext(rng() % kPrime, rng() % kPrime, rng() % kPrime, rng() % kPrime);
+  };
+
+  std::string error;
+  const Ext x = ext(0, 1);
+  if (mul(mul(x, x), mul(x, x)) != ext(kNonResidue)) error = "x^4 is not 11";
+  if (base_mul(kPrime - 1, kPrime - 1) != 1) error = "(p-1)^2 is not 1";
+  if (sub(ext(0), ext(1)) != ext(kPrime - 1)) error = "0 - 1 is not p - 1";
+  if (add(ext(kPrime - 1), ext(1)) != ext(0)) error = "p - 1 + 1 is not 0";
+  report("logup_ext_constants", error);
+
+  // Ring laws against a schoolbook product over plain integers
+  error.clear();
+  for (int n = 0; n < 600 && error.empty(); n++) {
+    const Ext a = random_ext(n), b = random_ext(n * 7 % 600 + 1), c = random_ext((n * 13 + 5) % 600);
+    unsigned __int128 wide[7] = {};
+    for (int i = 0; i < 4; i++) {
+      for (int j = 0; j < 4; j++) wide[i + j] += static_cast<unsigned __int128>(a.c[i]) * b.c[j];
+    }
+    Ext plain;
+    for (int k = 0; k < 4; k++) {
+      unsigned __int128 v = wide[k] + (k < 3 ? 11 * wide[k + 4] : 0);
+      plain.c[k] = static_cast<uint32_t>(v % kPrime);
+    }
+    if (mul(a, b) != plain) error = "product of " + a.str() + " and " + b.str();
+    if (mul(a, b) != mul(b, a)) error = "product does not commute";
+    if (mul(mul(a, b), c) != mul(a, mul(b, c))) error = "product does not associate";
+    if (mul(a, add(b, c)) != add(mul(a, b), mul(a, c))) error = "product does not distribute";
+    if (add(sub(a, b), b) != a) error = "sub then add";
+    if (add(a, neg(a)) != ext(0)) error = "negation";
+  }
+  report("logup_ext_ring_laws", error);
+
+  // Inverses: multiplied back, against Fermat and against the linear system
+  error.clear();
+  int checked = 0;
+  for (int n = 0; n < 400 && error.empty(); n++) {
+    const Ext a = random_ext(n);
+    if (a.zero()) continue;
+    const Ext inv = inverse(a);
+    Ext solved;
+    if (mul(a, inv) != ext(1)) error = "a * inverse(a) is not 1 for " + a.str();
+    else if (fermat_inverse(a) != inv) error = "Fermat inverse differs for " + a.str();
+    else if (!system_inverse(a, &solved)) error = "singular product matrix for " + a.str();
+    else if (solved != inv) error = "linear-system inverse differs for " + a.str();
+    checked++;
+  }
+  report("logup_ext_inverse (" + std::to_string(checked) + " values)", error);
+
+  // The challenge minus every key, as the inverse table holds it
+  error.clear();
+  const Ext alpha = ext(1234567, 89, 0, kPrime - 1);
+  for (int i = 0; i < kTableEntries && error.empty(); i++) {
+    const Ext d = sub(alpha, ext(entry_key(i)));
+    if (mul(d, inverse(d)) != ext(1) || fermat_inverse(d) != inverse(d)) error = "entry " + std::to_string(i);
+  }
+  report("logup_ext_inverse_table", error);
+
+  // The pair of the trace layout's example: carries 3 and 1 at alpha = x
+  {
+    const Ext x_alpha = ext(0, 1);
+    const Ext first = inverse(sub(x_alpha, ext(3888))), second = inverse(sub(x_alpha, ext(1840)));
+    const Ext h = add(first, second);
+    std::string e;
+    if (first != ext(0x03dee6bb, 0x3d63cf78, 0x754cbbc7, 0x45f0050e)) e = "1/(x - 3888) " + first.str();
+    if (second != ext(0x44851cf3, 0x061a3a97, 0x34c3a1b4, 0x6928bb80)) e = "1/(x - 1840) " + second.str();
+    if (h != ext(0x486403ae, 0x437e0a0f, 0x32105d7a, 0x3718c08d)) e = "h " + h.str();
+    const uint32_t mont[4] = {0x1d910939, 0x68042ed1, 0x45326bca, 0x7275dcb3};
+    for (int k = 0; k < 4; k++) {
+      if (encode_cell(kBabyBear, true, h.c[k]) != mont[k]) e = "Montgomery cell " + std::to_string(k);
+    }
+    if (entry_key(kCarryBase + 3) != 3888 || entry_key(kCarryBase + 1) != 1840) e = "carry keys";
+    report("logup_example_pair", e);
+  }
+}
+
+// logUp: keys, forms and degree
+
+void logup_keys() {
+  using namespace logup;
+  std::string error;
+  std::vector<uint32_t> keys;
+  for (int i = 0; i < kTableEntries; i++) {
+    keys.push_back(entry_key(i));
+    if (entry_key(i) >= (1u << 17)) error = "key of entry " + std::to_string(i) + " not below 2^17";
+  }
+  std::sort(keys.begin(), keys.end());
+  if (std::adjacent_find(keys.begin(), keys.end()) != keys.end()) error = "two entries share a key";
+  if (entry_key(816 + 5) != 816 + 5 * 1024 || entry_key(83) != 6227 || entry_key(797) != 50973 ||
+      entry_key(512 + 16 * 5 + 12) != 512 + 92 + 1024 * 8 || keys.back() != 116495) {
+    error = "a spot-checked key";
+  }
+  report("logup_entry_keys", error);
+
+  error.clear();
+  if (helper_width(kHashSha256) != 392) error = "SHA-256 helper width " + std::to_string(helper_width(kHashSha256));
+  if (lane_forms(kHashSha256).size() != 24) error = "SHA-256 slots";
+  for (const SlotForms& slot : lane_forms(kHashSha256)) {
+    for (int j = 0; j < kLanes; j++) {
+      if (slot.lane[j].key.degree() != 1 || slot.lane[j].selector.degree() != 1) {
+        error = "group " + std::to_string(slot.position) + " lane " + std::to_string(j) + " not affine";
+      }
+    }
+  }
+  report("logup_sha256_forms_affine", error);
+
+  const Ext alpha = ext(5, 7, 11, 13);
+  const int degree = helper_degree(kHashSha256, alpha);
+  report("logup_sha256_degree", degree == stated_degree(kHashSha256) && degree == 3
+                                    ? ""
+                                    : "degree " + std::to_string(degree) + ", stated " +
+                                          std::to_string(stated_degree(kHashSha256)));
+
+  const int ripemd_degree = helper_degree(kHashRipemd160, alpha);
+  report("logup_ripemd_degree", ripemd_degree == stated_degree(kHashRipemd160) && ripemd_degree == 4
+                                    ? ""
+                                    : "degree " + std::to_string(ripemd_degree) + ", stated " +
+                                          std::to_string(stated_degree(kHashRipemd160)));
+  {
+    // Seven slots keep one form in every row: carries and the split of C
+    std::string e;
+    int uniform = 0;
+    for (size_t slot = 0; slot < lane_forms(kHashRipemd160).size(); slot++) {
+      bool same = true;
+      for (int place = 1; place < form_places(kHashRipemd160); place++) {
+        for (int j = 0; j < kLanes; j++) {
+          const LaneForm& a = lane_forms(kHashRipemd160, 0)[slot].lane[j];
+          const LaneForm& b = lane_forms(kHashRipemd160, place)[slot].lane[j];
+          if (!(a.key == b.key) || !(a.selector == b.selector)) same = false;
+          if (a.key.degree() > 1 || b.key.degree() > 1 || b.selector.degree() > 1) e = "a form above degree 1";
+        }
+      }
+      uniform += same;
+    }
+    if (uniform != 7) e = std::to_string(uniform) + " uniform slots";
+    if (helper_width(kHashRipemd160) != 328) e = "width " + std::to_string(helper_width(kHashRipemd160));
+    report("logup_ripemd_forms", e);
+  }
+
+  const int keccak_degree = helper_degree(kHashKeccak256, alpha);
+  report("logup_keccak_degree", keccak_degree == stated_degree(kHashKeccak256) && keccak_degree == 5 &&
+                                        helper_width(kHashKeccak256) == 680
+                                    ? ""
+                                    : "degree " + std::to_string(keccak_degree) + ", stated " +
+                                          std::to_string(stated_degree(kHashKeccak256)));
+
+  // A key that needs a control-cell product raises the pair constraint to 5
+  {
+    const Poly h = Poly::var(kHelperVar);
+    const Poly own = Poly::var(27 * 8), final_row = Poly::var(kCtlGroup * 8 + kCtlFinal);
+    const Poly key = Poly::constant(768) + final_row * own;
+    const Poly d = Poly::constant(alpha) - key;
+    const Poly c = h * d * d - Poly::var(kCtlGroup * 8) * d - Poly::var(kCtlGroup * 8) * d;
+    report("logup_degree_of_product_key", key.degree() == 2 && c.degree() == 5
+                                              ? ""
+                                              : "degrees " + std::to_string(key.degree()) + " and " +
+                                                    std::to_string(c.degree()));
+  }
+}
+
+// logUp: good passes and forged helper traces
+
+// A trace pass in one memory and the logUp pass of the same batch in another
+struct LogupBench {
+  Bench bench;
+  Batch batch;
+  Batch pass;  // the same batch with the logUp pass's own regions
+  logup::Ext alpha;
+  bool montgomery;
+  Memory helpers;
+
+  LogupBench(uint64_t seed, const BatchSpec& spec, const logup::Ext& challenge, bool pass_montgomery)
+      : bench(seed), alpha(challenge), montgomery(pass_montgomery) {
+    bench.model.keccak_build = spec.hash == kHashKeccak256 || spec.hash == kHashSha3_256;
+    bench.model.ripemd_build = spec.hash == kHashRipemd160;
+    post(bench.memory, bench.rings, bench.stimulus.build(spec));
+    bench.model.next(bench.rings, &batch);
+    write_image(batch, bench.memory);
+    pass = batch;
+    pass.config.trace_base = 0x200000000000ull;
+    pass.config.result_base = 0x300000000000ull;
+    pass.config.mult_base = 0x380000000000ull;
+    logup::write_image(pass, alpha, montgomery, helpers);
+  }
+
+  logup::HelperInput input() const {
+    logup::HelperInput in;
+    in.memory = &helpers;
+    in.helper_base = pass.config.trace_base;
+    in.side_base = pass.config.mult_base;
+    in.montgomery = montgomery;
+    in.alpha = alpha;
+    return in;
+  }
+  CheckReport check() const { return logup::check(check_input(batch, bench.memory), input()); }
+
+  uint64_t helper_addr(uint64_t r, unsigned cell) const {
+    return pass.config.trace_base + 4ull * (logup::helper_width(pass.config.hash) * r + cell);
+  }
+  uint32_t value(uint64_t addr) const {
+    uint64_t v = 0;
+    decode_cell(kBabyBear, montgomery, helpers.word(addr), &v);
+    return static_cast<uint32_t>(v);
+  }
+  void set_value(uint64_t addr, uint32_t v) {
+    helpers.set_word(addr, static_cast<uint32_t>(encode_cell(kBabyBear, montgomery, v % logup::kPrime)));
+  }
+};
+
+std::string run_logup_good(uint64_t seed, const BatchSpec& spec, const logup::Ext& alpha, bool montgomery) {
+  LogupBench t(seed, spec, alpha, montgomery);
+  if (t.batch.status != kStatusOk) return t.batch.describe();
+  const CheckReport trace = check_trace(check_input(t.batch, t.bench.memory));
+  if (!trace.ok) return "trace checker: " + trace.message();
+  const std::string image = logup::compare_image(t.pass, alpha, montgomery, t.helpers);
+  if (!image.empty()) return "image: " + image;
+  const CheckReport r = t.check();
+  if (!r.ok) return "logUp checker: " + r.message();
+
+  // The materialized pass against the streamed one, and its total against the
+  // last row's Z
+  const logup::Pass pass = logup::expected_pass(t.pass, alpha, montgomery);
+  if (pass.width != logup::helper_width(t.batch.config.hash)) return "pass width";
+  if (pass.helper.size() != 4ull * pass.width * t.batch.config.height) return "helper image size";
+  if (pass.side.size() != logup::kSideBytes) return "table side size";
+  std::vector<uint8_t> seen(pass.helper.size());
+  t.helpers.read(t.pass.config.trace_base, seen.data(), seen.size());
+  if (seen != pass.helper) return "materialized helper rows differ";
+  const uint64_t last = t.batch.config.height - 1;
+  logup::Ext z;
+  for (int k = 0; k < 4; k++) z.c[k] = t.value(t.helper_addr(last, pass.width - 8 + k));
+  if (z != pass.total) return "last Z " + z.str() + " total " + pass.total.str();
+  if (pass.results.size() != t.batch.result_count()) return "result slots";
+  return "";
+}
+
+// Keys and selectors evaluated on the model's rows against the lookups the
+// model recorded for each lane, rows before row 0 wrapping to the last row
+std::string logup_forms_against_lookups(uint64_t seed, const BatchSpec& spec) {
+  using namespace logup;
+  Bench bench(seed);
+  bench.model.keccak_build = spec.hash == kHashKeccak256 || spec.hash == kHashSha3_256;
+  bench.model.ripemd_build = spec.hash == kHashRipemd160;
+  post(bench.memory, bench.rings, bench.stimulus.build(spec));
+  Batch batch;
+  bench.model.next(bench.rings, &batch);
+  if (batch.status != kStatusOk) return batch.describe();
+  const int block = static_cast<int>(batch.config.block_rows());
+  std::vector<Row> rows(batch.config.height, Row{});
+  std::vector<LaneIndex> lanes(batch.config.height);
+  for (LaneIndex& l : lanes) l.fill(-1);
+  uint64_t r = 0;
+  for (const Block& b : batch.blocks) {
+    block_rows(b, &rows[r], nullptr, &lanes[r]);
+    r += block;
+  }
+  for (const KecBlock& b : batch.keccak_blocks) {
+    keccak_block_rows(b, &rows[r], nullptr, &lanes[r]);
+    r += block;
+  }
+  for (const RmdBlock& b : batch.ripemd_blocks) {
+    ripemd_block_rows(b, &rows[r], nullptr, nullptr, &lanes[r]);
+    r += block;
+  }
+
+  const int64_t height = batch.config.height;
+  uint64_t lookups = 0;
+  for (int64_t row = 0; row < height; row++) {
+    auto value = [&](int v) {
+      const int back = v >= 0 ? v / kCells : -1;
+      return uint32_t{rows[((row - back) % height + height) % height][v - kCells * back]};
+    };
+    const int place = static_cast<int>(row % form_places(spec.hash));
+    const bool first = rows[row][kCtlGroup * kLanes + 4] != 0;
+    for (const SlotForms& slot : lane_forms(spec.hash, place, first)) {
+      for (int j = 0; j < kLanes; j++) {
+        const int index = lanes[row][slot.position * kLanes + j];
+        const std::string where =
+            "row " + std::to_string(row) + " group " + std::to_string(slot.position) + " lane " + std::to_string(j);
+        const Ext s = slot.lane[j].selector.eval(value);
+        if (s != ext(index >= 0 ? 1 : 0)) return where + ": selector " + s.str();
+        if (index < 0) continue;
+        lookups++;
+        const Ext key = slot.lane[j].key.eval(value);
+        if (key != ext(entry_key(index))) return where + ": key " + key.str() + " for entry " + std::to_string(index);
+      }
+    }
+  }
+  uint64_t counted = 0;
+  for (uint64_t c : batch.counts) counted += c;
+  if (lookups != counted) return "lookups " + std::to_string(lookups) + ", counted " + std::to_string(counted);
+  return "";
+}
+
+void logup_passes() {
+  using namespace logup;
+  const Ext alpha = ext(0x12345678, 0x0abcdef0, 3, 0x77ffffff);
+  {
+    BatchSpec spec;
+    spec.entries = {message(0), message(55), message(200), continuation(2)};
+    report("logup_forms_against_lookups", logup_forms_against_lookups(60, spec));
+    spec.hash = kHashRipemd160;
+    report("logup_ripemd_forms_against_lookups", logup_forms_against_lookups(67, spec));
+    spec.extra_rows = 0;
+    report("logup_ripemd_forms_exact_fill", logup_forms_against_lookups(68, spec));
+  }
+  {
+    BatchSpec kec;
+    kec.hash = kHashKeccak256;
+    kec.entries = {message(0), message(135), message(136), message(300)};
+    report("logup_keccak_forms_against_lookups", logup_forms_against_lookups(69, kec));
+    report("logup_keccak", run_logup_good(94, kec, alpha, false));
+    kec.hash = kHashSha3_256;
+    kec.montgomery = true;
+    kec.extra_rows = 0;
+    report("logup_sha3_mont_exact_fill", run_logup_good(95, kec, ext(1, 1, 0, 0), true));
+  }
+  {
+    BatchSpec rmd;
+    rmd.hash = kHashRipemd160;
+    rmd.entries = {message(0), message(55), message(56), message(64), continuation(2), message(300)};
+    report("logup_ripemd", run_logup_good(90, rmd, alpha, false));
+    rmd.montgomery = true;
+    report("logup_ripemd_mont", run_logup_good(91, rmd, ext(5, 0, 0, 3), true));
+    rmd.extra_rows = 0;
+    report("logup_ripemd_exact_fill", run_logup_good(92, rmd, ext(8, 1, 2, 3), false));
+  }
+  report("logup_lengths", run_logup_good(61, lengths_spec({0, 55, 56, 63, 64, 119, 120, 1000}, kRowMajor, kBabyBear,
+                                                          false), alpha, false));
+  report("logup_lengths_mont", run_logup_good(62, lengths_spec({0, 55, 56, 63, 64, 119, 120, 1000}, kRowMajor,
+                                                               kBabyBear, true), alpha, true));
+  BatchSpec mixed;
+  mixed.entries = {message(100), continuation(3), message(0), continuation(1), message(64)};
+  report("logup_continuations", run_logup_good(63, mixed, ext(1, 2, 3, 4), true));
+  BatchSpec exact;
+  exact.entries = {message(55), message(56), message(200)};
+  exact.extra_rows = 0;
+  report("logup_exact_fill", run_logup_good(64, exact, ext(0, 0, 0, 1), false));
+  BatchSpec empty;
+  empty.height = 64;
+  report("logup_empty_batch", run_logup_good(65, empty, ext(kPrime - 1, kPrime - 1, kPrime - 1, kPrime - 1), false));
+  {
+    // Trace pass column-major and canonical, logUp pass in Montgomery form
+    BatchSpec col = lengths_spec({55, 300}, kColMajor, kBabyBear, false);
+    report("logup_col_trace_mont_pass", run_logup_good(66, col, ext(9, 0, 1, 0), true));
+  }
+  for (uint64_t seed = 1101; seed <= 1104; seed++) {
+    Memory scratch;
+    Stimulus s(scratch, seed);
+    const Ext a = ext(s.random(0, kPrime - 1), s.random(0, kPrime - 1), s.random(0, kPrime - 1), s.random(1, 9));
+    report("logup_random_" + std::to_string(seed),
+           run_logup_good(seed, s.random_spec(1, 20, 1024, kRowMajor, kBabyBear, seed % 2, 0.2), a, seed % 2));
+  }
+}
+
+// Applies a change, expects the checker to name the rule, then undoes it
+std::string expect_rule(LogupBench& t, const std::string& rule, int64_t row, const std::function<void()>& change,
+                        const std::function<void()>& undo) {
+  change();
+  const CheckReport r = t.check();
+  const std::string image = logup::compare_image(t.pass, t.alpha, t.montgomery, t.helpers);
+  undo();
+  if (r.ok) return "checker accepted it";
+  if (r.rule != rule) return "rejected by " + r.message() + ", expected " + rule;
+  if (row >= -1 && r.row != row) return "rejected at row " + std::to_string(r.row) + ": " + r.message();
+  if (image.empty()) return "image compare accepted it";
+  return "";
+}
+
+void logup_forgeries() {
+  using namespace logup;
+  BatchSpec spec;
+  spec.entries = {message(55), message(120)};
+  spec.extra_rows = 20;
+  for (int mont = 0; mont < 2; mont++) {
+    const std::string suffix = mont ? "_mont" : "";
+    LogupBench t(70 + mont, spec, ext(77, 0, 5, 1), mont);
+    const CheckReport base = t.check();
+    report("logup_forge_baseline" + suffix, base.ok ? "" : base.message());
+    if (!base.ok) continue;
+    const unsigned width = helper_width(kHashSha256);
+    const uint64_t height = t.batch.config.height, real = t.batch.real_rows();
+
+    auto bump = [&](uint64_t addr, uint32_t by) {
+      const uint32_t old = t.helpers.word(addr);
+      return std::make_pair([&t, addr, by] { t.set_value(addr, t.value(addr) + by); },
+                            [&t, addr, old] { t.helpers.set_word(addr, old); });
+    };
+    auto run = [&](const std::string& name, const std::string& rule, int64_t row, uint64_t addr, uint32_t by) {
+      auto change = bump(addr, by);
+      report(name + suffix, expect_rule(t, rule, row, change.first, change.second));
+    };
+
+    // One wrong h in a round row, in a finalization row's carry slot, and in
+    // the x^3 coefficient of an unused lane pair
+    run("logup_forge_wrong_h", "pair equation", 70, t.helper_addr(70, 16 * 3 + 4 * 1 + 2), 1);
+    run("logup_forge_wrong_h_final", "pair equation", 64, t.helper_addr(64, 16 * 13 + 4 * 3), 1);
+    run("logup_forge_wrong_h_unused_slot", "pair equation", 129, t.helper_addr(129, 16 * 5 + 3), 1);
+
+    // Z step off by one, and Z of a padding row
+    run("logup_forge_z_step", "Z step", 100, t.helper_addr(100, width - 8), 1);
+    run("logup_forge_z_padding", "padding row Z", static_cast<int64_t>(height - 1), t.helper_addr(height - 1, width - 7),
+        1);
+    run("logup_forge_z_zero_cell", "Z group zero cells", 3, t.helper_addr(3, width - 2), 1);
+    run("logup_forge_padding_helper", "padding row helper zero", static_cast<int64_t>(real),
+        t.helper_addr(real, 16 * 7), 1);
+
+    // Two slots of one row swapped
+    {
+      const uint64_t r = 80, a = t.helper_addr(r, 16 * 2), b = t.helper_addr(r, 16 * 9);
+      std::vector<uint8_t> first(64), second(64);
+      t.helpers.read(a, first.data(), 64);
+      t.helpers.read(b, second.data(), 64);
+      report("logup_forge_slots_swapped" + suffix,
+             expect_rule(
+                 t, "pair equation", static_cast<int64_t>(r),
+                 [&] {
+                   t.helpers.write(a, second.data(), 64);
+                   t.helpers.write(b, first.data(), 64);
+                 },
+                 [&] {
+                   t.helpers.write(a, first.data(), 64);
+                   t.helpers.write(b, second.data(), 64);
+                 }));
+    }
+
+    // Table side: t_i off by one, S_i off by one
+    run("logup_forge_side_entry", "table side entry", -1, t.pass.config.mult_base + 32 * 300 + 4, 1);
+    run("logup_forge_side_sum", "table side running sum", -1, t.pass.config.mult_base + 32 * 500 + 16, 1);
+
+    // A count off by one with a table side that agrees with it: only the
+    // logUp identity sees it
+    {
+      Batch forged = t.pass;
+      forged.counts[kCarryBase]++;
+      std::vector<uint8_t> old_side(kSideBytes);
+      t.helpers.read(t.pass.config.mult_base, old_side.data(), old_side.size());
+      const Pass pass = expected_pass(forged, t.alpha, t.montgomery);
+      t.helpers.write(t.pass.config.mult_base, pass.side.data(), pass.side.size());
+      HelperInput in = t.input();
+      in.counts = &forged.counts;
+      const CheckReport r = check(check_input(t.batch, t.bench.memory), in);
+      t.helpers.write(t.pass.config.mult_base, old_side.data(), old_side.size());
+      report("logup_forge_count_with_side" + suffix,
+             r.ok ? "checker accepted it" : r.rule == "logUp totals" ? "" : r.message());
+    }
+
+    // The trace pass's table off by one: the trace checker's recount rejects it
+    {
+      const uint64_t addr = t.batch.config.mult_base + 4 * 100;
+      const uint32_t old = t.bench.memory.word(addr);
+      const CheckReport r = [&] {
+        t.bench.memory.set_word(addr, old + 1);
+        const CheckReport out = t.check();
+        t.bench.memory.set_word(addr, old);
+        return out;
+      }();
+      report("logup_forge_trace_table" + suffix,
+             r.ok ? "checker accepted it" : r.rule == "table entry against recount" ? "" : r.message());
+    }
+
+    // A helper cell that is not a canonical field element
+    {
+      const uint64_t addr = t.helper_addr(10, 16 * 4);
+      const uint32_t old = t.helpers.word(addr);
+      report("logup_forge_noncanonical" + suffix,
+             expect_rule(
+                 t, "helper cell encoding", 10, [&] { t.helpers.set_word(addr, old + kPrime); },
+                 [&] { t.helpers.set_word(addr, old); }));
+    }
+
+    const CheckReport after = t.check();
+    report("logup_forge_restored" + suffix, after.ok ? "" : after.message());
+  }
+}
+
+// Forged helper rows of a RIPEMD-160 pass, where most keys depend on the
+// row's place in its block and some on the row before
+void logup_ripemd_forgeries() {
+  using namespace logup;
+  BatchSpec spec;
+  spec.hash = kHashRipemd160;
+  spec.entries = {message(55), continuation(1)};
+  spec.extra_rows = 10;
+  LogupBench t(93, spec, ext(3, 0, 9, 0), true);
+  const CheckReport base = t.check();
+  report("logup_ripemd_forge_baseline", base.ok ? "" : base.message());
+  if (!base.ok) return;
+  const unsigned width = helper_width(kHashRipemd160);
+  auto run = [&](const std::string& name, const std::string& rule, int64_t row, uint64_t addr) {
+    const uint32_t old = t.helpers.word(addr);
+    report(name, expect_rule(
+                     t, rule, row, [&] { t.set_value(addr, t.value(addr) + 1); },
+                     [&] { t.helpers.set_word(addr, old); }));
+  };
+  run("logup_ripemd_forge_wrong_h", "pair equation", 5, t.helper_addr(5, 16 * 6 + 4 * 2 + 1));
+  run("logup_ripemd_forge_wrong_h_row0", "pair equation", 41, t.helper_addr(41, 16 * 0 + 4 * 3));
+  run("logup_ripemd_forge_wrong_h_feed_forward", "pair equation", 40, t.helper_addr(40, 16 * 2 + 4 * 1 + 3));
+  run("logup_ripemd_forge_z_step", "Z step", 30, t.helper_addr(30, width - 8 + 2));
+  run("logup_ripemd_forge_z_padding", "padding row Z", 82, t.helper_addr(82, width - 8));
+
+  // The slots of the two lines' function groups swapped in one row
+  const uint64_t r = 12, a = t.helper_addr(r, 16 * 0), b = t.helper_addr(r, 16 * 5);
+  std::vector<uint8_t> first(64), second(64);
+  t.helpers.read(a, first.data(), 64);
+  t.helpers.read(b, second.data(), 64);
+  report("logup_ripemd_forge_slots_swapped",
+         expect_rule(
+             t, "pair equation", static_cast<int64_t>(r),
+             [&] {
+               t.helpers.write(a, second.data(), 64);
+               t.helpers.write(b, first.data(), 64);
+             },
+             [&] {
+               t.helpers.write(a, first.data(), 64);
+               t.helpers.write(b, second.data(), 64);
+             }));
+  const CheckReport after = t.check();
+  report("logup_ripemd_forge_restored", after.ok ? "" : after.message());
+}
+
+// Forged helper rows of a Keccak pass: an absorb row of a later block, a
+// rho split whose hi cells sit in the next row, and the Z chain
+void logup_keccak_forgeries() {
+  using namespace logup;
+  BatchSpec spec;
+  spec.hash = kHashKeccak256;
+  spec.entries = {message(140)};
+  spec.extra_rows = 3;
+  LogupBench t(96, spec, ext(0, 2, 0, 7), false);
+  const CheckReport base = t.check();
+  report("logup_keccak_forge_baseline", base.ok ? "" : base.message());
+  if (!base.ok) return;
+  const unsigned width = helper_width(kHashKeccak256);
+  auto run = [&](const std::string& name, const std::string& rule, int64_t row, uint64_t addr) {
+    const uint32_t old = t.helpers.word(addr);
+    report(name, expect_rule(
+                     t, rule, row, [&] { t.set_value(addr, t.value(addr) + 1); },
+                     [&] { t.helpers.set_word(addr, old); }));
+  };
+  run("logup_keccak_forge_absorb_later_block", "pair equation", 170, t.helper_addr(170, 16 * 2 + 4));
+  run("logup_keccak_forge_round_row", "pair equation", 200, t.helper_addr(200, 16 * 30 + 4 * 3 + 2));
+  run("logup_keccak_forge_z_step", "Z step", 250, t.helper_addr(250, width - 8 + 3));
+  run("logup_keccak_forge_z_padding", "padding row Z", 341, t.helper_addr(341, width - 8 + 1));
+  const CheckReport after = t.check();
+  report("logup_keccak_forge_restored", after.ok ? "" : after.message());
+}
+
+// The pair constraints as whole polynomials in the cells: zero on the model's
+// rows, nonzero where one helper coefficient is off
+void logup_polynomials() {
+  using namespace logup;
+  BatchSpec spec;
+  spec.entries = {message(64)};
+  spec.extra_rows = 5;
+  const Ext alpha = ext(3, 1, 4, 1);
+  LogupBench t(80, spec, alpha, false);
+  const unsigned width = helper_width(kHashSha256);
+  std::string error;
+  int evaluated = 0;
+  for (uint64_t r : {uint64_t{0}, uint64_t{17}, uint64_t{64}, uint64_t{65 + 40}, uint64_t{129}, uint64_t{130}}) {
+    std::vector<uint32_t> cells(kCells);
+    for (int c = 0; c < kCells; c++) {
+      uint64_t v = 0;
+      decode_cell(kBabyBear, false, t.bench.memory.word(t.batch.config.geometry().cell_addr(r, c)), &v);
+      cells[c] = static_cast<uint32_t>(v);
+    }
+    std::vector<uint32_t> helper(width);
+    for (unsigned c = 0; c < width; c++) helper[c] = t.value(t.helper_addr(r, c));
+    auto value = [&](int v) { return v >= kHelperVar ? helper[v - kHelperVar] : cells[v]; };
+    for (int slot = 0; slot < 24 && error.empty(); slot++) {
+      for (int pair = 0; pair < 4; pair++) {
+        const Poly c = pair_constraint(kHashSha256, slot, pair, alpha);
+        if (!c.eval(value).zero()) error = "row " + std::to_string(r) + " slot " + std::to_string(slot) + " nonzero";
+        const unsigned cell = 16 * slot + 4 * pair + static_cast<unsigned>(r % 4);
+        helper[cell] = base_add(helper[cell], 1);
+        if (c.eval(value).zero()) error = "row " + std::to_string(r) + " slot " + std::to_string(slot) + " forged zero";
+        helper[cell] = base_sub(helper[cell], 1);
+        evaluated++;
+      }
+    }
+  }
+  report("logup_pair_polynomials (" + std::to_string(evaluated) + " pairs)", error);
+}
+
 }  // namespace
 
-int main() {
-  good_batches();
-  ring_cases();
-  corruptions();
-  keccak_digests();
-  keccak_blocks();
-  keccak_batches();
-  keccak_corruptions();
-  ripemd_digests();
-  ripemd_steps();
-  ripemd_batches();
-  ripemd_ring_cases();
-  ripemd_corruptions();
+int main(int argc, char** argv) {
+  // An argument names the one part to run, for a quick loop on that part
+  const std::string only = argc > 1 ? argv[1] : "";
+  if (only.empty() || only == "sha256") {
+    good_batches();
+    ring_cases();
+    corruptions();
+  }
+  if (only.empty() || only == "keccak") {
+    keccak_digests();
+    keccak_blocks();
+    keccak_batches();
+    keccak_corruptions();
+  }
+  if (only.empty() || only == "ripemd") {
+    ripemd_digests();
+    ripemd_steps();
+    ripemd_batches();
+    ripemd_ring_cases();
+    ripemd_corruptions();
+  }
+  if (only.empty() || only == "logup") {
+    logup_arithmetic();
+    logup_keys();
+    logup_passes();
+    logup_forgeries();
+    logup_ripemd_forgeries();
+    logup_keccak_forgeries();
+    logup_polynomials();
+  }
   std::printf("%s model_selftest (%d failures)\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
 }
