@@ -46,4 +46,5 @@ rtl/gw_fenc_redc.sv
 rtl/gw_fenc.sv
 rtl/gw_wdma_cut.sv
 rtl/gw_wdma.sv
+rtl/gw_logup_mul.sv
 rtl/gw_top.sv

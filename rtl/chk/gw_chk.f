@@ -12,4 +12,5 @@ rtl/chk/gw_sched_chk.sv
 rtl/chk/gw_tile_chk.sv
 rtl/chk/gw_wdma_chk.sv
 rtl/chk/gw_keccak_chk.sv
+rtl/chk/gw_logup_mul_chk.sv
 rtl/chk/gw_cover.sv
