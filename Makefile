@@ -38,7 +38,7 @@ lint:
 	  $(SLANG) $(SLANG_FLAGS) -f $(RTL_F) -f $(MACRO_F) -f $(CHK_F) --top $$top "$$@" || exit 1; \
 	done
 	@echo "lint every top"
-	@$(SLANG) $(SLANG_FLAGS) -f $(RTL_F) -f $(MACRO_F) -f $(CHK_F)
+	@$(SLANG) $(SLANG_FLAGS) --allow-toplevel-iface-ports -f $(RTL_F) -f $(MACRO_F) -f $(CHK_F)
 
 # read_slang ties an unassigned variable to X, which check cannot see. X
 # inputs of multiplexers are don't-cares, so we drop those and then fail on

@@ -47,4 +47,7 @@ rtl/gw_fenc.sv
 rtl/gw_wdma_cut.sv
 rtl/gw_wdma.sv
 rtl/gw_logup_mul.sv
+rtl/gw_logup_ext.sv
+rtl/gw_logup_pow.sv
+rtl/gw_logup_table.sv
 rtl/gw_top.sv

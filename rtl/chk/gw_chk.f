@@ -13,4 +13,5 @@ rtl/chk/gw_tile_chk.sv
 rtl/chk/gw_wdma_chk.sv
 rtl/chk/gw_keccak_chk.sv
 rtl/chk/gw_logup_mul_chk.sv
+rtl/chk/gw_logup_table_chk.sv
 rtl/chk/gw_cover.sv

@@ -1,0 +1,40 @@
+// gw_logup_table with flat ports for the C++ testbench
+module tb_logup_table
+  import gw_pkg::*;
+(
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    start,
+    input  logic                                    stop,
+    input  ext_t                                    alpha,
+    input  logic                                    encoding,
+    output logic                                    busy,
+    output logic                                    done,
+    output logic                                    valid,
+    output logic                                    match,
+    input  logic [MultBanks-1:0]                    rd_re,
+    input  logic [MultBanks-1:0][MultBankAddrW-1:0] rd_line,
+    output ext_t [MultBanks-1:0]                    rd_data
+);
+
+  gw_inv_if inv ();
+
+  assign inv.re   = rd_re;
+  assign inv.line = rd_line;
+  assign rd_data  = inv.data;
+
+  gw_logup_table u_dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (start),
+      .stop    (stop),
+      .alpha   (alpha),
+      .encoding(encoding_e'(encoding)),
+      .busy    (busy),
+      .done    (done),
+      .valid   (valid),
+      .match   (match),
+      .rd      (inv)
+  );
+
+endmodule
