@@ -33,13 +33,11 @@ module gw_logup_table_chk
   logic reset_q;
   logic done_q;
   logic stop_q;
-  logic write_q;
 
   always_ff @(posedge clk) begin
     reset_q <= !rst_n;
     done_q  <= rst_n && done;
     stop_q  <= rst_n && stop && busy;
-    write_q <= rst_n && write;
   end
 
   // Every property is one expression, so a proof can read them as they are
