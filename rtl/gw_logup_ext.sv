@@ -1,10 +1,11 @@
 // Extension products a b R^-1 in F_p[x]/(x^4 - 11) on one gw_logup_mul. A
-// product takes 16 issue cycles, four base products per coefficient in a row,
-// and the next one can start in the last of them. Each coefficient is summed
-// as the products come out, the ones that wrap past x^3 taken 11 times as
-// x + 2x + 8x, and reduced below p by two folds of 2^31 = 2^27 - 1 and a
-// final subtraction. Base products use the multiplier while no extension
-// product issues, with a tag narrower than TagW.
+// product issues for 16 cycles, four base products per coefficient in a row,
+// the next one can start in its last issue cycle, and the result leaves 26
+// cycles after the start. Each coefficient is summed as its products come
+// out, the ones that wrap past x^3 taken 11 times as x + 2x + 8x, then folded
+// twice with 2^31 = 2^27 - 1 (mod p) and reduced below p. Base products, with
+// a tag narrower than TagW, use the multiplier while no extension product
+// issues.
 module gw_logup_ext
   import gw_pkg::*;
 #(
