@@ -16,6 +16,7 @@ rtl/if/gw_lkp_if.sv
 rtl/if/gw_redc_if.sv
 rtl/if/gw_wsrc_if.sv
 rtl/if/gw_inv_if.sv
+rtl/if/gw_hlkp_if.sv
 rtl/ram/gw_ram_sp.sv
 rtl/ram/gw_ram_1r1w.sv
 rtl/gw_skid.sv
@@ -46,4 +47,5 @@ rtl/gw_fenc_redc.sv
 rtl/gw_fenc.sv
 rtl/gw_wdma_cut.sv
 rtl/gw_wdma.sv
+rtl/gw_logup_helper.sv
 rtl/gw_top.sv

@@ -13,3 +13,4 @@ rtl/chk/gw_tile_chk.sv
 rtl/chk/gw_wdma_chk.sv
 rtl/chk/gw_keccak_chk.sv
 rtl/chk/gw_cover.sv
+rtl/chk/gw_logup_helper_chk.sv
