@@ -3,8 +3,10 @@
 // row and the padding rows. Beats wait in a small in-order window while each
 // lane's inverse is read, every bank taking the oldest waiting read of its
 // own each cycle, so the conflicts of one beat overlap with the reads of the
-// next. Beats leave the window in order into the pair sums, the beat sum and
-// the running sum Z, and a skid buffer holds them for the writer.
+// next. Read data comes back over one bus per group lane, so a lane's place
+// needs no select of its own. Beats leave the window in order into the pair
+// sums, the beat sum and the running sum Z, and a skid buffer holds them for
+// the writer.
 module gw_logup_helper
   import gw_pkg::*;
 #(
@@ -121,6 +123,7 @@ module gw_logup_helper
   logic                                     token_valid;
   logic                                     token_z;
   logic                                     token_pass_last;
+  logic                                     token_half;
   logic     [ BeatLanes-1:0]                token_active;
   logic     [ BeatLanes-1:0]                token_reads;
   line_t    [ BeatLanes-1:0]                token_line;
@@ -129,6 +132,7 @@ module gw_logup_helper
   logic                                     token_take;
   logic                                     token_load;
   logic     [ BeatLanes-1:0]                token_req;
+  logic     [ BeatLanes-1:0]                token_first;
   logic     [ BeatLanes-1:0]                token_pick;
 
   // Window
@@ -139,6 +143,7 @@ module gw_logup_helper
   logic     [     DEPTH-1:0]                entry_valid;
   logic     [     DEPTH-1:0]                entry_z;
   logic     [     DEPTH-1:0]                entry_pass_last;
+  logic     [     DEPTH-1:0]                entry_half;
   logic     [     DEPTH-1:0]                entry_done;
   entry_t   [     DEPTH-1:0]                entry_age;
   logic     [     DEPTH-1:0]                load_here;
@@ -155,10 +160,16 @@ module gw_logup_helper
 
   // Bank picks
   logic     [     DEPTH-1:0][BeatLanes-1:0] place_req;
+  logic     [     DEPTH-1:0][BeatLanes-1:0] place_first;
   logic     [     DEPTH-1:0][BeatLanes-1:0] place_pick;
   logic     [ MultBanks-1:0][    DEPTH-1:0] entry_req;
   logic     [ MultBanks-1:0][    DEPTH-1:0] entry_first;
   logic     [ MultBanks-1:0]                bank_waiting;
+
+  // Landing buses, one per group lane
+  bank_t    [  LkpLanes-1:0]                bus_next;
+  bank_t    [  LkpLanes-1:0]                bus_bank;
+  ext_t     [  LkpLanes-1:0]                bus_data;
 
   // Sums
   ext_t     [ BeatLanes-1:0]                head_value;
@@ -297,6 +308,7 @@ module gw_logup_helper
     if (seq_fire) begin
       token_z         <= seq_z;
       token_pass_last <= seq_pass_last;
+      token_half      <= half;
       token_active    <= seq_active;
       token_reads     <= seq_reads;
       token_alias     <= seq_alias;
@@ -366,6 +378,7 @@ module gw_logup_helper
       if (load_here[entry]) begin
         entry_z[entry]         <= token_z;
         entry_pass_last[entry] <= token_pass_last;
+        entry_half[entry]      <= token_half;
         place_active[entry]    <= token_active;
         place_reads[entry]     <= token_reads;
         place_line[entry]      <= token_line;
@@ -376,19 +389,31 @@ module gw_logup_helper
   end
 
   // Read data holds for one cycle only, so it is written in its landing
-  // cycle, into the lane that read and every lane sharing its read
+  // cycle. Each bus carries the read of its own group lane, and a lane that
+  // shares a read keeps nothing and is served from the lane that read.
+  always_ff @(posedge clk) begin
+    bus_bank <= bus_next;
+  end
+
+  always_comb begin
+    for (int bus = 0; bus < LkpLanes; bus++) begin
+      bus_data[bus] = inv.data[bus_bank[bus]];
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < DEPTH; entry++) begin
       for (int lane = 0; lane < BeatLanes; lane++) begin
-        if (place_landing[entry][place_alias[entry][lane]]) begin
-          place_data[entry][lane] <= inv.data[place_bank[entry][lane]];
+        if (place_landing[entry][lane]) begin
+          place_data[entry][lane] <= entry_half[entry] ? bus_data[BeatLanes+lane] : bus_data[lane];
         end
       end
     end
   end
 
-  // Bank picks: each bank reads for the oldest entry that waits on it, the
-  // lowest lane first, and for the entering beat when no entry waits
+  // Bank picks: each bank takes the oldest entry that waits on it, the lowest
+  // lane first, or the entering beat when no entry waits. Of the banks that
+  // take the same bus the oldest entry reads, and the others wait a cycle.
   always_comb begin
     for (int entry = 0; entry < DEPTH; entry++) begin
       place_req[entry] = entry_valid[entry] ? place_reads[entry] & ~place_issued[entry] : '0;
@@ -416,22 +441,58 @@ module gw_logup_helper
   always_comb begin
     for (int entry = 0; entry < DEPTH; entry++) begin
       for (int lane = 0; lane < BeatLanes; lane++) begin
-        place_pick[entry][lane] = place_req[entry][lane]
+        place_first[entry][lane] = place_req[entry][lane]
             && entry_first[place_bank[entry][lane]][entry];
         for (int other = 0; other < lane; other++) begin
           if (place_req[entry][other] && place_bank[entry][other] == place_bank[entry][lane]) begin
+            place_first[entry][lane] = 1'b0;
+          end
+        end
+      end
+    end
+    for (int lane = 0; lane < BeatLanes; lane++) begin
+      token_req[lane]   = token_load && token_reads[lane];
+      token_first[lane] = token_req[lane] && !bank_waiting[token_bank[lane]];
+      for (int other = 0; other < lane; other++) begin
+        if (token_req[other] && token_bank[other] == token_bank[lane]) begin
+          token_first[lane] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      for (int lane = 0; lane < BeatLanes; lane++) begin
+        place_pick[entry][lane] = place_first[entry][lane];
+        for (int other = 0; other < DEPTH; other++) begin
+          if (place_first[other][lane] && entry_half[other] == entry_half[entry]
+              && entry_age[other] < entry_age[entry]) begin
             place_pick[entry][lane] = 1'b0;
           end
         end
       end
     end
     for (int lane = 0; lane < BeatLanes; lane++) begin
-      token_req[lane]  = token_load && token_reads[lane];
-      token_pick[lane] = token_req[lane] && !bank_waiting[token_bank[lane]];
-      for (int other = 0; other < lane; other++) begin
-        if (token_req[other] && token_bank[other] == token_bank[lane]) begin
+      token_pick[lane] = token_first[lane];
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (place_first[entry][lane] && entry_half[entry] == token_half) begin
           token_pick[lane] = 1'b0;
         end
+      end
+    end
+  end
+
+  always_comb begin
+    bus_next = '0;
+    for (int lane = 0; lane < BeatLanes; lane++) begin
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        if (place_pick[entry][lane]) begin
+          bus_next[entry_half[entry]*BeatLanes+lane] = place_bank[entry][lane];
+        end
+      end
+      if (token_pick[lane]) begin
+        bus_next[token_half*BeatLanes+lane] = token_bank[lane];
       end
     end
   end
@@ -463,7 +524,7 @@ module gw_logup_helper
 
   always_comb begin
     for (int lane = 0; lane < BeatLanes; lane++) begin
-      head_value[lane] = place_active[head][lane] ? place_data[head][lane] : '0;
+      head_value[lane] = place_active[head][lane] ? place_data[head][place_alias[head][lane]] : '0;
     end
   end
 

@@ -40,6 +40,7 @@ module gw_logup_helper_chk
     input logic                                                            drain,
     input logic     [     DEPTH-1:0]                                       entry_valid,
     input logic     [     DEPTH-1:0]                                       entry_z,
+    input logic     [     DEPTH-1:0]                                       entry_half,
     input logic     [     DEPTH-1:0][    BeatLanes-1:0]                    place_reads,
     input logic     [     DEPTH-1:0][    BeatLanes-1:0]                    place_issued,
     input logic     [     DEPTH-1:0][    BeatLanes-1:0]                    place_pick,
@@ -256,6 +257,24 @@ module gw_logup_helper_chk
       re_prev, line_prev, place_landing, place_bank, place_line
   ));
 
+  // Read data returns over one bus per group lane, one landing a bus
+  function automatic logic buses_single(logic [DEPTH-1:0][BeatLanes-1:0] landing,
+                                        logic [DEPTH-1:0] half);
+    for (int bus = 0; bus < LkpLanes; bus++) begin
+      int unsigned total = 0;
+      for (int entry = 0; entry < DEPTH; entry++) begin
+        total += 32'(landing[entry][bus%BeatLanes] && 32'(half[entry]) == bus / BeatLanes);
+      end
+      if (total > 1) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_bus_single :
+  assert property (@(posedge clk) disable iff (!rst_n) buses_single(place_landing, entry_half));
+
   a_land_once :
   assert property (@(posedge clk) disable iff (!rst_n)
     (place_landing & place_landed) == '0 && (place_landing & ~place_issued) == '0);
@@ -364,6 +383,7 @@ bind gw_logup_helper gw_logup_helper_chk #(
     .drain          (drain),
     .entry_valid    (entry_valid),
     .entry_z        (entry_z),
+    .entry_half     (entry_half),
     .place_reads    (place_reads),
     .place_issued   (place_issued),
     .place_pick     (place_pick),
