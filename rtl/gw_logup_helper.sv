@@ -10,8 +10,8 @@
 module gw_logup_helper
   import gw_pkg::*;
 #(
-    // Beats in the window. Three already cover a read without conflicts, and
-    // five keep SHA-256 rows at about 0.995 beats a cycle with random keys.
+    // Beats in the window. Five keep SHA-256 rows with random keys at about
+    // 0.994 beats a cycle, four at about 0.975.
     parameter int unsigned DEPTH = 5
 ) (
     input  logic                           clk,

@@ -571,7 +571,7 @@ module tb_gw_logup_helper #(
       add_sha256_row(KeysRandom, 1'b0);
     end
     end_batch();
-    run_pass("rate", Sha256Slots, RateRows, 100);
+    run_pass("sha256 rows for the rate", Sha256Slots, RateRows, 100);
     rate = real'(beats_seen) / real'(last_cycle - first_cycle + 1);
     $display("rate: %0d beats in %0d cycles, %0.4f beats a cycle", beats_seen,
              last_cycle - first_cycle + 1, rate);
