@@ -15,3 +15,4 @@ rtl/chk/gw_keccak_chk.sv
 rtl/chk/gw_logup_mul_chk.sv
 rtl/chk/gw_logup_table_chk.sv
 rtl/chk/gw_cover.sv
+rtl/chk/gw_logup_helper_chk.sv
