@@ -64,15 +64,22 @@ module gw_cover
     input logic [7:0] kec_top_byte,
     input logic       kec_last,
 
-    input logic            gop_valid,
-    input logic            gop_ready,
-    input gop_kind_e       gop_kind,
-    input kec_ctl_t        gop_ctl,
+    input logic kec_digest_valid,
+    input logic kec_digest_ready,
+    input logic kec_digest_last,
+
+    input logic      gop_valid,
+    input logic      gop_ready,
+    input gop_kind_e gop_kind,
+    input kec_ctl_t  gop_ctl,
 
     input logic        msg_req_valid,
     input logic        msg_req_ready,
     input logic [11:0] msg_req_offset,
     input logic [32:0] msg_req_len,
+
+    input logic msg_valid,
+    input logic msg_err,
 
     input logic        desc_req_valid,
     input logic        desc_req_ready,
@@ -381,6 +388,25 @@ module gw_cover
     end
   end
 
+  // Keccak digest owed to gw_result. gw_keccak starts the handover with the
+  // final control group of an entry's last block, and it ends with the last
+  // lane.
+  logic kec_entry_end;
+  logic kec_digest_owed;
+
+  assign kec_entry_end = gop_fire && gop_kind == GopControl && gop_ctl.row == KecLastRow &&
+      gop_ctl.last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || cfg_stop) begin
+      kec_digest_owed <= 1'b0;
+    end else if (kec_entry_end) begin
+      kec_digest_owed <= 1'b1;
+    end else if (kec_digest_valid && kec_digest_ready && kec_digest_last) begin
+      kec_digest_owed <= 1'b0;
+    end
+  end
+
   // Cells whose Montgomery closed form takes the s = 0 branch: x a non-zero
   // multiple of 15 (BabyBear) or of 127 (KoalaBear), found by digit sums.
   function automatic logic multiple_of_15(input cell_t x);
@@ -459,6 +485,12 @@ module gw_cover
   cp_page_cross_odd :
   cover property (@(posedge clk) disable iff (!rst_n)
     msg_fire && msg_req_offset[0] && 33'(msg_req_offset) + msg_req_len > PageBytes);
+
+  // Batch stop clears the realigner before a word of a faulty beat is out, so
+  // gw_pad never sees a message word with its error flag
+  a_no_msg_err :
+  assert property (@(posedge clk) disable iff (!rst_n) msg_valid |-> !msg_err)
+  else $error("message word offered with its error flag");
 
   cp_exact_fill :
   cover property (@(posedge clk) disable iff (!rst_n) cfg_start && cfg_real_rows == cfg_height);
@@ -551,6 +583,13 @@ module gw_cover
     cfg_start && keccak_batch && cfg_real_rows == cfg_height);
   cp_kec_abort_rounds :
   cover property (@(posedge clk) disable iff (!rst_n) ctl_abort && kec_rounds);
+
+  // gw_result's buffer is free long before the next digest, so gw_keccak
+  // never waits with a digest lane
+  a_no_digest_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    kec_entry_end || kec_digest_owed |-> kec_digest_ready)
+  else $error("Keccak digest held back by gw_result");
 
   // Field, encoding and layout
   cp_field_enc_layout_babybear_canonical_row :
@@ -782,6 +821,9 @@ bind gw_top gw_cover u_gw_cover (
     .kec_ready       (kec_blk.ready),
     .kec_top_byte    (kec_blk.word[31:24]),
     .kec_last        (kec_blk.last),
+    .kec_digest_valid(kec_digest.valid),
+    .kec_digest_ready(kec_digest.ready),
+    .kec_digest_last (kec_digest.last),
     .gop_valid       (gop.valid),
     .gop_ready       (gop.ready),
     .gop_kind        (gop.kind),
@@ -790,6 +832,8 @@ bind gw_top gw_cover u_gw_cover (
     .msg_req_ready   (msg_req.ready),
     .msg_req_offset  (msg_req.addr[11:0]),
     .msg_req_len     (msg_req.len),
+    .msg_valid       (msg.valid),
+    .msg_err         (msg.err),
     .desc_req_valid  (desc_req.valid),
     .desc_req_ready  (desc_req.ready),
     .desc_req_addr   (desc_req.addr),
