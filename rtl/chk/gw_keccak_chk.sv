@@ -225,6 +225,8 @@ module gw_keccak_chk
 
   c_gop_stall :
   cover property (gop_valid && !gop_ready);
+  // Reached by the unit testbench only. gw_cover asserts that gw_top never gets
+  // here.
   c_digest_wait :
   cover property (digest_wait);
   c_blk_held :

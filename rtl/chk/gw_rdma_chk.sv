@@ -259,6 +259,8 @@ module gw_rdma_chk
   cover property (@(posedge clk) disable iff (!rst_n) msg_reserved == 6'(MsgSlots));
   c_both_waiting :
   cover property (@(posedge clk) disable iff (!rst_n) desc_stored != 4'd0 && msg_stored != 6'd0);
+  // Reached by the unit testbench only. gw_cover asserts that gw_top never gets
+  // here.
   c_msg_err :
   cover property (@(posedge clk) disable iff (!rst_n) msg_valid && msg_ready && msg_err);
   c_desc_lost :
