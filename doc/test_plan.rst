@@ -1064,19 +1064,38 @@ cover point                covers
 =========================  =====================================================
 
 The bound checkers have cover properties of their own, which the report does
-not count. Two of them cannot be hit in gw_top. ``c_msg_err`` of gw_rdma
-wants a message word with its error flag taken by gw_pad. A faulty message
-beat raises ``rd_err`` one cycle after its R handshake and batch stop one
-cycle later. The beat reaches the aligner two cycles after its handshake at
-the earliest, and stop clears the aligner's output in that cycle, so the
-word never reaches gw_pad. ``top_read_error_beats`` and
-``top_kec_read_error_beats`` come closest. ``c_digest_stall`` of
-gw_keccak wants a digest lane held back by gw_result. That needs the digest
-before it to wait for its W beat while the core runs a whole block of the
-next entry, 170 rows or 266,560 bytes of trace in BabyBear, and far less than
-that fits between gw_keccak and the W pins. ``top_kec_result_hold`` holds each
-slot's W beat for 3,000 cycles and still leaves gw_result empty long before
-the next digest.
+not count. Two of them are hit only by their unit testbenches, because gw_top
+cannot reach either case, and gw_cover asserts in every top-level simulation
+of every build that the case never happens.
+
+``c_msg_err`` of gw_rdma wants a message word with its error flag taken by
+gw_pad. A faulty message beat raises ``rd_err`` one cycle after its R
+handshake, and gw_desc raises batch stop one cycle later. The beat is written
+into the read buffer in its handshake cycle, so it sits on the read port two
+cycles after the handshake at the earliest. Stop clears the read port and the
+aligner's output in that cycle, so no word holding a byte of the beat is ever
+offered. ``a_no_msg_err`` checks the stronger form on gw_top's ``msg``
+interface: ``msg.valid`` is never high with ``msg.err``. ``rdma_errors`` hits
+the cover, since its testbench does not stop on a read error.
+``top_read_error_beats`` and ``top_kec_read_error_beats`` come closest in
+gw_top.
+
+``c_digest_wait`` of gw_keccak wants a digest lane held back by gw_result.
+gw_keccak starts the handover of a digest with the final control group of the
+entry's last block, and from then on it waits whenever gw_result's ready was
+low in the cycle before. gw_result drops that ready only while it holds the
+digest before, until gw_wdma has taken its one W beat. The result command gets
+the first free AW, so only the trace bursts already announced, at most 32 of
+them, go out on W ahead of that beat. The next digest needs a whole block of
+the next entry (170 rows, or 266,560 bytes of trace in BabyBear), and far less
+than that fits between gw_keccak and the W pins. ``a_no_digest_wait`` checks
+this on gw_top's ``gop`` and ``kec_digest`` interfaces: from the final control
+group of an entry's last block (``row`` 169 with ``last`` set) until the last
+lane is taken, ``kec_digest.ready`` is high. The default build never sends a
+group, so the assertion holds there trivially. ``keccak_batches`` and
+``keccak_stop_round`` hit the cover, because their testbench drops the digest
+ready at random. In gw_top, ``top_kec_result_hold`` holds each slot's W beat
+for 3,000 cycles and still leaves gw_result empty long before the next digest.
 
 Mutation run
 ------------

@@ -428,10 +428,6 @@ None of the issues below loses or corrupts data or hangs the block.
   from each warm start of its harness, which reaches flush faults on table
   line 0 only. A fault elsewhere still fails the proof, in its induction
   step, but without a trace from reset.
-- Two cover properties of the bound checkers are never hit in `make
-  coverage`: a message word with its error flag taken by gw_pad, and a
-  digest of gw_keccak held back by gw_result. The test plan (Coverage)
-  argues that gw_top cannot reach either.
 - The eqy proof that m09 is equivalent (`bash dv/mutants/equiv.sh m09`)
   covers the default build only and is not part of `make mutants`.
 - Unit targets: the flat total is under the limit by 566 cells, but
