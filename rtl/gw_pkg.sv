@@ -111,7 +111,8 @@ package gw_pkg;
     DescBatchStart = 4'h1,
     DescMessage    = 4'h2,
     DescContinue   = 4'h3,
-    DescBatchEnd   = 4'h4
+    DescBatchEnd   = 4'h4,
+    DescChallenge  = 4'h5
   } desc_type_e;
 
   typedef struct packed {
@@ -126,7 +127,8 @@ package gw_pkg;
     logic [8:0]  height_rsvd;
     logic [22:0] height;
     logic [15:0] count;
-    logic [5:0]  rsvd0;
+    logic [4:0]  rsvd0;
+    logic        logup;
     logic [1:0]  hash;
     logic        encoding;
     logic [1:0]  field;
@@ -175,6 +177,16 @@ package gw_pkg;
     logic [3:0]  dtype;
   } desc_end_t;
 
+  // Challenge of a logUp batch: alpha0 to alpha3 in w1 to w4
+  typedef struct packed {
+    logic [31:0]       rsvd7;
+    logic [31:0]       rsvd6;
+    logic [31:0]       rsvd5;
+    logic [3:0] [31:0] alpha;
+    logic [27:0]       rsvd0;
+    logic [3:0]        dtype;
+  } desc_chal_t;
+
   localparam logic [32:0] MaxMessageBytes = 33'h1_0000_0000;
   localparam logic [31:0] MaxContinueBlocks = 32'h0400_0000;
 
@@ -203,7 +215,13 @@ package gw_pkg;
     MalStride      = 8'h09,
     MalHashCode    = 8'h0a,  // no longer reported, every hash code names a hash
     MalHashBuild   = 8'h0b,
-    MalKecCont     = 8'h0c
+    MalKecCont     = 8'h0c,
+    MalLogupBuild  = 8'h0d,
+    MalLogupField  = 8'h0e,
+    MalLogupLayout = 8'h0f,
+    MalChalPlace   = 8'h10,
+    MalChalRange   = 8'h11,
+    MalChalBase    = 8'h12
   } malformed_e;
 
   // Completion record: 32 bytes, one beat
@@ -255,10 +273,11 @@ package gw_pkg;
   localparam logic [15:0] IdMagic = 16'h6757;
   localparam logic [7:0] IdVersion = 8'h12;
 
-  // ID bits that name the hashes of the build
+  // ID bits that name the hashes and paths of the build
   localparam int unsigned IdHashSha256 = 3;
   localparam int unsigned IdHashKeccak = 4;
   localparam int unsigned IdHashRipemd = 5;
+  localparam int unsigned IdLogup = 6;
 
   localparam int unsigned CtrlEnable = 0;
   localparam int unsigned CtrlAbort = 1;

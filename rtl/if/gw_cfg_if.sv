@@ -3,7 +3,8 @@ interface gw_cfg_if;
   import gw_pkg::*;
 
   // start pulses once when the checked batch begins its run pass; the fields
-  // are stable from start until the completion is posted.
+  // are stable from start until the completion is posted. logup and alpha are
+  // 0 in a build without the logUp path.
   logic start;
   logic active;
   logic stop;
@@ -17,9 +18,11 @@ interface gw_cfg_if;
   addr_t trace_base;
   addr_t result_base;
   addr_t mult_base;
+  logic logup;
+  ext_t alpha;
 
   modport src(output start, active, stop, hash, layout, field, encoding, height, real_rows,
-              col_stride, trace_base, result_base, mult_base);
+              col_stride, trace_base, result_base, mult_base, logup, alpha);
   modport dst(input start, active, stop, hash, layout, field, encoding, height, real_rows,
-              col_stride, trace_base, result_base, mult_base);
+              col_stride, trace_base, result_base, mult_base, logup, alpha);
 endinterface
