@@ -8,13 +8,15 @@
 // completion record is written, and a failed batch is followed by the search
 // for the next batch-start. Beat data is used only in the cycle its beat is
 // taken, because gw_rdma withdraws a waiting beat whenever another access
-// needs its read buffer port.
+// needs its read buffer port. The run pass of a logUp batch starts behind its
+// challenge, at offset 2.
 module gw_desc
   import gw_pkg::*;
 #(
     parameter int unsigned INSTANCE_ID = 0,
     parameter bit          KECCAK      = 1'b0,
     parameter bit          RIPEMD      = 1'b0,
+    parameter bit          LOGUP       = 1'b0,
     parameter int unsigned NumUnits    = 9
 ) (
     input logic clk,
@@ -66,6 +68,11 @@ module gw_desc
   } state_e;
 
   state_e state;
+
+  // Malformed reasons fit in five bits
+  localparam int unsigned ReasonW = 5;
+
+  typedef logic [ReasonW-1:0] reason_t;
 
   // Ring geometry
   function automatic ring_ptr_t index_mask(input logic [4:0] log2);
@@ -153,6 +160,8 @@ module gw_desc
   logic              end_found;
   logic              end_irq;
   logic       [31:0] entries;
+  logic       [15:0] slot_count;
+  logic              batch_logup;
   rows_t             real_rows;
   logic       [15:0] last_offset;
   logic       [15:0] tag;
@@ -186,7 +195,8 @@ module gw_desc
 
   gw_desc_check #(
       .KECCAK(KECCAK),
-      .RIPEMD(RIPEMD)
+      .RIPEMD(RIPEMD),
+      .LOGUP (LOGUP)
   ) u_check (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -213,6 +223,7 @@ module gw_desc
       .end_found   (end_found),
       .end_irq     (end_irq),
       .entries     (entries),
+      .slot_count  (slot_count),
       .real_rows   (real_rows),
       .last_offset (last_offset),
       .hash        (cfg.hash),
@@ -224,7 +235,9 @@ module gw_desc
       .trace_base  (cfg.trace_base),
       .result_base (cfg.result_base),
       .mult_base   (cfg.mult_base),
-      .tag         (tag)
+      .tag         (tag),
+      .logup       (batch_logup),
+      .alpha       (cfg.alpha)
   );
 
   // Batch registers
@@ -239,7 +252,7 @@ module gw_desc
 
   logic             err_set;
   logic      [ 2:0] err_status;
-  logic      [ 3:0] err_reason;
+  reason_t          err_reason;
   logic      [15:0] err_offset;
   logic      [ 1:0] err_resp;
   addr_t            err_addr;
@@ -268,7 +281,7 @@ module gw_desc
   assign run_fault = (run_phase && rd_err) || desc_fault || (state == StRun && wr_err);
   assign run_abort = run_phase && ctl.abort;
   assign finish = state == StRun && ends_armed && dispatch_done && trace_done && table_done
-                  && results == entries[15:0] && wr_idle && all_empty && !run_fault;
+                  && results == slot_count && wr_idle && all_empty && !run_fault;
 
   // Run pass
   gw_desc_run #(
@@ -278,6 +291,7 @@ module gw_desc
       .rst_n     (rst_n),
       .run       (state == StRun),
       .hold      (run_fault || run_abort),
+      .logup     (batch_logup),
       .offset    (offset[15:0]),
       .last      (last_offset),
       .beat_valid(desc_data.valid),
@@ -322,7 +336,7 @@ module gw_desc
         fetch_go = 1'b1;
         fetch_go_ptr = ptr_sum;
         fetch_go_bounded = 1'b1;
-        fetch_go_limit = entries[15:0];
+        fetch_go_limit = slot_count;
       end
       // The reader is halted up to the posting, and a read bounded to nothing
       // parks its pointer on the faulting descriptor for StAddr
@@ -547,7 +561,8 @@ module gw_desc
   assign start_ptr = head;
 
   // Offset from the batch-start of the next beat in the check pass, the run
-  // pass and the search. The run pass and the search start at 1.
+  // pass and the search. The search starts at 1, and the run pass at its
+  // first entry.
   logic offset_step;
 
   assign offset_step = check_beat || (beat_fire && (state == StRun || state == StSearch));
@@ -555,6 +570,8 @@ module gw_desc
   always_ff @(posedge clk) begin
     if (!rst_n || can_start) begin
       offset <= '0;
+    end else if (state == StStart && batch_logup) begin
+      offset <= ring_ptr_t'(2);
     end else if (state == StStart || state == StPost) begin
       offset <= ring_ptr_t'(1);
     end else begin
@@ -562,16 +579,20 @@ module gw_desc
     end
   end
 
-  // One adder moves ring pointers from the batch-start: one on for the run
-  // pass and the search, the skip by count, the end of the search (one
-  // further past a batch-end) and the faulting descriptor in StPrep. The
-  // third operand is two bits wide, so the sum is still one carry-propagate
-  // add.
+  // One adder moves ring pointers from the batch-start: the first entry for
+  // the run pass, one on for the search, the skip by count, the end of the
+  // search (one further past a batch-end) and the faulting descriptor in
+  // StPrep. The third operand is two bits wide, so the sum is still one
+  // carry-propagate add.
   always_comb begin
     ptr_step  = ring_ptr_t'(err_offset);
     ptr_extra = 2'd0;
     case (state)
-      StStart, StReread: begin
+      StStart: begin
+        ptr_step  = '0;
+        ptr_extra = batch_logup ? 2'd2 : 2'd1;
+      end
+      StReread: begin
         ptr_step  = '0;
         ptr_extra = 2'd1;
       end
@@ -626,7 +647,7 @@ module gw_desc
   always_ff @(posedge clk) begin
     if (can_start) begin
       err_status <= 3'(StatusOk);
-      err_reason <= 4'(MalNone);
+      err_reason <= ReasonW'(MalNone);
       err_offset <= '0;
       err_resp <= '0;
       err_addr <= '0;
@@ -635,7 +656,7 @@ module gw_desc
 
     if (check_fault_set) begin
       err_status <= 3'(check_status);
-      err_reason <= 4'(check_reason);
+      err_reason <= ReasonW'(check_reason);
       err_offset <= check_offset;
       err_resp <= check_resp;
       err_from_desc <= 1'b1;
@@ -728,6 +749,7 @@ module gw_desc
 
   assign cfg.stop = stop_q;
   assign cfg.real_rows = real_rows;
+  assign cfg.logup = batch_logup;
 
   // Pointers, status and events for gw_regs
   assign ctl.dring_head = head;

@@ -4,7 +4,8 @@
 // down a two-stage pipeline. Stage 1 registers its field checks, and stage 2
 // its own fault and the running row total, which is compared with the height
 // there. The batch-start also loads the batch configuration, and its limits
-// that need that configuration (stride) are checked on the way into stage 2.
+// that need that configuration (stride, logUp field and layout) are checked on
+// the way into stage 2. In a logUp batch the challenge at offset 1 loads alpha.
 // The first fault in descriptor order goes to gw_desc's error record. Within
 // one descriptor the lowest reason number wins, and overflow comes last. A
 // Keccak message passes the row adder twice, so the intake pauses for one
@@ -13,7 +14,8 @@ module gw_desc_check
   import gw_pkg::*;
 #(
     parameter bit KECCAK = 1'b0,
-    parameter bit RIPEMD = 1'b0
+    parameter bit RIPEMD = 1'b0,
+    parameter bit LOGUP  = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -44,6 +46,7 @@ module gw_desc_check
     output logic              end_found,
     output logic              end_irq,
     output logic       [31:0] entries,
+    output logic       [15:0] slot_count,
     output rows_t             real_rows,
 
     output logic      [15:0] last_offset,
@@ -56,7 +59,9 @@ module gw_desc_check
     output addr_t            trace_base,
     output addr_t            result_base,
     output addr_t            mult_base,
-    output logic      [15:0] tag
+    output logic      [15:0] tag,
+    output logic             logup,
+    output ext_t             alpha
 );
 
   // A RIPEMD-160 block makes only 41 rows, so its entries need one more bit
@@ -102,6 +107,22 @@ module gw_desc_check
     return d.irq;
   endfunction
 
+  function automatic logic [3:0] chal_over(input desc_chal_t d);
+    logic [3:0] over;
+    for (int k = 0; k < ExtDegree; k++) begin
+      over[k] = d.alpha[k] >= BabyBearP;
+    end
+    return over;
+  endfunction
+
+  function automatic ext_t chal_alpha(input desc_chal_t d);
+    ext_t value;
+    for (int k = 0; k < ExtDegree; k++) begin
+      value[k] = d.alpha[k][BaseW-1:0];
+    end
+    return value;
+  endfunction
+
   // Beat views
   desc_start_t              beat_start;
   logic        [ 7:0][31:0] beat_words;
@@ -112,6 +133,7 @@ module gw_desc_check
   logic                     header_beat;
   logic                     body_beat;
   logic                     beat_last;
+  logic                     first_entry;
 
   assign beat_start  = desc_start_t'(beat_data);
   assign beat_words  = beat_data;
@@ -122,6 +144,7 @@ module gw_desc_check
   assign header_beat = beat_valid && beat_offset == '0;
   assign body_beat   = beat_valid && beat_offset != '0 && !fault;
   assign beat_last   = beat_offset == last_offset;
+  assign first_entry = beat_offset == 16'd1;
 
   // Reserved fields by word. The four types share most of these, so each
   // word is reduced once.
@@ -142,6 +165,8 @@ module gw_desc_check
   logic msg_reserved;
   logic cont_reserved;
   logic end_reserved;
+  logic chal_reserved;
+  logic chal_high;
 
   assign w0_bit4 = beat_words[0][4];
   assign w0_high = beat_words[0][31:5] != '0;
@@ -162,6 +187,10 @@ module gw_desc_check
   assign cont_reserved = w0_high || w0_bit4 || w1_set || w3_set || w5_high || w7_high;
   assign end_reserved = w0_high || w1_set || w2_set || w3_set || w4_set || w5_set || w6_set
                         || w7_set;
+  assign chal_reserved = w0_high || w0_bit4 || w5_set || w6_set || w7_set;
+
+  // Challenge coefficients not below p
+  assign chal_high = chal_over(desc_chal_t'(beat_data)) != '0;
 
   // Batch configuration
   logic [AddrW-1:TraceAlignW] trace_high;
@@ -191,6 +220,36 @@ module gw_desc_check
 
   assign keccak_batch = KECCAK && (hash == HashKeccak256 || hash == HashSha3_256);
   assign ripemd_batch = RIPEMD && hash == HashRipemd160;
+
+  // logUp batch and its challenge. The flag is reset for the same reason as
+  // the hash. A build without the path has no logUp batch, and its logUp bit
+  // is only a fault.
+  logic logup_batch;
+
+  if (LOGUP) begin : g_logup
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        logup_batch <= 1'b0;
+      end else if (header_beat) begin
+        logup_batch <= beat_start.logup;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (header_beat) begin
+        slot_count <= count_ok ? beat_start.count - (beat_start.logup ? 16'd3 : 16'd2) : '0;
+      end
+      if (body_beat && first_entry && logup_batch) begin
+        alpha <= chal_alpha(desc_chal_t'(beat_data));
+      end
+    end
+  end else begin : g_no_logup
+    assign logup_batch = 1'b0;
+    assign slot_count  = entry_count;
+    assign alpha       = '0;
+  end
+
+  assign logup = logup_batch;
 
   always_ff @(posedge clk) begin
     if (header_beat) begin
@@ -244,7 +303,7 @@ module gw_desc_check
                       || ((count_bits & ring_full & ~ring_index) != '0
                           && (count_bits & ring_index) != '0);
 
-  // Result slot of a chaining state, compared with the entry count in stage 2.
+  // Result slot of a chaining state, compared with the slot count in stage 2.
   // The low five bits of both addresses are checked elsewhere. Only slots
   // below 2^16 matter, so we subtract the low 16 bits of the slot addresses
   // and compare the high bits with the result base's, or with one more than
@@ -293,6 +352,10 @@ module gw_desc_check
   logic          s1_hash_build;
   logic          s1_kec_cont;
   logic          s1_kec_msg;
+  logic          s1_logup_build;
+  logic          s1_chal_place;
+  logic          s1_chal_range;
+  logic          s1_chal_base;
   units_t        s1_units;
   logic          s1_huge;
 
@@ -319,12 +382,18 @@ module gw_desc_check
                      || (!RIPEMD && beat_start.hash == HashRipemd160);
     s1_kec_cont <= keccak_batch && !header_beat && beat_type == DescContinue;
     s1_kec_msg <= keccak_batch && !header_beat && beat_type == DescMessage;
+    s1_logup_build <= !LOGUP && beat_start.logup;
+
+    // The challenge belongs at offset 1 of a logUp batch and nowhere else
+    s1_chal_place <= !header_beat && ((beat_type == DescChallenge) != (logup_batch && first_entry));
+    s1_chal_range <= LOGUP && beat_type == DescChallenge && chal_high;
+    s1_chal_base <= LOGUP && beat_type == DescChallenge && !w2_set && !w3_set && !w4_set;
 
     if (header_beat) begin
       s1_type <= beat_type != DescBatchStart;
       s1_position <= beat_start.count[15:1] == '0 || count_high;
     end else begin
-      s1_type <= beat_type == 4'd0 || beat_type > DescBatchEnd;
+      s1_type <= beat_type == 4'd0 || beat_type > DescChallenge;
       s1_position <= beat_last ? beat_type != DescBatchEnd
                    : beat_type == DescBatchStart || beat_type == DescBatchEnd;
     end
@@ -347,6 +416,11 @@ module gw_desc_check
       end
       DescBatchEnd: begin
         s1_reserved <= end_reserved;
+        s1_align <= 1'b0;
+        s1_length <= 1'b0;
+      end
+      DescChallenge: begin
+        s1_reserved <= chal_reserved;
         s1_align <= 1'b0;
         s1_length <= 1'b0;
       end
@@ -382,6 +456,13 @@ module gw_desc_check
   assign stride_min = field == FieldGoldilocks ? {height, 3'd0} : {1'b0, height, 2'd0};
   assign stride_bad = layout == LayoutColMajor
                       && (col_stride[5:0] != '0 || col_stride < 32'(stride_min));
+
+  // A logUp pass is BabyBear and row-major only
+  logic logup_field_bad;
+  logic logup_layout_bad;
+
+  assign logup_field_bad  = logup_batch && field != FieldBabyBear;
+  assign logup_layout_bad = logup_batch && layout == LayoutColMajor;
 
   // Stage 2: the descriptor's own fault
   logic             s2_valid;
@@ -423,7 +504,7 @@ module gw_desc_check
         s2_reason <= MalCount;
       end else if (s1_header && s1_field) begin
         s2_reason <= MalFieldEnc;
-      end else if (s1_chain_near && s1_chain_slot < entry_count) begin
+      end else if (s1_chain_near && s1_chain_slot < slot_count) begin
         s2_reason <= MalChainRegion;
       end else if (s1_header && stride_bad) begin
         s2_reason <= MalStride;
@@ -431,6 +512,18 @@ module gw_desc_check
         s2_reason <= MalHashBuild;
       end else if (s1_kec_cont) begin
         s2_reason <= MalKecCont;
+      end else if (s1_header && s1_logup_build) begin
+        s2_reason <= MalLogupBuild;
+      end else if (s1_header && logup_field_bad) begin
+        s2_reason <= MalLogupField;
+      end else if (s1_header && logup_layout_bad) begin
+        s2_reason <= MalLogupLayout;
+      end else if (s1_chal_place) begin
+        s2_reason <= MalChalPlace;
+      end else if (s1_chal_range) begin
+        s2_reason <= MalChalRange;
+      end else if (s1_chal_base) begin
+        s2_reason <= MalChalBase;
       end else begin
         s2_fault <= 1'b0;
       end

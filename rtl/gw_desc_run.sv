@@ -17,6 +17,7 @@ module gw_desc_run
 
     input logic        run,
     input logic        hold,
+    input logic        logup,
     input logic [15:0] offset,
     input logic [15:0] last,
 
@@ -122,9 +123,9 @@ module gw_desc_run
   assign job.len = 33'(job_bytes);
   assign job.blocks = job_kind == JobContinue ? 32'(job_size[SizeW-7:0]) : 32'(job_msg_blocks);
   // The job's entry was the last one taken, one offset back from the next
-  // beat and two past its slot, and no other is taken while the job or its
-  // requests wait
-  assign job.slot = slot_t'(offset - 16'd2);
+  // beat and two past its slot (three in a logUp batch, behind the
+  // challenge), and no other is taken while the job or its requests wait
+  assign job.slot = slot_t'(offset - (logup ? 16'd3 : 16'd2));
   assign job.batch_last = offset == last;
 
 endmodule

@@ -12,7 +12,8 @@ module gw_regs
 #(
     parameter int unsigned INSTANCE_ID = 0,
     parameter bit          KECCAK      = 1'b0,
-    parameter bit          RIPEMD      = 1'b0
+    parameter bit          RIPEMD      = 1'b0,
+    parameter bit          LOGUP       = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -53,10 +54,10 @@ module gw_regs
   localparam int unsigned WordAddrW = AxilAddrW - 2;
   localparam int unsigned IrqBits = 3;
 
-  // ID: the build's hashes sit beside the instance number
+  // ID: the build's hashes and paths sit beside the instance number
   localparam logic [31:0] IdValue = {IdMagic, IdVersion, 5'd0, 3'(INSTANCE_ID)}
                                     | (32'd1 << IdHashSha256) | (32'(KECCAK) << IdHashKeccak)
-                                    | (32'(RIPEMD) << IdHashRipemd);
+                                    | (32'(RIPEMD) << IdHashRipemd) | (32'(LOGUP) << IdLogup);
 
   typedef logic [WordAddrW-1:0] word_addr_t;
 

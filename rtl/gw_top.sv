@@ -4,7 +4,8 @@ module gw_top
 #(
   parameter int unsigned INSTANCE_ID = 0,
   parameter bit          KECCAK      = 1'b0,
-  parameter bit          RIPEMD      = 1'b0
+  parameter bit          RIPEMD      = 1'b0,
+  parameter bit          LOGUP       = 1'b0
 ) (
   input  logic clk,
   input  logic rst_n,
@@ -134,7 +135,8 @@ module gw_top
   gw_regs #(
     .INSTANCE_ID(INSTANCE_ID),
     .KECCAK     (KECCAK),
-    .RIPEMD     (RIPEMD)
+    .RIPEMD     (RIPEMD),
+    .LOGUP      (LOGUP)
   ) u_regs (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -171,6 +173,7 @@ module gw_top
     .INSTANCE_ID(INSTANCE_ID),
     .KECCAK     (KECCAK),
     .RIPEMD     (RIPEMD),
+    .LOGUP      (LOGUP),
     .NumUnits   (NumUnits)
   ) u_desc (
     .clk        (clk),

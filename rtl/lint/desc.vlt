@@ -24,7 +24,7 @@ lint_off -rule SYMRSVDWORD -file "*rtl/if/gw_ctl_if.sv" -match "*'abort'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gw_ctl_if.sv" -match "*'dring_base'[4:0]*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/gw_ctl_if.sv" -match "*'cring_base'[4:0]*"
 
-// Status codes fit in three bits and malformed reasons in four, so the error
+// Status codes fit in three bits and malformed reasons in five, so the error
 // record keeps only those bits of the check pass's fault.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/gw_desc.sv" -match "*'check_status'[7:3]*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/gw_desc.sv" -match "*'check_reason'[7:4]*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gw_desc.sv" -match "*'check_reason'[7:5]*"
