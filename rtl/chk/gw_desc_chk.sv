@@ -4,6 +4,7 @@ module gw_desc_chk
 #(
     parameter bit KECCAK = 1'b0,
     parameter bit RIPEMD = 1'b0,
+    parameter bit LOGUP = 1'b0,
     parameter int unsigned NumUnits = 9,
     localparam int unsigned BatchShapeW = 6 + HeightW + 32
 ) (
@@ -13,8 +14,12 @@ module gw_desc_chk
     input logic  cfg_start,
     input logic  cfg_active,
     input logic  cfg_stop,
-    input hash_e cfg_hash,
-    input rows_t cfg_height,
+    input hash_e     cfg_hash,
+    input layout_e   cfg_layout,
+    input field_e    cfg_field,
+    input rows_t     cfg_height,
+    input logic      cfg_logup,
+    input ext_t      cfg_alpha,
 
     input logic         desc_req_valid,
     input logic         desc_req_ready,
@@ -53,6 +58,7 @@ module gw_desc_chk
     input logic [NumUnits-1:0] unit_empty,
     input logic                wr_idle,
     input logic [        31:0] entries,
+    input logic [        15:0] slots,
 
     input logic                    batch_start_wait,
     input logic                    search_wait,
@@ -133,6 +139,10 @@ module gw_desc_chk
       batch_shape
   ) && $stable(
       batch_names
+  ) && $stable(
+      cfg_logup
+  ) && $stable(
+      cfg_alpha
   ));
   assert property (@(posedge clk) disable iff (!rst_n) check_taken |-> $past(desc_beat_fire));
   assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -278,13 +288,17 @@ module gw_desc_chk
       cpl_cmd_valid
   ) && cfg_active |-> &unit_empty && wr_idle);
 
-  // Jobs: never more than the entries, and all of them for an OK batch
-  assert property (@(posedge clk) disable iff (!rst_n) job_fire |-> batch_open && jobs < entries);
+  // Jobs: never more than the result slots, and one for each of them in an
+  // OK batch. A logUp batch has one slot fewer than entries, for its challenge.
   assert property (@(posedge clk) disable iff (!rst_n)
-    job_fire |-> job_slot == slot_t'(jobs) && job_batch_last == (jobs + 32'd1 == entries));
+    cfg_active |-> 32'(slots) + 32'(cfg_logup) == entries);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_fire |-> batch_open && jobs < 32'(slots));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_fire |-> job_slot == slot_t'(jobs) && job_batch_last == (jobs + 32'd1 == 32'(slots)));
   assert property (@(posedge clk) disable iff (!rst_n) batch_open && cpl_cmd_valid && !$past(
       cpl_cmd_valid
-  ) && cpl_record.status == StatusOk |-> jobs == entries);
+  ) && cpl_record.status == StatusOk |-> jobs == 32'(slots));
   assert property (@(posedge clk) disable iff (!rst_n) job_valid || msg_req_valid |-> cfg_active);
 
   // A batch runs a hash of the build
@@ -293,14 +307,35 @@ module gw_desc_chk
                    || (KECCAK && (cfg_hash == HashKeccak256 || cfg_hash == HashSha3_256))
                    || (RIPEMD && cfg_hash == HashRipemd160));
 
+  // A logUp batch runs only in a build with the path, BabyBear and row-major,
+  // with every challenge coefficient below p and alpha outside the base field
+  function automatic logic alpha_ok(input ext_t alpha);
+    logic ok = alpha[1] != '0 || alpha[2] != '0 || alpha[3] != '0;
+    for (int k = 0; k < ExtDegree; k++) begin
+      ok = ok && alpha[k] < BabyBearP[BaseW-1:0];
+    end
+    return ok;
+  endfunction
+
+  if (!LOGUP) begin : g_no_logup
+    assert property (@(posedge clk) disable iff (!rst_n) !cfg_logup);
+  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cfg_active && cfg_logup |-> cfg_field == FieldBabyBear && cfg_layout == LayoutRowMajor
+                                && alpha_ok(cfg_alpha));
+
   // The record's reason belongs to a malformed batch, reason 10 is never
-  // given, and reason 11 only by a build that lacks a path. Overflow and
-  // malformed records carry no response.
+  // given, and reason 11 only by a build that lacks a path. Reason 13 comes
+  // only from a build without the logUp path, and reasons 14, 15, 17 and 18
+  // only from one with it. Overflow and malformed records carry no response.
   assert property (@(posedge clk) disable iff (!rst_n)
     cpl_valid && cpl_record.status == StatusMalformed
-      |-> cpl_record.err_reason >= MalType && cpl_record.err_reason <= MalKecCont
+      |-> cpl_record.err_reason >= MalType && cpl_record.err_reason <= MalChalBase
           && cpl_record.err_reason != MalHashCode
-          && !(KECCAK && RIPEMD && cpl_record.err_reason == MalHashBuild));
+          && !(KECCAK && RIPEMD && cpl_record.err_reason == MalHashBuild)
+          && (LOGUP || !(cpl_record.err_reason inside {MalLogupField, MalLogupLayout,
+                                                        MalChalRange, MalChalBase}))
+          && !(LOGUP && cpl_record.err_reason == MalLogupBuild));
   assert property (@(posedge clk) disable iff (!rst_n)
     cpl_valid && cpl_record.status != StatusMalformed |-> cpl_record.err_reason == MalNone);
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -338,6 +373,7 @@ endmodule
 bind gw_desc gw_desc_chk #(
     .KECCAK  (KECCAK),
     .RIPEMD  (RIPEMD),
+    .LOGUP   (LOGUP),
     .NumUnits(NumUnits)
 ) u_gw_desc_chk (
     .clk(clk),
@@ -346,7 +382,11 @@ bind gw_desc gw_desc_chk #(
     .cfg_active(cfg.active),
     .cfg_stop(cfg.stop),
     .cfg_hash(cfg.hash),
+    .cfg_layout(cfg.layout),
+    .cfg_field(cfg.field),
     .cfg_height(cfg.height),
+    .cfg_logup(cfg.logup),
+    .cfg_alpha(cfg.alpha),
     .desc_req_valid(desc_req.valid),
     .desc_req_ready(desc_req.ready),
     .desc_req_addr(desc_req.addr),
@@ -379,6 +419,7 @@ bind gw_desc gw_desc_chk #(
     .unit_empty(unit_empty),
     .wr_idle(wr_idle),
     .entries(entries),
+    .slots(slot_count),
     .batch_start_wait(state == StHead),
     .search_wait(state == StReread || state == StSearch),
     .search_starved(fetch_starved && fetch_idle),
