@@ -37,10 +37,11 @@
 #define GW_ID_VERSION         0x12u
 #define GW_ID_INSTANCE_SHIFT  0
 #define GW_ID_INSTANCE_MASK   0x00000007u
-/* Hashes the build has */
+/* Hashes and paths the build has */
 #define GW_ID_SHA256          (1u << 3)
 #define GW_ID_KECCAK          (1u << 4)
 #define GW_ID_RIPEMD          (1u << 5)
+#define GW_ID_LOGUP           (1u << 6)
 
 /* CTRL */
 #define GW_CTRL_ENABLE        (1u << 0)
@@ -131,6 +132,12 @@ static inline int gw_ring_full(uint32_t head, uint32_t tail, unsigned log2)
 #define GW_MAL_HASH_CODE      0x0Au
 #define GW_MAL_HASH_BUILD     0x0Bu
 #define GW_MAL_KECCAK_CONT    0x0Cu
+#define GW_MAL_LOGUP_BUILD    0x0Du
+#define GW_MAL_LOGUP_FIELD    0x0Eu
+#define GW_MAL_LOGUP_LAYOUT   0x0Fu
+#define GW_MAL_CHAL_PLACE     0x10u
+#define GW_MAL_CHAL_RANGE     0x11u
+#define GW_MAL_CHAL_BASE      0x12u
 
 /* Trace geometry and limits */
 #define GW_ROW_GROUPS         49u
@@ -167,6 +174,7 @@ static inline uint64_t gw_keccak_msg_blocks(uint64_t len)
 #define GW_DESC_MESSAGE       0x2u
 #define GW_DESC_CONTINUATION  0x3u
 #define GW_DESC_BATCH_END     0x4u
+#define GW_DESC_CHALLENGE     0x5u
 
 /* Batch-start */
 #define GW_BS_LAYOUT_SHIFT    4
@@ -177,6 +185,7 @@ static inline uint64_t gw_keccak_msg_blocks(uint64_t len)
 #define GW_BS_ENC_MASK        0x00000080u
 #define GW_BS_HASH_SHIFT      8
 #define GW_BS_HASH_MASK       0x00000300u
+#define GW_BS_LOGUP           (1u << 10)
 #define GW_BS_COUNT_SHIFT     16
 #define GW_BS_COUNT_MASK      0xFFFF0000u
 #define GW_BS_HEIGHT_MASK     0x007FFFFFu
@@ -202,6 +211,7 @@ struct gw_batch_start {
   uint32_t field;
   uint32_t encoding;
   uint32_t hash;
+  uint32_t logup;
   uint32_t count;
   uint32_t height;
   uint32_t col_stride;
@@ -218,6 +228,7 @@ static inline void gw_pack_batch_start(uint32_t w[GW_DESC_WORDS], const struct g
          ((b->field << GW_BS_FIELD_SHIFT) & GW_BS_FIELD_MASK) |
          ((b->encoding << GW_BS_ENC_SHIFT) & GW_BS_ENC_MASK) |
          ((b->hash << GW_BS_HASH_SHIFT) & GW_BS_HASH_MASK) |
+         (b->logup ? GW_BS_LOGUP : 0u) |
          ((b->count << GW_BS_COUNT_SHIFT) & GW_BS_COUNT_MASK);
   w[1] = b->height & GW_BS_HEIGHT_MASK;
   w[2] = b->col_stride;
@@ -271,6 +282,26 @@ static inline void gw_pack_batch_end(uint32_t w[GW_DESC_WORDS], int irq)
 
   w[0] = GW_DESC_BATCH_END | (irq ? GW_BE_IRQ : 0u);
   for (i = 1u; i < GW_DESC_WORDS; i++) {
+    w[i] = 0u;
+  }
+}
+
+/* Challenge: alpha0 to alpha3 in w1 to w4, each below p whatever the
+   batch's encoding. It sits right behind the batch-start of a logUp batch,
+   so that batch's entries start at offset 2. */
+#define GW_BABYBEAR_P         0x78000001u
+#define GW_EXT_DEGREE         4u
+
+static inline void gw_pack_challenge(uint32_t w[GW_DESC_WORDS],
+                                     const uint32_t alpha[GW_EXT_DEGREE])
+{
+  unsigned i;
+
+  w[0] = GW_DESC_CHALLENGE;
+  for (i = 0u; i < GW_EXT_DEGREE; i++) {
+    w[1u + i] = alpha[i];
+  }
+  for (i = 1u + GW_EXT_DEGREE; i < GW_DESC_WORDS; i++) {
     w[i] = 0u;
   }
 }
