@@ -1,7 +1,11 @@
 // Assertions on the register slave, bound into every gw_regs
 module gw_regs_chk
   import gw_pkg::*;
-(
+#(
+    parameter bit KECCAK = 1'b0,
+    parameter bit RIPEMD = 1'b0,
+    parameter bit LOGUP  = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -87,6 +91,21 @@ module gw_regs_chk
   assert property (@(posedge clk) disable iff (!rst_n) bvalid |-> bresp == RespOkay);
   assert property (@(posedge clk) disable iff (!rst_n) rvalid |-> rresp == RespOkay);
 
+  // ID names the hashes and paths of the build
+  logic id_read;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      id_read <= 1'b0;
+    end else if (arvalid && arready) begin
+      id_read <= araddr[AxilAddrW-1:2] == RegId[AxilAddrW-1:2];
+    end
+  end
+
+  a_id_paths :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rvalid && id_read |-> rdata[7:3] == {1'b0, LOGUP, RIPEMD, KECCAK, 1'b1});
+
   // Level interrupt, registered
   a_irq :
   assert property (@(posedge clk) disable iff (!rst_n || was_reset) irq == $past(
@@ -95,7 +114,11 @@ module gw_regs_chk
 
 endmodule
 
-bind gw_regs gw_regs_chk u_gw_regs_chk (
+bind gw_regs gw_regs_chk #(
+    .KECCAK(KECCAK),
+    .RIPEMD(RIPEMD),
+    .LOGUP (LOGUP)
+) u_gw_regs_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .awvalid   (s_axil_awvalid),
