@@ -25,6 +25,9 @@ package desc_tb_pkg;
   localparam longint unsigned RmdBlockRows = 41;
   localparam longint unsigned KecRate = 136;
 
+  // BabyBear prime, the bound of every challenge coefficient
+  localparam logic [31:0] ChalBound = 32'h7800_0001;
+
   function automatic bit is_keccak(int hash);
     return hash == Keccak256Code || hash == Sha3Code;
   endfunction
@@ -55,7 +58,7 @@ package desc_tb_pkg;
     line_t m = '0;
     case (kind)
       1: begin
-        m[15:10] = '1;
+        m[15:11] = '1;
         m[63:55] = '1;
       end
       2: begin
@@ -76,6 +79,10 @@ package desc_tb_pkg;
         m[31:5]   = '1;
         m[255:32] = '1;
       end
+      5: begin
+        m[31:4] = '1;
+        m[255:160] = '1;
+      end
       default: ;
     endcase
     return m;
@@ -93,9 +100,10 @@ package desc_tb_pkg;
 
   function automatic line_t make_start(
       bit col_major, int field, bit montgomery, int count, int unsigned height, logic [31:0] stride,
-      addr48_t trace, addr48_t result, addr48_t mult, logic [15:0] tag, int hash = Sha256Code);
+      addr48_t trace, addr48_t result, addr48_t mult, logic [15:0] tag, int hash = Sha256Code,
+      bit logup = 1'b0);
     line_t d = '0;
-    d[31:0] = {16'(count), 6'd0, 2'(hash), montgomery, 2'(field), col_major, 4'd1};
+    d[31:0] = {16'(count), 5'd0, logup, 2'(hash), montgomery, 2'(field), col_major, 4'd1};
     d[63:32] = 32'(height);
     d[95:64] = stride;
     d[127:96] = {result[47:32], trace[47:32]};
@@ -133,8 +141,22 @@ package desc_tb_pkg;
     return d;
   endfunction
 
-  function automatic int unsigned region_bytes(int unsigned count);
-    return 32 * (count - 2);
+  // Challenge of a logUp batch, alpha0 to alpha3 in w1 to w4
+  function automatic line_t make_chal(logic [31:0] alpha0, logic [31:0] alpha1,
+                                      logic [31:0] alpha2, logic [31:0] alpha3);
+    line_t d = '0;
+    d[31:0] = 32'd5;
+    d[63:32] = alpha0;
+    d[95:64] = alpha1;
+    d[127:96] = alpha2;
+    d[159:128] = alpha3;
+    return d;
+  endfunction
+
+  // A batch's result region: one slot per entry, and a logUp batch's
+  // challenge is no entry
+  function automatic int unsigned region_bytes(int unsigned count, bit logup = 1'b0);
+    return 32 * (count - 2 - int'(logup));
   endfunction
 
   // Descriptor memory with read-error rules. Bit i of a rule fails read
@@ -214,6 +236,8 @@ package desc_tb_pkg;
     addr48_t            trace;
     addr48_t            result;
     addr48_t            mult;
+    bit                 logup;
+    logic        [123:0] alpha;
 
     job_t               jobs       [$];
     read_t              reads      [$];
@@ -243,6 +267,7 @@ package desc_tb_pkg;
     int unsigned model_reads  [addr48_t];
     bit          keccak_build;
     bit          ripemd_build;
+    bit          logup_build;
 
     function new(DescMemory memory);
       mem = memory;
@@ -285,7 +310,7 @@ package desc_tb_pkg;
       int          field = int'(d[6:5]);
       int unsigned cell_bytes = field == 2 ? 8 : 4;
       int          hash = int'(d[9:8]);
-      if (d[15:10] != 0 || d[63:55] != 0) return 2;
+      if (d[15:11] != 0 || d[63:55] != 0) return 2;
       if (d[133:128] != 0 || d[164:160] != 0 || d[196:192] != 0) return 3;
       if (height < 64 || height > (1 << 22)) return 5;
       if (count < 2 || count > size()) return 6;
@@ -294,20 +319,46 @@ package desc_tb_pkg;
         return 9;
       if (is_keccak(hash) && !keccak_build) return 11;
       if (hash == Ripemd160Code && !ripemd_build) return 11;
+      if (d[10] && !logup_build) return 13;
+      if (d[10] && field != 0) return 14;
+      if (d[10] && d[4]) return 15;
       return 0;
     endfunction
 
-    // Reason of a descriptor at offset 1 to count - 1, or 0
+    // Reason of a challenge, where it belongs when chal_here is set
+    function int chal_reason(line_t d, bit last, bit chal_here);
+      if (d[31:4] != 0 || d[255:160] != 0) return 2;
+      if (last) return 6;
+      if (!chal_here) return 16;
+      for (int k = 1; k <= 4; k++) begin
+        if (word(d, k) >= ChalBound) return 17;
+      end
+      if (word(d, 2) == 0 && word(d, 3) == 0 && word(d, 4) == 0) return 18;
+      return 0;
+    endfunction
+
+    // Reason of a descriptor at offset 1 to count - 1, or 0. chal_here marks
+    // the place of a logUp batch's challenge, where any other type is
+    // malformed with reason 16 once it passes its own checks.
     function int body_reason(line_t d, bit last, addr48_t region_lo, addr48_t region_hi,
-                             bit keccak_batch);
+                             bit keccak_batch, bit chal_here = 1'b0);
+      int reason;
+      if (d[3:0] == 5) return chal_reason(d, last, chal_here);
+      reason = entry_reason(d, last, region_lo, region_hi, keccak_batch);
+      if (reason == 0 && chal_here) return 16;
+      return reason;
+    endfunction
+
+    function int entry_reason(line_t d, bit last, addr48_t region_lo, addr48_t region_hi,
+                              bit keccak_batch);
       int              kind = int'(d[3:0]);
       addr48_t         chain = 48'(bits(d, 192, 48));
       longint unsigned len = bits(d, 64, 33);
       int unsigned     height = word(d, 1) & 32'h7f_ffff;
-      if (kind < 1 || kind > 4) return 1;
+      if (kind < 1 || kind > 5) return 1;
       case (kind)
         1: begin
-          if (d[15:10] != 0 || d[63:55] != 0) return 2;
+          if (d[15:11] != 0 || d[63:55] != 0) return 2;
           if (d[133:128] != 0 || d[164:160] != 0 || d[196:192] != 0) return 3;
           if (height < 64 || height > (1 << 22)) return 5;
           return 6;
@@ -346,10 +397,11 @@ package desc_tb_pkg;
           if (keccak_batch) return 12;
           return 0;
         end
-        default: begin
+        4: begin
           if (d[31:5] != 0 || d[255:32] != 0) return 2;
           return last ? 0 : 6;
         end
+        default: return 0;
       endcase
     endfunction
 
@@ -378,6 +430,7 @@ package desc_tb_pkg;
       longint unsigned rows = 0;
       addr48_t         region_lo;
       addr48_t         region_hi;
+      int unsigned     first;
 
       o.start = s;
       o.status = StOk;
@@ -415,6 +468,8 @@ package desc_tb_pkg;
           o.trace = 48'(bits(d, 96, 16) << 32 | bits(d, 128, 32));
           o.result = 48'(bits(d, 112, 16) << 32 | bits(d, 160, 32));
           o.mult = 48'(bits(d, 224, 16) << 32 | bits(d, 192, 32));
+          o.logup = logup_build && d[10];
+          o.alpha = '0;
           reason = start_reason(d, count);
           if (reason != 0) begin
             fault = 1;
@@ -423,10 +478,12 @@ package desc_tb_pkg;
         end
       end
 
-      // Check pass, stopping at the first fault
+      // Check pass, stopping at the first fault. Entries of a logUp batch
+      // start behind its challenge.
+      first = o.logup ? 2 : 1;
       if (!fault) begin
         region_lo = o.result;
-        region_hi = o.result + 48'(region_bytes(count));
+        region_hi = o.result + 48'(region_bytes(count, o.logup));
         for (int unsigned k = 1; k < count; k++) begin
           int unsigned p = wrap(s + k);
           int          reason;
@@ -443,18 +500,22 @@ package desc_tb_pkg;
             end_found = 1;
             o.end_irq = d[4];
           end
-          reason = body_reason(d, k == count - 1, region_lo, region_hi, is_keccak(o.hash));
+          reason = body_reason(d, k == count - 1, region_lo, region_hi, is_keccak(o.hash),
+                               o.logup && k == 1);
           if (reason != 0) begin
             fault = 1;
             malformed(o, reason, k, p);
             break;
+          end
+          if (o.logup && k == 1) begin
+            for (int i = 0; i < 4; i++) o.alpha[31*i+:31] = d[32*(i+1)+:31];
           end
           if (d[3:0] == 2 || d[3:0] == 3) begin
             longint unsigned len = bits(d, 64, 33);
             addr48_t addr = 48'(bits(d, 128, 48));
             job_t job;
             read_t rd;
-            job.slot = 16'(k - 1);
+            job.slot = 16'(k - first);
             job.last = k == count - 2;
             if (d[3:0] == 2) begin
               job.cont = 0;
@@ -492,10 +553,10 @@ package desc_tb_pkg;
         end
       end
 
-      // Run pass: every entry is read again
+      // Run pass: every entry is read again, and a challenge is not
       if (!fault) begin
         o.started = 1;
-        for (int unsigned k = 1; k + 1 < count; k++) begin
+        for (int unsigned k = first; k + 1 < count; k++) begin
           int unsigned p = wrap(s + k);
           if (!readable(p)) begin
             o.status = StReadErr;
@@ -581,6 +642,8 @@ package desc_tb_pkg;
     addr48_t     trace;
     addr48_t     result;
     addr48_t     mult;
+    bit          logup;
+    logic [123:0] alpha;
   } cfg_seen_t;
 
   // What the environment saw, and the comparison with the expected outcomes
@@ -763,7 +826,8 @@ package desc_tb_pkg;
       if (seen.hash != o.hash || seen.col_major != o.col_major || seen.field != o.field
           || seen.montgomery != o.montgomery
           || seen.height != o.height || seen.stride != o.stride || seen.trace != o.trace
-          || seen.result != o.result || seen.mult != o.mult) begin
+          || seen.result != o.result || seen.mult != o.mult || seen.logup != o.logup
+          || (o.logup && seen.alpha != o.alpha)) begin
         fail($sformatf("%s: batch configuration differs", what));
       end
       if (whole && seen.real_rows != 32'(o.real_rows)) begin
@@ -826,9 +890,11 @@ package desc_tb_pkg;
     int unsigned tail;
     int unsigned tag_next       = 32'h100;
     // Random batches pick their hash when set, and are all SHA-256 otherwise.
-    // ripemd_mix adds RIPEMD-160 batches to either.
+    // ripemd_mix adds RIPEMD-160 batches to either, and logup_mix SHA-256
+    // logUp batches.
     bit          hash_mix       = 1'b0;
     bit          ripemd_mix     = 1'b0;
+    bit          logup_mix      = 1'b0;
 
     line_t       case_lines[$];
     int unsigned case_sizes[$];
@@ -854,6 +920,32 @@ package desc_tb_pkg;
       return make_start(
           0, 0, 0, count, height, 32'd0, TraceBase, ResultBase, MultBase, 16'(tag_next), hash
       );
+    endfunction
+
+    // A logUp pass is BabyBear and row-major
+    function line_t logup_start(int unsigned count, int unsigned height = BigHeight,
+                                int hash = Sha256Code);
+      tag_next++;
+      return make_start(
+          0, 0, 0, count, height, 32'd0, TraceBase, ResultBase, MultBase, 16'(tag_next), hash, 1'b1
+      );
+    endfunction
+
+    function logic [31:0] random_coefficient();
+      return 32'($urandom_range(ChalBound - 1));
+    endfunction
+
+    function line_t good_chal();
+      return make_chal(random_coefficient(), 32'($urandom_range(ChalBound - 1, 1)),
+                       random_coefficient(), random_coefficient());
+    endfunction
+
+    function void post_good_logup(int unsigned entries, int unsigned height = BigHeight,
+                                  bit irq = 0);
+      post(logup_start(entries + 3, height));
+      post(good_chal());
+      repeat (entries) post(random_entry());
+      post(make_end(irq));
     endfunction
 
     function addr48_t random_addr();
@@ -1437,6 +1529,244 @@ package desc_tb_pkg;
       add_case("RIPEMD-160 batch-start inside a batch", b);
     endfunction
 
+    // logUp batches, each followed by a good batch. They run in a build with
+    // the logUp path and are malformed with reason 13 at the batch-start
+    // without it, while a challenge outside a logUp batch is malformed with
+    // reason 16 in every build.
+    function void logup_cases();
+      line_t       b    [$];
+      line_t       d;
+      logic [31:0] top = ChalBound - 1;
+      case_lines.delete();
+      case_sizes.delete();
+      case_names.delete();
+
+      // Batches that run, their entries and result slots behind the challenge
+      b = {
+        logup_start(5),
+        make_chal(32'd7, 32'd1, 32'd2, 32'd3),
+        make_msg(55, 48'h10),
+        make_cont(2, 48'h20, ChainBase),
+        make_end(1)
+      };
+      add_case("logUp batch of two entries", b);
+      b = {logup_start(3), good_chal(), make_end(0)};
+      add_case("logUp batch without entries", b);
+      b = {logup_start(4, 65), good_chal(), make_msg(55, 48'h10), make_end(0)};
+      add_case("logUp batch filling 65 rows", b);
+      b = {
+        logup_start(5, 130), good_chal(), make_msg(64, 48'h10), make_msg(0, 48'h11), make_end(0)
+      };
+      add_case("logUp overflow at the second entry", b);
+
+      // Reason 16 at offset 1 of a logUp batch, against the other reasons there
+      b = {logup_start(2), make_end(0)};
+      add_case("logUp batch of count 2", b);
+      b = {logup_start(4), make_msg(1, 48'h10), good_chal(), make_end(0)};
+      add_case("message at the challenge's place", b);
+      b = {logup_start(3, 64), make_msg(0, 48'h10), make_end(0)};
+      add_case("message at the challenge's place that overflows", b);
+      d = make_msg(1, 48'h10);
+      d[40] = 1'b1;
+      b = {logup_start(4), d, good_chal(), make_end(0)};
+      add_case("reserved before challenge place", b);
+      b = {logup_start(4), make_end(0), good_chal(), make_end(0)};
+      add_case("count before challenge place", b);
+      b = {logup_start(3), line_t'(32'h6), make_end(0)};
+      add_case("type 6 at the challenge's place", b);
+      b = {logup_start(4), make_cont(1, 48'h20, ResultBase), make_msg(1, 48'h10), make_end(0)};
+      add_case("chaining state before challenge place", b);
+      b = {logup_start(4), good_start(3), make_msg(1, 48'h10), make_end(0)};
+      add_case("batch-start at the challenge's place", b);
+
+      // Reason 16 for a challenge anywhere else
+      b = {logup_start(5), good_chal(), make_msg(1, 48'h10), good_chal(), make_end(0)};
+      add_case("second challenge", b);
+      b = {logup_start(5), good_chal(), make_msg(1, 48'h10), make_chal(ChalBound, 0, 0, 0),
+           make_end(0)};
+      add_case("second challenge out of range", b);
+      b = {good_start(4), good_chal(), make_msg(1, 48'h10), make_end(0)};
+      add_case("challenge in a batch without the logUp bit", b);
+      b = {good_start(4), make_msg(1, 48'h10), good_chal(), make_end(0)};
+      add_case("challenge as a later entry", b);
+      d = good_chal();
+      d[200] = 1'b1;
+      b = {good_start(4), make_msg(1, 48'h10), d, make_end(0)};
+      add_case("challenge reserved before place", b);
+      d = good_chal();
+      d[4] = 1'b1;
+      b = {good_start(3), d, make_end(0)};
+      add_case("challenge w0 bit 4 before place", b);
+      b = {good_start(3), make_msg(1, 48'h10), good_chal()};
+      add_case("challenge where the batch-end should be", b);
+      b = {logup_start(3), good_chal(), good_chal()};
+      add_case("second challenge where the batch-end should be", b);
+      b = {good_chal()};
+      add_case("challenge at the head", b);
+      b = {good_start(4), make_msg(1, 48'h10), line_t'(32'h6), make_end(0)};
+      add_case("type 6", b);
+
+      // The lowest and highest reserved bit of every word of a challenge
+      // in its place
+      for (int w = 0; w < 8; w++) begin
+        line_t mask = reserved_mask(5);
+        for (int end_bit = 0; end_bit < 2; end_bit++) begin
+          int found = -1;
+          for (int i = 0; i < 32; i++) begin
+            int bit_index = 32 * w + (end_bit != 0 ? 31 - i : i);
+            if (found < 0 && mask[bit_index]) found = bit_index;
+          end
+          if (found >= 0) begin
+            b = {logup_start(4), good_chal(), make_msg(1, 48'h10), make_end(0)};
+            b[1][found] = 1'b1;
+            add_case($sformatf("challenge reserved bit %0d", found), b);
+          end
+        end
+      end
+
+      // Reason 17 for each coefficient, against p - 1 accepted
+      for (int k = 0; k < 4; k++) begin
+        logic [31:0] alpha[4] = '{32'd9, 32'd8, 32'd7, 32'd6};
+        alpha[k] = top;
+        b = {logup_start(3), make_chal(alpha[0], alpha[1], alpha[2], alpha[3]), make_end(0)};
+        add_case($sformatf("alpha%0d = p - 1", k), b);
+        alpha[k] = ChalBound;
+        b = {logup_start(3), make_chal(alpha[0], alpha[1], alpha[2], alpha[3]), make_end(0)};
+        add_case($sformatf("alpha%0d = p", k), b);
+        alpha[k] = 32'hffff_ffff;
+        b = {logup_start(3), make_chal(alpha[0], alpha[1], alpha[2], alpha[3]), make_end(0)};
+        add_case($sformatf("alpha%0d = 2^32 - 1", k), b);
+      end
+      b = {logup_start(3), make_chal(top, top, top, top), make_end(0)};
+      add_case("every coefficient p - 1", b);
+      d = make_chal(ChalBound, 1, 1, 1);
+      d[250] = 1'b1;
+      b = {logup_start(3), d, make_end(0)};
+      add_case("reserved before challenge range", b);
+
+      // Reason 18: alpha in the base field
+      b = {logup_start(3), make_chal(32'd5, 0, 0, 0), make_end(0)};
+      add_case("alpha in the base field", b);
+      b = {logup_start(3), make_chal(0, 0, 0, 0), make_end(0)};
+      add_case("alpha zero", b);
+      b = {logup_start(3), make_chal(ChalBound, 0, 0, 0), make_end(0)};
+      add_case("challenge range before base field", b);
+      b = {logup_start(3), make_chal(0, 0, 0, 1), make_end(0)};
+      add_case("alpha = x^3", b);
+      b = {logup_start(3), make_chal(0, 1, 0, 0), make_end(0)};
+      add_case("alpha = x", b);
+
+      // Reasons 13 to 15 at the batch-start, against the lower reasons
+      d = logup_start(3);
+      d[11] = 1'b1;
+      b = {d, good_chal(), make_end(0)};
+      add_case("reserved before logUp", b);
+      b = {
+        make_start(0, 0, 0, 3, 63, 0, TraceBase, ResultBase, MultBase, 16'h40, Sha256Code, 1'b1),
+        good_chal(),
+        make_end(0)
+      };
+      add_case("height before logUp", b);
+      b = {
+        make_start(0, 0, 0, 1, BigHeight, 0, TraceBase, ResultBase, MultBase, 16'h41, Sha256Code,
+                   1'b1),
+        make_end(0)
+      };
+      add_case("count before logUp", b);
+      b = {
+        make_start(0, 3, 0, 3, BigHeight, 0, TraceBase, ResultBase, MultBase, 16'h42, Sha256Code,
+                   1'b1),
+        good_chal(),
+        make_end(0)
+      };
+      add_case("field 3 before logUp", b);
+      b = {
+        make_start(0, 2, 1, 3, BigHeight, 0, TraceBase, ResultBase, MultBase, 16'h43, Sha256Code,
+                   1'b1),
+        good_chal(),
+        make_end(0)
+      };
+      add_case("Goldilocks Montgomery before logUp field", b);
+      b = {
+        make_start(0, 1, 1, 3, BigHeight, 0, TraceBase, ResultBase, MultBase, 16'h44, Sha256Code,
+                   1'b1),
+        good_chal(),
+        make_end(0)
+      };
+      add_case("KoalaBear logUp", b);
+      b = {
+        make_start(0, 2, 0, 3, BigHeight, 0, TraceBase, ResultBase, MultBase, 16'h45, Sha256Code,
+                   1'b1),
+        good_chal(),
+        make_end(0)
+      };
+      add_case("Goldilocks logUp", b);
+      b = {
+        make_start(1, 0, 0, 3, 1024, 4096, TraceBase, ResultBase, MultBase, 16'h46, Sha256Code,
+                   1'b1),
+        good_chal(),
+        make_end(0)
+      };
+      add_case("column-major logUp", b);
+      b = {
+        make_start(1, 0, 0, 3, 1024, 4032, TraceBase, ResultBase, MultBase, 16'h47, Sha256Code,
+                   1'b1),
+        good_chal(),
+        make_end(0)
+      };
+      add_case("stride before logUp layout", b);
+      b = {
+        make_start(1, 1, 0, 3, 1024, 4096, TraceBase, ResultBase, MultBase, 16'h48, Sha256Code,
+                   1'b1),
+        good_chal(),
+        make_end(0)
+      };
+      add_case("logUp field before layout", b);
+      b = {logup_start(3, BigHeight, Keccak256Code), good_chal(), make_end(0)};
+      add_case("Keccak-256 logUp", b);
+      b = {logup_start(4, BigHeight, Ripemd160Code), good_chal(), make_msg(3, 48'h10),
+           make_end(0)};
+      add_case("RIPEMD-160 logUp", b);
+      d = logup_start(3);
+      b = {good_start(4), make_msg(1, 48'h10), d, make_end(0)};
+      add_case("logUp batch-start inside a batch", b);
+
+      // Reason 8 over the logUp result region, one slot shorter
+      b = {
+        logup_start(5),
+        good_chal(),
+        make_msg(1, 48'h10),
+        make_cont(1, 48'h20, ResultBase + 32),
+        make_end(0)
+      };
+      add_case("chaining state at the last logUp slot", b);
+      b = {
+        logup_start(5),
+        good_chal(),
+        make_msg(1, 48'h10),
+        make_cont(1, 48'h20, ResultBase + 64),
+        make_end(0)
+      };
+      add_case("chaining state just past the logUp region", b);
+    endfunction
+
+    // A fault of a logUp batch's own kind
+    function void random_logup_fault(ref line_t b[$]);
+      int unsigned n = b.size();
+      case ($urandom_range(6))
+        0: b[1] = make_msg(5, 48'h5);
+        1: b[1][32*$urandom_range(4, 1)+:32] = ChalBound + 32'($urandom_range(3));
+        2: b[1][159:64] = '0;
+        3: b[0][6:5] = 2'($urandom_range(2, 1));
+        4: begin
+          b[0][4] = 1'b1;
+          b[0][95:64] = 32'h0100_0000;
+        end
+        5: b[0][10] = 1'b0;
+        default: if (n > 3) b[$urandom_range(n - 2, 2)] = good_chal();
+      endcase
+    endfunction
+
     function void random_fault(ref line_t b[$]);
       int unsigned n = b.size();
       int unsigned k = n > 2 ? $urandom_range(n - 2, 1) : 1;
@@ -1478,15 +1808,29 @@ package desc_tb_pkg;
         line_t       b                                                              [$];
         int          hash = hash_mix ? $urandom_range(2) : Sha256Code;
         int unsigned rows;
+        int unsigned height;
+        bit          logup;
         if (ripemd_mix && $urandom_range(1) == 0) hash = Ripemd160Code;
         rows = 32'(block_rows(hash));
-        b.push_back(
-            good_start(
-            entries + 2, $urandom_range(3) == 0 ? rows * $urandom_range(12, 1) : BigHeight, hash));
+        height = $urandom_range(3) == 0 ? rows * $urandom_range(12, 1) : BigHeight;
+        logup = logup_mix && hash == Sha256Code && room >= 3 && $urandom_range(2) != 0;
+        if (logup) begin
+          if (entries > room - 3) entries = room - 3;
+          b.push_back(logup_start(entries + 3, height));
+          b.push_back(good_chal());
+        end else begin
+          b.push_back(good_start(entries + 2, height, hash));
+        end
         repeat (entries) b.push_back(is_keccak(hash) ? random_keccak_entry() : random_entry());
         b.push_back(make_end($urandom_range(1) != 0));
         if ($urandom_range(2) == 0) begin
-          random_fault(b);
+          if (logup && $urandom_range(1) == 0) begin
+            random_logup_fault(b);
+          end else if (logup_mix && !logup && b.size() > 2 && $urandom_range(3) == 0) begin
+            b[$urandom_range(b.size() - 2, 1)] = good_chal();
+          end else begin
+            random_fault(b);
+          end
         end
         foreach (b[i]) post(b[i]);
         room -= b.size();

@@ -1,7 +1,8 @@
 // gw_regs and gw_desc against the ring model, with behavioural readers, back end and host
 module tb_desc #(
     parameter bit KECCAK = 1'b0,
-    parameter bit RIPEMD = 1'b0
+    parameter bit RIPEMD = 1'b0,
+    parameter bit LOGUP  = 1'b0
 );
   import gw_pkg::*;
   import desc_tb_pkg::*;
@@ -66,7 +67,8 @@ module tb_desc #(
   gw_regs #(
       .INSTANCE_ID(InstanceId),
       .KECCAK     (KECCAK),
-      .RIPEMD     (RIPEMD)
+      .RIPEMD     (RIPEMD),
+      .LOGUP      (LOGUP)
   ) u_regs (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -103,6 +105,7 @@ module tb_desc #(
       .INSTANCE_ID(InstanceId),
       .KECCAK     (KECCAK),
       .RIPEMD     (RIPEMD),
+      .LOGUP      (LOGUP),
       .NumUnits   (NumUnits)
   ) u_desc (
       .clk             (clk),
@@ -423,7 +426,8 @@ module tb_desc #(
       last_job_seen  = cfg.real_rows == 0;
       sb.cfg_log.push_back('{int'(cfg.hash), cfg.layout == LayoutColMajor, int'(cfg.field),
                            cfg.encoding == EncMontgomery, int'(cfg.height), int'(cfg.real_rows),
-                           cfg.col_stride, cfg.trace_base, cfg.result_base, cfg.mult_base});
+                           cfg.col_stride, cfg.trace_base, cfg.result_base, cfg.mult_base,
+                           cfg.logup, cfg.alpha});
       if (backend_busy || cfg.active == 1'b0) begin
         sb.fail("cfg.start while the back end is busy or without active");
       end
@@ -652,6 +656,7 @@ module tb_desc #(
     model.log2 = dlog2;
     model.keccak_build = KECCAK;
     model.ripemd_build = RIPEMD;
+    model.logup_build = LOGUP;
     sb.instance_id = InstanceId;
     sb.cring_base = cbase;
     sb.cring_log2 = clog2;
@@ -1240,6 +1245,7 @@ module tb_desc #(
     id[IdHashSha256] = 1'b1;
     id[IdHashKeccak] = KECCAK;
     id[IdHashRipemd] = RIPEMD;
+    id[6] = LOGUP;
     expect_reg(RegId, id, "ID with the build's hashes");
 
     host.keccak_cases();
@@ -1287,6 +1293,7 @@ module tb_desc #(
     id[IdHashSha256] = 1'b1;
     id[IdHashKeccak] = KECCAK;
     id[IdHashRipemd] = RIPEMD;
+    id[6] = LOGUP;
     expect_reg(RegId, id, "ID with the build's hashes");
 
     host.ripemd_cases();
@@ -1301,6 +1308,66 @@ module tb_desc #(
                      Ripemd160Code);
       host.post_good($urandom_range(2), BigHeight, 1'b0, Sha256Code);
       run_ring($sformatf("RIPEMD-160 round %0d", round));
+      host_consume();
+    end
+  endtask
+
+  // logUp batches: the ID bit, the challenge and its place, reasons 13 to 18
+  // and their rank, and result slots numbered behind the challenge
+  task automatic scenario_logup();
+    logic [31:0] id;
+    setup_rings(48'h0_4800_0000, 6, 48'h0_8c00_0000, 4);
+    id = {IdMagic, IdVersion, 8'(InstanceId)};
+    id[3] = 1'b1;
+    id[4] = KECCAK;
+    id[5] = RIPEMD;
+    id[6] = LOGUP;
+    expect_reg(RegId, id, "ID with the build's paths");
+
+    host.logup_cases();
+    foreach (host.case_names[i]) begin
+      line_t b[$];
+      host.case_batch(i, b);
+      bad_then_good(host.case_names[i], b);
+    end
+
+    // The run pass takes the entries only, so a challenge that fails after
+    // the check pass goes unnoticed, and the first entry's read error is
+    // reported at offset 2
+    if (LOGUP) begin
+      host.post(host.logup_start(4));
+      host.set_fail_rule(host.tail, 32'hffff_fffe);
+      host.post(host.good_chal());
+      host.post(make_msg(9, 48'h99));
+      host.post(make_end(0));
+      host.post_good(1);
+      run_ring("challenge unreadable in the run pass");
+      host_consume();
+      mem.clear_rules();
+      model.model_reads.delete();
+
+      host.post(host.logup_start(5));
+      host.post(host.good_chal());
+      host.set_fail_rule(host.tail, 32'hffff_fffe);
+      host.post(make_msg(9, 48'h99));
+      host.post(make_cont(2, 48'h98, ChainBase));
+      host.post(make_end(0));
+      host.post_good_logup(1);
+      run_ring("first logUp entry unreadable in the run pass");
+      check_irq(3'b011, "run pass read error");
+      axil_write(RegErrLog, 0);
+      host_consume();
+      mem.clear_rules();
+      model.model_reads.delete();
+    end
+
+    // logUp batches of random entries between ordinary ones
+    for (int round = 0; round < 8; round++) begin
+      host.post_good_logup($urandom_range(5), $urandom_range(1) != 0 ? BigHeight : 65 * 6,
+                           1'b1);
+      host.post_good($urandom_range(3));
+      host.post_good_logup($urandom_range(2));
+      run_ring($sformatf("logUp round %0d", round));
       host_consume();
     end
   endtask
@@ -1418,6 +1485,11 @@ module tb_desc #(
         host.ripemd_mix = 1'b1;
         scenario_random();
       end
+      "logup": scenario_logup();
+      "logup_random": begin
+        host.logup_mix = 1'b1;
+        scenario_random();
+      end
       default:  sb.fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -1431,8 +1503,8 @@ module tb_desc #(
     void'($value$plusargs("seed=%d", seed_value));
     verbose = $test$plusargs("verbose");
     void'($urandom(seed_value));
-    $display("tb_desc: test %s, seed %0d, KECCAK %0d, RIPEMD %0d", test_name, seed_value, KECCAK,
-             RIPEMD);
+    $display("tb_desc: test %s, seed %0d, KECCAK %0d, RIPEMD %0d, LOGUP %0d", test_name, seed_value,
+             KECCAK, RIPEMD, LOGUP);
     run_test(test_name);
     repeat (20) @(posedge clk);
     if (withdrawals == 0) begin

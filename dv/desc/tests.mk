@@ -1,14 +1,15 @@
 # Register file and batch control: gw_regs alone, gw_regs with gw_desc against
-# the ring model in builds without and with the Keccak or the RIPEMD-160 path,
-# and the Keccak row arithmetic of the check pass alone. The tb_desc tests of
-# one build share it.
+# the ring model in builds without and with the Keccak, the RIPEMD-160 or the
+# logUp path, and the Keccak row arithmetic of the check pass alone. The tb_desc
+# tests of one build share it.
 VERILATOR ?= verilator
 BUILD     ?= build
 
 DESC_TESTS := desc_regs desc_regs_split desc_batches desc_errors desc_random desc_keccak \
               desc_keccak_off desc_keccak_random desc_rows
 DESC_RMD_TESTS := desc_rmd desc_rmd_off desc_rmd_random desc_rmd_batches
-TESTS += $(DESC_TESTS) $(DESC_RMD_TESTS)
+DESC_LOGUP_TESTS := desc_logup desc_logup_off desc_logup_random desc_logup_batches
+TESTS += $(DESC_TESTS) $(DESC_RMD_TESTS) $(DESC_LOGUP_TESTS)
 
 DESC_DIR   := $(BUILD)/desc
 DESC_VLT   := rtl/lint/verilator.vlt rtl/lint/desc.vlt
@@ -22,6 +23,7 @@ DESC_TB    := dv/desc/desc_tb_pkg.sv dv/desc/tb_desc.sv
 DESC_SIM   := $(DESC_DIR)/tb_desc/sim
 DESC_K_SIM := $(DESC_DIR)/tb_desc_keccak/sim
 DESC_R_SIM := $(DESC_DIR)/tb_desc_ripemd/sim
+DESC_L_SIM := $(DESC_DIR)/tb_desc_logup/sim
 ROWS_SIM   := $(DESC_DIR)/tb_desc_rows/sim
 REGS_SIM   := $(DESC_DIR)/tb_regs/sim
 
@@ -39,6 +41,14 @@ desc_rmd_TEST           := ripemd
 desc_rmd_off_TEST       := ripemd
 desc_rmd_random_TEST    := ripemd_random
 desc_rmd_batches_TEST   := batches
+desc_logup_RUNS         := 10
+desc_logup_off_RUNS     := 10
+desc_logup_random_RUNS  := 11 12
+desc_logup_batches_RUNS := 1
+desc_logup_TEST         := logup
+desc_logup_off_TEST     := logup
+desc_logup_random_TEST  := logup_random
+desc_logup_batches_TEST := batches
 
 $(DESC_SIM): $(DESC_RTL) $(DESC_TB) $(DESC_VLT)
 	mkdir -p $(DESC_DIR)
@@ -62,7 +72,7 @@ $(REGS_SIM): rtl/gw_pkg.sv rtl/if/gw_ctl_if.sv rtl/gw_regs.sv rtl/chk/gw_regs_ch
 	$(VERILATOR) $(DESC_FLAGS) --Mdir $(DESC_DIR)/tb_regs -o sim --top-module tb_regs \
 	  rtl/gw_pkg.sv rtl/if/gw_ctl_if.sv rtl/gw_regs.sv rtl/chk/gw_regs_chk.sv dv/desc/tb_regs.sv
 
-.PHONY: $(addprefix test-,$(DESC_TESTS) $(DESC_RMD_TESTS))
+.PHONY: $(addprefix test-,$(DESC_TESTS) $(DESC_RMD_TESTS) $(DESC_LOGUP_TESTS))
 
 # The tests run in parallel, so each shared build is made under a lock
 test-desc_regs test-desc_regs_split:
@@ -122,4 +132,27 @@ test-desc_rmd test-desc_rmd_random test-desc_rmd_batches: test-%:
 	  $(DESC_R_SIM)
 	@for seed in $($*_RUNS); do \
 	  $(DESC_R_SIM) +test=$($*_TEST) +seed=$$seed || exit 1; \
+	done
+
+$(DESC_L_SIM): $(DESC_RTL) $(DESC_TB) $(DESC_VLT)
+	mkdir -p $(DESC_DIR)
+	$(VERILATOR) $(DESC_FLAGS) --Mdir $(DESC_DIR)/tb_desc_logup -o sim --top-module tb_desc \
+	  -GLOGUP=1 $(DESC_RTL) $(DESC_TB)
+
+# logUp batches without the path are malformed with reason 13, and a
+# challenge outside a logUp batch with reason 16 in every build
+test-desc_logup_off:
+	mkdir -p $(DESC_DIR)
+	flock $(DESC_DIR)/.lock $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
+	  $(DESC_SIM)
+	@for seed in $(desc_logup_off_RUNS); do \
+	  $(DESC_SIM) +test=$(desc_logup_off_TEST) +seed=$$seed || exit 1; \
+	done
+
+test-desc_logup test-desc_logup_random test-desc_logup_batches: test-%:
+	mkdir -p $(DESC_DIR)
+	flock $(DESC_DIR)/.logup.lock $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
+	  $(DESC_L_SIM)
+	@for seed in $($*_RUNS); do \
+	  $(DESC_L_SIM) +test=$($*_TEST) +seed=$$seed || exit 1; \
 	done
