@@ -221,6 +221,29 @@ module gw_desc_check
   assign keccak_batch = KECCAK && (hash == HashKeccak256 || hash == HashSha3_256);
   assign ripemd_batch = RIPEMD && hash == HashRipemd160;
 
+  always_ff @(posedge clk) begin
+    if (header_beat) begin
+      layout <= layout_e'(beat_start.layout);
+      field <= field_e'(beat_start.field);
+      encoding <= encoding_e'(beat_start.encoding);
+      height <= beat_start.height;
+      col_stride <= beat_start.col_stride;
+      trace_high <= {beat_start.trace_base_hi, beat_start.trace_base_lo[31:TraceAlignW]};
+      result_high <= {beat_start.result_base_hi, beat_start.result_base_lo[31:SlotAlignW]};
+      mult_high <= {beat_start.mult_base_hi, beat_start.mult_base_lo[31:SlotAlignW]};
+      tag <= beat_start.tag;
+      entry_count <= count_ok ? beat_start.count - 16'd2 : '0;
+    end
+  end
+
+  assign last_offset = entry_count + 16'd1;
+
+  // Base alignment is checked on the batch-start and a batch that fails never
+  // starts, so the low bits are not stored
+  assign trace_base  = {trace_high, TraceAlignW'(0)};
+  assign result_base = {result_high, SlotAlignW'(0)};
+  assign mult_base   = {mult_high, SlotAlignW'(0)};
+
   // logUp batch and its challenge. The flag is reset for the same reason as
   // the hash. A build without the path has no logUp batch, and its logUp bit
   // is only a fault.
@@ -250,29 +273,6 @@ module gw_desc_check
   end
 
   assign logup = logup_batch;
-
-  always_ff @(posedge clk) begin
-    if (header_beat) begin
-      layout <= layout_e'(beat_start.layout);
-      field <= field_e'(beat_start.field);
-      encoding <= encoding_e'(beat_start.encoding);
-      height <= beat_start.height;
-      col_stride <= beat_start.col_stride;
-      trace_high <= {beat_start.trace_base_hi, beat_start.trace_base_lo[31:TraceAlignW]};
-      result_high <= {beat_start.result_base_hi, beat_start.result_base_lo[31:SlotAlignW]};
-      mult_high <= {beat_start.mult_base_hi, beat_start.mult_base_lo[31:SlotAlignW]};
-      tag <= beat_start.tag;
-      entry_count <= count_ok ? beat_start.count - 16'd2 : '0;
-    end
-  end
-
-  assign last_offset = entry_count + 16'd1;
-
-  // Base alignment is checked on the batch-start and a batch that fails never
-  // starts, so the low bits are not stored
-  assign trace_base  = {trace_high, TraceAlignW'(0)};
-  assign result_base = {result_high, SlotAlignW'(0)};
-  assign mult_base   = {mult_high, SlotAlignW'(0)};
 
   // Batch-start read state, kept for the record and the search
   logic h_err;

@@ -38,6 +38,7 @@ module tb_desc_rows;
   logic              end_found;
   logic              end_irq;
   logic       [31:0] entries;
+  logic       [15:0] slot_count;
   rows_t             real_rows;
   logic       [15:0] last_offset;
   hash_e             hash;
@@ -50,6 +51,8 @@ module tb_desc_rows;
   addr_t             result_base;
   addr_t             mult_base;
   logic       [15:0] tag;
+  logic              logup;
+  ext_t              alpha;
 
   gw_desc_check #(
       .KECCAK(1'b1)
@@ -79,6 +82,7 @@ module tb_desc_rows;
       .end_found   (end_found),
       .end_irq     (end_irq),
       .entries     (entries),
+      .slot_count  (slot_count),
       .real_rows   (real_rows),
       .last_offset (last_offset),
       .hash        (hash),
@@ -90,7 +94,9 @@ module tb_desc_rows;
       .trace_base  (trace_base),
       .result_base (result_base),
       .mult_base   (mult_base),
-      .tag         (tag)
+      .tag         (tag),
+      .logup       (logup),
+      .alpha       (alpha)
   );
 
   int unsigned checks = 0;
