@@ -16,6 +16,7 @@ rtl/if/gw_lkp_if.sv
 rtl/if/gw_redc_if.sv
 rtl/if/gw_wsrc_if.sv
 rtl/if/gw_inv_if.sv
+rtl/if/gw_cnt_if.sv
 rtl/ram/gw_ram_sp.sv
 rtl/ram/gw_ram_1r1w.sv
 rtl/gw_skid.sv
