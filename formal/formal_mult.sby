@@ -25,6 +25,7 @@ gw_cfg_if.sv
 gw_lkp_if.sv
 gw_redc_if.sv
 gw_wsrc_if.sv
+gw_cnt_if.sv
 gw_ram_1r1w.sv
 fakeregfile_128x64.sv
 gw_mult_bank.sv
@@ -37,6 +38,7 @@ gw_mult_formal.sv
 ../rtl/if/gw_lkp_if.sv
 ../rtl/if/gw_redc_if.sv
 ../rtl/if/gw_wsrc_if.sv
+../rtl/if/gw_cnt_if.sv
 ../rtl/ram/gw_ram_1r1w.sv
 fakeregfile_128x64.sv
 ../rtl/gw_mult_bank.sv

@@ -75,6 +75,7 @@ module gw_mult_formal
   gw_lkp_if lkp ();
   gw_redc_if redc ();
   gw_wsrc_if table_src ();
+  gw_cnt_if cnt ();
 
   logic table_done;
   logic clearing;
@@ -111,6 +112,7 @@ module gw_mult_formal
       .lkp       (lkp),
       .redc      (redc),
       .table_src (table_src),
+      .cnt       (cnt),
       .table_done(table_done),
       .clearing  (clearing),
       .empty     (empty)

@@ -6,15 +6,19 @@
 // do not wait for each other. Our event ready depends on our own buffers and
 // queues only. At batch end we drain, run every count through the
 // multiply-reduce in Montgomery mode, and stream the table from the bank
-// outputs line by line, zeroing each line behind its last beat. A clearing
-// pass zeroes the banks after reset and after a batch stop.
+// outputs line by line, zeroing each line behind its last beat. A logUp pass
+// writes no table: its counts go one by one through the multiply-reduce and
+// a small buffer to gw_logup, and each line is zeroed behind its last
+// request. A clearing pass zeroes the banks after reset and after a batch stop.
 module gw_mult
   import gw_pkg::*;
 #(
     // Entries of each lane buffer, or 0 for none. Keccak rows make lookups in
     // up to 42 groups of 49, and four entries keep the event input near one
     // group a cycle for them.
-    parameter int unsigned LANE_DEPTH = 0
+    parameter int unsigned LANE_DEPTH = 0,
+    // Count stream of the logUp pass
+    parameter bit          LOGUP      = 1'b0
 ) (
     input  logic          clk,
     input  logic          rst_n,
@@ -22,6 +26,7 @@ module gw_mult
            gw_lkp_if.dst  lkp,
            gw_redc_if.src redc,
            gw_wsrc_if.src table_src,
+           gw_cnt_if.src  cnt,
     output logic          table_done,
     output logic          clearing,
     output logic          empty
@@ -144,6 +149,12 @@ module gw_mult
   logic     [ LkpLanes-1:0][MultBanks-1:0] slot_pick;
   logic                                    cmd_accepted;
   logic                                    flush_done;
+
+  // logUp count stream
+  logic                                    logup_pass;
+  logic                                    credit_ok;
+  logic                                    stream_zero;
+  logic                                    stream_done;
 
   assign wide        = cfg.field == FieldGoldilocks;
   assign montgomery  = cfg.encoding == EncMontgomery && !wide;
@@ -391,7 +402,7 @@ module gw_mult
   assign scan_pass = state == MultEncode || state == MultFlush;
   assign scan_step = state == MultEncode ? lkp_idx_t'(1) : lkp_idx_t'(LkpLanes);
   assign scan_done = state == MultEncode ? req_fire : line_done;
-  assign scan_hold = scan_valid && !scan_done;
+  assign scan_hold = scan_valid && !scan_done && credit_ok;
   assign scan_read = scan_valid && req_fire ? scan_pos + lkp_idx_t'(1) : scan_pos;
   assign scan_line = state == MultEncode ? scan_read[LkpIdxW-1:LaneW] : scan_pos[LkpIdxW-1:LaneW];
 
@@ -440,12 +451,12 @@ module gw_mult
     zero_line <= scan_pos[LkpIdxW-1:LaneW];
   end
 
-  assign redc.req_valid = scan_valid && state == MultEncode;
+  assign redc.req_valid = scan_valid && state == MultEncode && credit_ok;
   assign redc.req_value = line_beat[CellBits-1:0];
   assign redc.req_tag = scan_pos;
 
   // Responses come in order, so the last entry's response ends the pass
-  assign encode_done = state == MultEncode && !cfg.stop && redc.rsp_valid
+  assign encode_done = state == MultEncode && !logup_pass && !cfg.stop && redc.rsp_valid
       && redc.rsp_tag == LastEntry;
 
   // Slot k of a beat takes its entry from bank k ^ swap, the swap being the
@@ -506,9 +517,14 @@ module gw_mult
         maint_we = '1;
       end
       MultEncode: begin
-        maint_we[entry_bank_of(redc.rsp_tag)] = redc.rsp_valid && !cfg.stop;
-        maint_waddr = redc.rsp_tag[LkpIdxW-1:LaneW];
-        maint_wdata = redc.rsp_value;
+        if (logup_pass) begin
+          maint_we    = stream_zero ? '1 : '0;
+          maint_waddr = zero_line;
+        end else begin
+          maint_we[entry_bank_of(redc.rsp_tag)] = redc.rsp_valid && !cfg.stop;
+          maint_waddr = redc.rsp_tag[LkpIdxW-1:LaneW];
+          maint_wdata = redc.rsp_value;
+        end
       end
       default: begin
         maint_we    = zero_valid ? '1 : '0;
@@ -521,7 +537,8 @@ module gw_mult
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       table_src.cmd_valid <= 1'b0;
-    end else if (!cfg.stop && (state == MultDrain && pipe_idle && !montgomery || encode_done)) begin
+    end else if (!cfg.stop && (state == MultDrain && pipe_idle && !montgomery && !logup_pass
+        || encode_done)) begin
       table_src.cmd_valid <= 1'b1;
     end else if (table_src.cmd_ready) begin
       table_src.cmd_valid <= 1'b0;
@@ -544,6 +561,87 @@ module gw_mult
 
   assign flush_done = state == MultFlush && !cfg.stop && scan_pos == ScanEnd
       && (cmd_accepted || table_src.cmd_valid && table_src.cmd_ready);
+
+  // logUp count stream. A request goes only when the buffer can take its
+  // response along with every response still in flight, because the
+  // multiply-reduce cannot hold a response off. The credits count both and
+  // come back one cycle after a count leaves, so the receiver's ready
+  // reaches no further than our own flops.
+  if (LOGUP) begin : g_logup
+    localparam int unsigned BufferDepth = 4;
+    localparam int unsigned BufferPtrW = $clog2(BufferDepth);
+    localparam int unsigned CreditW = $clog2(BufferDepth + 1);
+
+    logic     [    CreditW-1:0] credits_used;
+    logic     [   BufferPtrW:0] buffer_write;
+    logic     [   BufferPtrW:0] buffer_read;
+    base_t    [BufferDepth-1:0] buffer_value;
+    lkp_idx_t                   stream_idx;
+    logic                       buffer_push;
+    logic                       count_fire;
+
+    assign logup_pass  = cfg.logup;
+    assign credit_ok   = !logup_pass || credits_used < CreditW'(BufferDepth);
+    assign buffer_push = logup_pass && state == MultEncode && redc.rsp_valid && !cfg.stop;
+    assign count_fire  = cnt.valid && cnt.ready;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || cfg.stop) begin
+        credits_used <= '0;
+        buffer_write <= '0;
+        buffer_read  <= '0;
+      end else begin
+        credits_used <= credits_used + CreditW'(logup_pass && req_fire) - CreditW'(count_fire);
+        if (buffer_push) begin
+          buffer_write <= buffer_write + 1'b1;
+        end
+        if (count_fire) begin
+          buffer_read <= buffer_read + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (buffer_push) begin
+        buffer_value[buffer_write[BufferPtrW-1:0]] <= redc.rsp_value[BaseW-1:0];
+      end
+    end
+
+    // Counts leave in request order, so the entry index is a count of them
+    always_ff @(posedge clk) begin
+      if (!rst_n || state == MultDrain) begin
+        stream_idx <= '0;
+      end else if (count_fire) begin
+        stream_idx <= stream_idx + 1'b1;
+      end
+    end
+
+    // A line is zeroed in the cycle after the request for its last entry
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        stream_zero <= 1'b0;
+      end else begin
+        stream_zero <= logup_pass && state == MultEncode && req_fire && !cfg.stop
+            && scan_pos[LaneW-1:0] == '1;
+      end
+    end
+
+    assign cnt.valid   = buffer_write != buffer_read;
+    assign cnt.idx     = stream_idx;
+    assign cnt.value   = buffer_value[buffer_read[BufferPtrW-1:0]];
+    assign cnt.last    = stream_idx == LastEntry;
+    assign stream_done = state == MultEncode && !cfg.stop && count_fire && cnt.last;
+
+  end else begin : g_no_logup
+    assign logup_pass  = 1'b0;
+    assign credit_ok   = 1'b1;
+    assign stream_zero = 1'b0;
+    assign stream_done = 1'b0;
+    assign cnt.valid   = 1'b0;
+    assign cnt.idx     = '0;
+    assign cnt.value   = '0;
+    assign cnt.last    = 1'b0;
+  end
 
   // Batch stop starts the clearing pass, once a request or beat on offer has
   // been taken
@@ -597,12 +695,17 @@ module gw_mult
           end
           MultDrain: begin
             if (pipe_idle) begin
-              state <= montgomery ? MultEncode : MultFlush;
+              state <= montgomery || logup_pass ? MultEncode : MultFlush;
             end
           end
           MultEncode: begin
             if (encode_done) begin
               state <= MultFlush;
+            end
+            if (stream_done) begin
+              state      <= MultCount;
+              dirty      <= 1'b0;
+              table_done <= 1'b1;
             end
           end
           MultFlush: begin

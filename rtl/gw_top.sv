@@ -86,6 +86,7 @@ module gw_top
   gw_cell_if   tile_cells ();
   gw_lkp_if    lkp ();
   gw_redc_if   redc ();
+  gw_cnt_if    counts ();
   gw_wsrc_if   trace_src ();
   gw_wsrc_if   result_src ();
   gw_wsrc_if   table_src ();
@@ -334,6 +335,7 @@ module gw_top
     .lkp       (lkp),
     .redc      (redc),
     .table_src (table_src),
+    .cnt       (counts),
     .table_done(table_done),
     .clearing  (clearing),
     .empty     (mult_empty)

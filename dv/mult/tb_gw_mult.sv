@@ -1,7 +1,8 @@
 // Testbench of gw_mult against a software count of the events it is sent
 
 module tb_gw_mult #(
-    parameter int unsigned LANE_DEPTH = 0
+    parameter int unsigned LANE_DEPTH = 0,
+    parameter bit          LOGUP      = 1'b0
 );
   import gw_pkg::*;
 
@@ -50,13 +51,15 @@ module tb_gw_mult #(
   gw_lkp_if lkp ();
   gw_redc_if redc ();
   gw_wsrc_if table_src ();
+  gw_cnt_if cnt ();
 
   logic table_done;
   logic clearing;
   logic empty;
 
   gw_mult #(
-      .LANE_DEPTH(LANE_DEPTH)
+      .LANE_DEPTH(LANE_DEPTH),
+      .LOGUP     (LOGUP)
   ) dut (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -64,6 +67,7 @@ module tb_gw_mult #(
       .lkp       (lkp),
       .redc      (redc),
       .table_src (table_src),
+      .cnt       (cnt),
       .table_done(table_done),
       .clearing  (clearing),
       .empty     (empty)
@@ -712,6 +716,8 @@ module tb_gw_mult #(
     cfg.trace_base           = '0;
     cfg.result_base          = '0;
     cfg.mult_base            = '0;
+    cfg.logup                = 1'b0;
+    cnt.ready                = 1'b0;
     lkp.valid                = 1'b0;
     rst_n                    = 1'b0;
     wait_cycles(4);

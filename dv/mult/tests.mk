@@ -8,7 +8,7 @@ TESTS += mult_counts mult_lanes
 
 MULT_DIR  := $(BUILD)/mult/counts
 MULT_SRCS := rtl/lint/mult.vlt rtl/gw_pkg.sv rtl/if/gw_cfg_if.sv rtl/if/gw_lkp_if.sv \
-             rtl/if/gw_redc_if.sv rtl/if/gw_wsrc_if.sv rtl/ram/gw_ram_1r1w.sv \
+             rtl/if/gw_redc_if.sv rtl/if/gw_wsrc_if.sv rtl/if/gw_cnt_if.sv rtl/ram/gw_ram_1r1w.sv \
              dv/macros/fakeregfile_128x64.sv rtl/gw_mult_bank.sv rtl/gw_mult.sv \
              rtl/chk/gw_mult_bank_chk.sv rtl/chk/gw_mult_chk.sv dv/mult/tb_gw_mult.sv
 MULT_SEEDS := 1 2
