@@ -12,6 +12,7 @@ module gw_mult_chk
     input field_e                                  field,
     input encoding_e                               encoding,
     input addr_t                                   mult_base,
+    input logic                                    logup,
     input logic                                    lkp_valid,
     input logic                                    lkp_ready,
     input logic      [ LkpLanes-1:0]               lkp_lane_valid,
@@ -32,6 +33,11 @@ module gw_mult_chk
     input logic                                    beat_ready,
     input data_t                                   beat_data,
     input strb_t                                   beat_strb,
+    input logic                                    cnt_valid,
+    input logic                                    cnt_ready,
+    input lkp_idx_t                                cnt_idx,
+    input base_t                                   cnt_value,
+    input logic                                    cnt_last,
     input logic                                    table_done,
     input logic                                    clearing,
     input logic                                    empty,
@@ -78,6 +84,9 @@ module gw_mult_chk
   logic     [        31:0] beat_count;
   logic                    table_done_prev;
   logic                    lkp_pending;
+  logic                    cnt_fire;
+  logic                    cnt_pending;
+  logic     [        31:0] cnt_count;
 
   // One watched entry, checked exactly
   lkp_idx_t                watch_next;
@@ -98,6 +107,9 @@ module gw_mult_chk
   logic     [LkpLanes-1:0] lkp_lane_valid_prev;
   lkp_idx_t [LkpLanes-1:0] lkp_idx_prev;
   logic                    lkp_last_prev;
+  lkp_idx_t                cnt_idx_prev;
+  base_t                   cnt_value_prev;
+  logic                    cnt_last_prev;
 
   assign wide         = field == FieldGoldilocks;
   assign montgomery   = encoding == EncMontgomery && !wide;
@@ -105,6 +117,7 @@ module gw_mult_chk
   assign lkp_fire     = lkp_valid && lkp_ready;
   assign req_fire     = req_valid && req_ready;
   assign beat_fire    = beat_valid && beat_ready;
+  assign cnt_fire     = cnt_valid && cnt_ready;
   assign counted      = lkp_fire && !stop && !stop_prev;
   assign last_beat    = beat_fire && beat_count == table_beats - 1;
   assign last_request = req_fire && req_tag == lkp_idx_t'(LkpEntries - 1);
@@ -190,6 +203,8 @@ module gw_mult_chk
       beat_pending    <= 1'b0;
       cmd_pending     <= 1'b0;
       req_pending     <= 1'b0;
+      cnt_pending     <= 1'b0;
+      cnt_count       <= '0;
       events_total    <= '0;
       beat_total      <= '0;
       request_total   <= '0;
@@ -199,6 +214,7 @@ module gw_mult_chk
       beat_pending    <= beat_valid && !beat_ready;
       cmd_pending     <= cmd_valid && !cmd_ready;
       req_pending     <= req_valid && !req_ready;
+      cnt_pending     <= cnt_valid && !cnt_ready && !stop;
       lkp_pending     <= lkp_valid && !lkp_ready && !stop;
       table_done_prev <= table_done;
       if (start || stop) begin
@@ -206,6 +222,7 @@ module gw_mult_chk
         beat_total    <= '0;
         request_total <= '0;
         beat_count    <= '0;
+        cnt_count     <= '0;
       end else begin
         if (counted) begin
           events_total <= events_total + TotalW'(lane_count(lkp_lane_valid));
@@ -216,6 +233,9 @@ module gw_mult_chk
         end
         if (req_fire) begin
           request_total <= request_total + TotalW'(req_value);
+        end
+        if (cnt_fire) begin
+          cnt_count <= cnt_count + 1'b1;
         end
       end
     end
@@ -290,6 +310,41 @@ module gw_mult_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     !(last_request && montgomery && !stop && events_total != request_total + TotalW'(req_value)));
 
+  // logUp pass: the counts go to the multiply-reduce unencoded in either
+  // encoding, and leave once each, in entry order, as c R mod p
+  a_logup_watch_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(req_fire && req_tag == watch_index && logup && !stop && TotalW'(req_value) != watch_total));
+
+  a_logup_conserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(last_request && logup && !stop && events_total != request_total + TotalW'(req_value)));
+
+  a_logup_watch_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(cnt_fire && cnt_idx == watch_index && !stop && TotalW'(cnt_value) != watch_encoded));
+
+  a_logup_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(cnt_valid && !stop && 32'(cnt_idx) != cnt_count));
+
+  a_logup_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(cnt_fire && !stop && cnt_count >= LkpEntries));
+
+  a_logup_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(cnt_valid && cnt_last != (cnt_idx == lkp_idx_t'(LkpEntries - 1))));
+
+  a_logup_below_p :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cnt_valid && cnt_value >= BaseW'(BabyBearP)));
+
+  a_logup_no_table :
+  assert property (@(posedge clk) disable iff (!rst_n) !(logup && (cmd_valid || beat_valid)));
+
+  a_logup_only :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cnt_valid && !logup));
+
   a_table_length :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(beat_fire && !stop && beat_count >= table_beats));
@@ -306,6 +361,17 @@ module gw_mult_chk
     lkp_idx_prev        <= lkp_idx;
     lkp_last_prev       <= lkp_last;
   end
+
+  always_ff @(posedge clk) begin
+    cnt_idx_prev   <= cnt_idx;
+    cnt_value_prev <= cnt_value;
+    cnt_last_prev  <= cnt_last;
+  end
+
+  a_cnt_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(cnt_pending && !stop && !(cnt_valid && cnt_idx == cnt_idx_prev
+      && cnt_value == cnt_value_prev && cnt_last == cnt_last_prev)));
 
   a_cmd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -458,6 +524,9 @@ module gw_mult_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     !(stop && stop_prev && cmd_valid && !cmd_pending));
 
+  a_stop_no_count :
+  assert property (@(posedge clk) disable iff (!rst_n) !(stop && stop_prev && cnt_valid));
+
   a_stop_no_req :
   assert property (@(posedge clk) disable iff (!rst_n)
     !(stop && stop_prev && req_valid && !req_pending));
@@ -465,14 +534,19 @@ module gw_mult_chk
   // Status levels
   a_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(empty && (beat_valid || cmd_valid || req_valid || clearing)));
+    !(empty && (beat_valid || cmd_valid || req_valid || cnt_valid || clearing)));
 
   a_done_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !(table_done && (beat_valid || cmd_valid)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(table_done && (beat_valid || cmd_valid || cnt_valid)));
 
   a_done_after_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(table_done && !table_done_prev && (stop || beat_count != table_beats)));
+    !(table_done && !table_done_prev && !logup && (stop || beat_count != table_beats)));
+
+  a_done_after_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(table_done && !table_done_prev && logup && (stop || cnt_count != LkpEntries)));
 
 endmodule
 
@@ -486,6 +560,7 @@ bind gw_mult gw_mult_chk #(
     .field         (cfg.field),
     .encoding      (cfg.encoding),
     .mult_base     (cfg.mult_base),
+    .logup         (logup_pass),
     .lkp_valid     (lkp.valid),
     .lkp_ready     (lkp.ready),
     .lkp_lane_valid(lkp.lane_valid),
@@ -506,6 +581,11 @@ bind gw_mult gw_mult_chk #(
     .beat_ready    (table_src.ready),
     .beat_data     (table_src.data),
     .beat_strb     (table_src.strb),
+    .cnt_valid     (cnt.valid),
+    .cnt_ready     (cnt.ready),
+    .cnt_idx       (cnt.idx),
+    .cnt_value     (cnt.value),
+    .cnt_last      (cnt.last),
     .table_done    (table_done),
     .clearing      (clearing),
     .empty         (empty),
