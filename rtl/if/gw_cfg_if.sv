@@ -17,9 +17,10 @@ interface gw_cfg_if;
   addr_t trace_base;
   addr_t result_base;
   addr_t mult_base;
+  logic logup;
 
   modport src(output start, active, stop, hash, layout, field, encoding, height, real_rows,
-              col_stride, trace_base, result_base, mult_base);
+              col_stride, trace_base, result_base, mult_base, logup);
   modport dst(input start, active, stop, hash, layout, field, encoding, height, real_rows,
-              col_stride, trace_base, result_base, mult_base);
+              col_stride, trace_base, result_base, mult_base, logup);
 endinterface
