@@ -10,12 +10,16 @@
 // row), each read in place for its first group and taken at its second, and
 // a second table builds their groups. In a Keccak batch each group arrives
 // instead as a group operation from gw_keccak, through a one-entry skid, and
-// names its own table entry and operands.
+// names its own table entry and operands. In a logUp pass the cell groups go
+// nowhere, and every group with a helper slot goes to gw_logup beside its
+// lookups, the row's last one held until the row's control group has told
+// whether it ends the batch.
 module gw_decomp
   import gw_pkg::*;
 #(
     parameter bit KECCAK = 1'b0,
-    parameter bit RIPEMD = 1'b0
+    parameter bit RIPEMD = 1'b0,
+    parameter bit LOGUP  = 1'b0
 ) (
     input  logic          clk,
     input  logic          rst_n,
@@ -24,6 +28,7 @@ module gw_decomp
            gw_gop_if.dst  gop,
            gw_cell_if.src cells,
            gw_lkp_if.src  lkp,
+           gw_hlkp_if.src hlkp,
     output logic          empty
 );
 
@@ -758,9 +763,121 @@ module gw_decomp
     end
   end
 
+  // Helper slot groups of a logUp pass
+  logic cell_send;
+  logic helper_free;
+  logic helper_busy;
+
+  if (LOGUP) begin : g_helper
+    localparam logic [GroupIdxW-1:0] ShaLastSlotGroup = GroupIdxW'(47);
+    localparam logic [GroupIdxW-1:0] RipemdLastSlotGroup = GroupIdxW'(39);
+    localparam logic [GroupIdxW-1:0] KeccakLastSlotGroup = GroupIdxW'(47);
+
+    logic                  logup;
+    logic                  has_slot;
+    logic                  last_slot;
+    logic [LogupSlotW-1:0] slot;
+    logic                  helper_full;
+    logic                  helper_held;
+
+    assign logup = cfg.logup;
+
+    // Keccak operation k sits in group k + floor(k / 6), so every seventh
+    // group has no slot and the slot is the group less the spacers before it
+    function automatic logic keccak_spacer(logic [GroupIdxW-1:0] group);
+      return group == 6'd6 || group == 6'd13 || group == 6'd20 || group == 6'd27
+          || group == 6'd34 || group == 6'd41 || group == 6'd48;
+    endfunction
+
+    function automatic logic [LogupSlotW-1:0] keccak_slot(logic [GroupIdxW-1:0] group);
+      logic [LogupSlotW-1:0] slot_of = group;
+      for (int spacer = 6; spacer < RowGroups; spacer += 7) begin
+        if (group > GroupIdxW'(spacer)) begin
+          slot_of = slot_of - 1'b1;
+        end
+      end
+      return slot_of;
+    endfunction
+
+    // SHA-256 slots are the odd groups 1 to 47 and RIPEMD-160 slots the odd
+    // groups 1 to 39, group 2k + 1 in slot k
+    always_comb begin
+      if (keccak) begin
+        has_slot  = !keccak_spacer(group_idx);
+        last_slot = group_idx == KeccakLastSlotGroup;
+        slot      = keccak_slot(group_idx);
+      end else if (ripemd) begin
+        has_slot  = group_idx[0] && group_idx <= RipemdLastSlotGroup;
+        last_slot = group_idx == RipemdLastSlotGroup;
+        slot      = group_idx >> 1;
+      end else begin
+        has_slot  = group_idx[0];
+        last_slot = group_idx == ShaLastSlotGroup;
+        slot      = group_idx >> 1;
+      end
+    end
+
+    // The row's last slot group waits in the register, not yet offered,
+    // until the row's last group loads. Only then do we know whether it ends
+    // the batch, because a Keccak row learns that from its control group.
+    assign hlkp.valid  = helper_full && !helper_held;
+    assign helper_free = !logup || !has_slot || !helper_full || (hlkp.ready && !helper_held);
+    assign helper_busy = helper_full;
+    assign cell_send   = !logup;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || cfg.stop) begin
+        helper_full <= 1'b0;
+        helper_held <= 1'b0;
+      end else if (cfg.start) begin
+        helper_full <= logup && cfg.real_rows == '0;
+        helper_held <= 1'b0;
+      end else begin
+        if (load && logup && has_slot) begin
+          helper_full <= 1'b1;
+          helper_held <= last_slot;
+        end else if (hlkp.valid && hlkp.ready) begin
+          helper_full <= 1'b0;
+        end
+        if (load && logup && row_done) begin
+          helper_held <= 1'b0;
+        end
+      end
+    end
+
+    // A batch without real rows sends its end alone, with every lane idle
+    always_ff @(posedge clk) begin
+      if (cfg.start) begin
+        hlkp.lane_valid <= '0;
+        hlkp.slot       <= '0;
+        hlkp.row_last   <= 1'b0;
+        hlkp.batch_end  <= 1'b1;
+      end else if (load && logup && has_slot) begin
+        hlkp.lane_valid <= cur_entry.lkp_lanes;
+        hlkp.idx        <= idx;
+        hlkp.slot       <= slot;
+        hlkp.row_last   <= last_slot;
+        hlkp.batch_end  <= 1'b0;
+      end else if (load && logup && row_done) begin
+        hlkp.batch_end <= last_lkp;
+      end
+    end
+  end else begin : g_no_helper
+    assign hlkp.valid      = 1'b0;
+    assign hlkp.lane_valid = '0;
+    assign hlkp.idx        = '0;
+    assign hlkp.slot       = '0;
+    assign hlkp.row_last   = 1'b0;
+    assign hlkp.batch_end  = 1'b0;
+    assign helper_free     = 1'b1;
+    assign helper_busy     = 1'b0;
+    assign cell_send       = 1'b1;
+  end
+
   // Output registers. A Goldilocks group is two write beats, so in that field
   // a group is loaded only into an empty register, at most one every two
-  // cycles.
+  // cycles. Both lookup registers must be able to take a group before it
+  // loads into either.
   logic cell_valid;
   logic lkp_valid;
   logic cell_free;
@@ -770,7 +887,7 @@ module gw_decomp
   assign goldilocks = cfg.field == FieldGoldilocks;
   assign cell_free  = !cell_valid || (cells.ready && !goldilocks);
   assign lkp_free   = !lkp_valid || lkp.ready;
-  assign load       = cur_valid && cell_free && (lkp_free || !has_lkp) && !cfg.stop;
+  assign load       = cur_valid && cell_free && (lkp_free || !has_lkp) && helper_free && !cfg.stop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -780,7 +897,7 @@ module gw_decomp
       cell_valid <= 1'b0;
       lkp_valid  <= 1'b0;
     end else begin
-      if (load) begin
+      if (load && cell_send) begin
         cell_valid <= 1'b1;
       end else if (cells.ready) begin
         cell_valid <= 1'b0;
@@ -809,6 +926,7 @@ module gw_decomp
   assign cells.mask = '1;
   assign lkp.valid = lkp_valid;
 
-  assign empty = !(taken_q || group_idx != '0 || cell_valid || lkp_valid || operation_held);
+  assign empty = !(taken_q || group_idx != '0 || cell_valid || lkp_valid || operation_held
+                   || helper_busy);
 
 endmodule

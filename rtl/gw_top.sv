@@ -85,6 +85,7 @@ module gw_top
   gw_cell_if   decomp_cells ();
   gw_cell_if   tile_cells ();
   gw_lkp_if    lkp ();
+  gw_hlkp_if   hlkp ();
   gw_redc_if   redc ();
   gw_wsrc_if   trace_src ();
   gw_wsrc_if   result_src ();
@@ -323,8 +324,12 @@ module gw_top
     .gop  (gop),
     .cells(decomp_cells),
     .lkp  (lkp),
+    .hlkp (hlkp),
     .empty(decomp_empty)
   );
+
+  // No helper builder takes logUp groups yet
+  assign hlkp.ready = 1'b0;
 
   // Back end
   gw_mult #(.LANE_DEPTH(KECCAK ? 4 : 0)) u_mult (
