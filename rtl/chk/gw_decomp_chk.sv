@@ -29,6 +29,16 @@ module gw_decomp_chk
     input logic     [  LkpLanes-1:0] lkp_lane_valid,
     input lkp_idx_t [  LkpLanes-1:0] lkp_idx,
     input logic                      lkp_last,
+    input logic                      start,
+    input rows_t                     real_rows,
+    input logic                      logup,
+    input logic                      hlkp_valid,
+    input logic                      hlkp_ready,
+    input logic     [  LkpLanes-1:0] hlkp_lanes,
+    input lkp_idx_t [  LkpLanes-1:0] hlkp_idx,
+    input logic     [LogupSlotW-1:0] hlkp_slot,
+    input logic                      hlkp_row_last,
+    input logic                      hlkp_batch_end,
     input logic                      empty,
     // Pipeline internals
     input logic                      taken,
@@ -111,6 +121,35 @@ module gw_decomp_chk
     return 1'b1;
   endfunction
 
+  // Helper slots of the trace layout: SHA-256 odd groups 1 to 47, RIPEMD-160
+  // odd groups 1 to 39, and Keccak operation k in group k + k / 6
+  localparam logic [GroupIdxW-1:0] ShaLastSlot = GroupIdxW'(47);
+  localparam logic [GroupIdxW-1:0] RipemdLastSlot = GroupIdxW'(39);
+  localparam logic [GroupIdxW-1:0] KeccakLastSlot = GroupIdxW'(47);
+  localparam int unsigned SlotQueueDepth = 4;
+  localparam int unsigned SlotCountW = $clog2(SlotQueueDepth + 1);
+  localparam int unsigned SlotIndexW = $clog2(SlotQueueDepth);
+
+  function automatic logic slot_group(logic [GroupIdxW-1:0] group, logic on_keccak,
+                                      logic on_ripemd);
+    if (on_keccak) begin
+      return !keccak_spacer(group);
+    end
+    return group[0] && group <= (on_ripemd ? RipemdLastSlot : ShaLastSlot);
+  endfunction
+
+  function automatic logic [LogupSlotW-1:0] slot_of(logic [GroupIdxW-1:0] group, logic on_keccak);
+    return on_keccak ? group - group / GroupIdxW'(7) : group >> 1;
+  endfunction
+
+  function automatic logic last_slot_group(logic [GroupIdxW-1:0] group, logic on_keccak,
+                                           logic on_ripemd);
+    if (on_keccak) begin
+      return group == KeccakLastSlot;
+    end
+    return group == (on_ripemd ? RipemdLastSlot : ShaLastSlot);
+  endfunction
+
   // Group shadows of the output registers
   logic [GroupIdxW-1:0] cell_group;
   logic [GroupIdxW-1:0] lkp_group;
@@ -149,6 +188,196 @@ module gw_decomp_chk
       end
     end
   end
+
+  // Helper groups. Besides its own row of slots, the checker queues the
+  // lookup groups of each output that the other output has not sent yet.
+  typedef struct packed {
+    logic [GroupIdxW-1:0]    group;
+    logic [LkpLanes-1:0]     lanes;
+    lkp_idx_t [LkpLanes-1:0] idx;
+  } slot_lookup_t;
+
+  logic                          hlkp_fire;
+  logic                          lkp_fire;
+  logic                          marker;
+  logic         [ GroupIdxW-1:0] hlkp_group;
+  logic                          hlkp_keccak;
+  logic                          hlkp_ripemd;
+  logic                          row_end_last;
+  logic                          row_open;
+  logic         [LogupSlotW-1:0] prev_slot;
+  logic                          rows_owed;
+  logic                          ended;
+  logic                          mult_push;
+  logic                          helper_push;
+  logic                          matched;
+  slot_lookup_t                  mult_queue   [SlotQueueDepth];
+  slot_lookup_t                  helper_queue [SlotQueueDepth];
+  logic         [SlotCountW-1:0] mult_count;
+  logic         [SlotCountW-1:0] helper_count;
+
+  assign hlkp_fire   = hlkp_valid && hlkp_ready && !stop;
+  assign lkp_fire    = lkp_valid && lkp_ready && !stop;
+  assign marker      = hlkp_batch_end && !hlkp_row_last;
+  assign mult_push   = lkp_fire && logup && lkp_lane_valid != '0;
+  assign helper_push = hlkp_fire && !marker && hlkp_lanes != '0;
+  assign matched     = mult_count != '0 && helper_count != '0;
+
+  always_ff @(posedge clk) begin
+    if (load && logup && slot_group(group_idx, keccak, ripemd)) begin
+      hlkp_group  <= group_idx;
+      hlkp_keccak <= keccak;
+      hlkp_ripemd <= ripemd;
+    end
+    if (load && logup && group_idx == LastGroup) begin
+      row_end_last <= keccak ? op_last : cur_final && cur_batch_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop) begin
+      row_open     <= 1'b0;
+      rows_owed    <= 1'b0;
+      ended        <= 1'b0;
+      mult_count   <= '0;
+      helper_count <= '0;
+    end else begin
+      if (hlkp_fire && !marker) begin
+        row_open  <= !hlkp_row_last;
+        prev_slot <= hlkp_slot;
+      end
+      if (load && logup && group_idx == LastGroup) begin
+        rows_owed <= 1'b1;
+      end else if (hlkp_fire && hlkp_row_last) begin
+        rows_owed <= 1'b0;
+      end
+      if (start) begin
+        ended <= 1'b0;
+      end else if (hlkp_fire && hlkp_batch_end) begin
+        ended <= 1'b1;
+      end
+
+      // Queues, popped in pairs
+      for (int i = 0; i < SlotQueueDepth - 1; i++) begin
+        if (matched) begin
+          mult_queue[i]   <= mult_queue[i+1];
+          helper_queue[i] <= helper_queue[i+1];
+        end
+      end
+      if (mult_push) begin
+        mult_queue[SlotIndexW'(mult_count-SlotCountW'(matched))] <= '{
+            group: lkp_group,
+            lanes: lkp_lane_valid,
+            idx: lkp_idx
+        };
+      end
+      if (helper_push) begin
+        helper_queue[SlotIndexW'(helper_count-SlotCountW'(matched))] <= '{
+            group: hlkp_group,
+            lanes: hlkp_lanes,
+            idx: hlkp_idx
+        };
+      end
+      mult_count   <= mult_count + SlotCountW'(mult_push) - SlotCountW'(matched);
+      helper_count <= helper_count + SlotCountW'(helper_push) - SlotCountW'(matched);
+    end
+  end
+
+  a_hlkp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    hlkp_valid && !hlkp_ready |=> hlkp_valid && $stable(
+      hlkp_lanes
+  ) && $stable(
+      hlkp_idx
+  ) && $stable(
+      hlkp_slot
+  ) && $stable(
+      hlkp_row_last
+  ) && $stable(
+      hlkp_batch_end
+  ));
+
+  a_hlkp_reset :
+  assert property (@(posedge clk) !rst_n |=> !hlkp_valid);
+
+  a_hlkp_trace_pass :
+  assert property (@(posedge clk) disable iff (!rst_n || stop) !logup |-> !hlkp_valid);
+
+  a_logup_no_cells :
+  assert property (@(posedge clk) disable iff (!rst_n || stop) logup |-> !cell_valid);
+
+  a_logup_start :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    start && logup |-> !hlkp_valid && !rows_owed && !load);
+
+  // Slots in order, every slot of a row, and the row's last one marked once
+  a_hlkp_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    hlkp_valid && !marker
+      |-> hlkp_slot == slot_of(hlkp_group, hlkp_keccak)
+          && hlkp_row_last == last_slot_group(hlkp_group, hlkp_keccak, hlkp_ripemd));
+
+  a_hlkp_slot_order :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    hlkp_fire && !marker && row_open |-> hlkp_slot > prev_slot);
+
+  a_hlkp_slot_every :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    hlkp_fire && !marker |-> hlkp_slot == (row_open ? prev_slot + 1'b1 : '0));
+
+  a_hlkp_row_last :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    hlkp_fire && !marker |-> hlkp_row_last == rows_owed);
+
+  a_hlkp_row_owed :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    load && logup && group_idx == LastGroup |-> !rows_owed);
+
+  // The batch end comes with the row whose last group carries gw_mult's last,
+  // or alone in a batch without real rows
+  a_hlkp_batch_end :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    hlkp_valid && hlkp_row_last |-> hlkp_batch_end == row_end_last);
+
+  a_hlkp_marker :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    hlkp_valid && marker |-> real_rows == '0 && hlkp_lanes == '0);
+
+  a_hlkp_one_end :
+  assert property (@(posedge clk) disable iff (!rst_n || stop) hlkp_valid |-> !ended);
+
+  // Every lookup group of a logUp pass has a slot and leaves on both outputs
+  // with the same lanes and indices
+  a_lookup_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    lkp_valid && logup && lkp_lane_valid != '0 |-> slot_group(lkp_group, lkp_keccak, lkp_ripemd));
+
+  a_hlkp_lookups :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    matched |-> mult_queue[0] == helper_queue[0]);
+
+  a_hlkp_lookups_room :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    mult_count < SlotCountW'(SlotQueueDepth) && helper_count < SlotCountW'(SlotQueueDepth));
+
+  a_hlkp_lookups_drained :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    empty |=> mult_count == '0 && helper_count == '0);
+
+  c_hlkp_marker :
+  cover property (@(posedge clk) disable iff (!rst_n || stop) hlkp_fire && marker);
+
+  c_hlkp_batch_end :
+  cover property (@(posedge clk) disable iff (!rst_n || stop)
+    hlkp_fire && hlkp_row_last && hlkp_batch_end);
+
+  c_hlkp_fork_wait :
+  cover property (@(posedge clk) disable iff (!rst_n || stop)
+    hlkp_valid && !hlkp_ready && lkp_valid && lkp_ready);
+
+  c_lkp_fork_wait :
+  cover property (@(posedge clk) disable iff (!rst_n || stop)
+    lkp_valid && !lkp_ready && hlkp_valid && hlkp_ready);
 
   // Handshakes
   a_row_stable :
@@ -315,14 +544,16 @@ module gw_decomp_chk
   // A Keccak operation may be on offer straight from gw_keccak, but none is held
   a_stop_drops :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stop |=> !cell_valid && !lkp_valid && !taken && group_idx == '0 && (!op_valid || gop_valid));
+    stop |=> !cell_valid && !lkp_valid && !hlkp_valid && !taken && group_idx == '0
+             && (!op_valid || gop_valid));
 
   a_stop_takes :
   assert property (@(posedge clk) disable iff (!rst_n) stop |-> row_ready && (!keccak || gop_ready));
 
   a_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-    empty |-> !cell_valid && !lkp_valid && !taken && group_idx == '0 && (!op_valid || gop_valid));
+    empty |-> !cell_valid && !lkp_valid && !hlkp_valid && !rows_owed && !taken && group_idx == '0
+              && (!op_valid || gop_valid));
 
   // RIPEMD-160 records leave their unused words and carries zero
   a_ripemd_step_words :
@@ -395,6 +626,16 @@ bind gw_decomp gw_decomp_chk u_gw_decomp_chk (
     .lkp_lane_valid(lkp.lane_valid),
     .lkp_idx       (lkp.idx),
     .lkp_last      (lkp.last),
+    .start         (cfg.start),
+    .real_rows     (cfg.real_rows),
+    .logup         (LOGUP && cfg.logup),
+    .hlkp_valid    (hlkp.valid),
+    .hlkp_ready    (hlkp.ready),
+    .hlkp_lanes    (hlkp.lane_valid),
+    .hlkp_idx      (hlkp.idx),
+    .hlkp_slot     (hlkp.slot),
+    .hlkp_row_last (hlkp.row_last),
+    .hlkp_batch_end(hlkp.batch_end),
     .empty         (empty),
     .taken         (taken_q),
     .group_idx     (group_idx),
