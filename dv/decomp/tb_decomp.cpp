@@ -1,6 +1,7 @@
 // Row decomposer testbench: SHA-256 row records in, cells and lookups checked
 // against the trace layout and its within-block constraints, and in the builds
 // with the Keccak or RIPEMD-160 path, their group operations or records too.
+// Builds with the logUp path also run logUp passes and check the helper groups.
 #include <openssl/ripemd.h>
 #include <openssl/sha.h>
 
@@ -15,6 +16,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <unordered_map>
 #include <vector>
 
 #include "Vtb_decomp.h"
@@ -604,6 +606,22 @@ std::vector<Operation> keccak_rows(std::mt19937_64& rng, unsigned rows) {
   }
   if (!ops.empty()) ops.back().last = true;
   return ops;
+}
+
+// ---------------------------------------------------------------------------
+// Helper slots of a logUp pass (Trace layout, Helper row): the group of each
+// slot in slot order
+
+std::vector<int> slot_groups(unsigned hash) {
+  std::vector<int> groups;
+  if (hash == kHashSha256) {
+    for (int g = 1; g <= 47; g += 2) groups.push_back(g);
+  } else if (hash == kHashRipemd160) {
+    for (int g = 1; g <= 39; g += 2) groups.push_back(g);
+  } else {
+    for (int k = 0; k < 42; k++) groups.push_back(k + k / 6);
+  }
+  return groups;
 }
 
 // ---------------------------------------------------------------------------
@@ -1344,8 +1362,11 @@ class Harness {
     top_->row_valid = 0;
     top_->gop_valid = 0;
     top_->cfg_hash = kHashSha256;
+    top_->cfg_logup = 0;
+    top_->cfg_real_rows = 0;
     top_->cell_ready = rng_() & 1;
     top_->lkp_ready = rng_() & 1;
+    top_->hlkp_ready = rng_() & 1;
     for (int i = 0; i < 5; i++) {
       top_->eval();
       if (top_->gop_ready) fail("operation input ready during reset");
@@ -1354,7 +1375,7 @@ class Harness {
     top_->rst_n = 1;
     top_->eval();
     if (!top_->empty) fail("not empty after reset");
-    if (top_->cell_valid || top_->lkp_valid) fail("output valid after reset");
+    if (top_->cell_valid || top_->lkp_valid || top_->hlkp_valid) fail("output valid after reset");
   }
 
   struct Phase {
@@ -1366,17 +1387,19 @@ class Harness {
     uint64_t stop_after; // cell handshakes before a batch stop, 0 for none
     bool reset;          // a reset in place of the batch stop
     bool latest = false; // RIPEMD-160 records offered as late as full rate allows
+    bool logup = false;  // a logUp pass: helper groups, no cells
   };
 
   bool keccak_build() { return top_->keccak_build; }
   bool ripemd_build() { return top_->ripemd_build; }
+  bool logup_build() { return top_->logup_build; }
 
   void run_ripemd_phase(const Phase& phase, const std::vector<RmdEntry>& entries) {
     const RmdBatch batch = build_ripemd_batch(entries);
     std::printf("phase %s: %zu entries, %u blocks, %zu records, field %u\n", phase.name, entries.size(),
                 batch.blocks, batch.records.size(), phase.field);
     if (batch.rows.size() != 41ull * batch.blocks) fail("model produced %zu rows", batch.rows.size());
-    start_batch(phase, kHashRipemd160);
+    start_batch(phase, kHashRipemd160, batch.rows.size());
 
     uint64_t lookup_total = 0;
     for (size_t i = 0; i < batch.rows.size(); i++) {
@@ -1394,7 +1417,7 @@ class Harness {
     std::printf("phase %s: %zu entries, %u blocks, %zu rows, field %u\n", phase.name, entries.size(),
                 batch.blocks, batch.records.size(), phase.field);
     if (batch.records.size() != 65ull * batch.blocks) fail("model produced %zu rows", batch.records.size());
-    start_batch(phase, kHashSha256);
+    start_batch(phase, kHashSha256, batch.records.size());
 
     // Expected streams
     uint64_t lookup_total = 0;
@@ -1413,7 +1436,7 @@ class Harness {
   void run_keccak_phase(const Phase& phase, unsigned hash, const std::vector<Operation>& ops) {
     std::printf("phase %s: %zu Keccak rows, hash %u, field %u\n", phase.name, ops.size() / kGroups, hash,
                 phase.field);
-    start_batch(phase, hash);
+    start_batch(phase, hash, ops.size() / kGroups);
     for (size_t i = 0; i < ops.size(); i += kGroups) {
       Row row{};
       for (int g = 0; g < kGroups; g++) row[g] = operation_group(ops[i + g]);
@@ -1423,10 +1446,41 @@ class Harness {
     run_stream(phase, {}, ops);
   }
 
+  // A batch without real rows: a logUp pass sends its end alone, a trace
+  // pass sends nothing
+  void run_empty_batch(unsigned hash, bool logup) {
+    std::printf("phase empty %s batch, hash %u\n", logup ? "logUp" : "trace", hash);
+    Phase phase{"empty", kFieldBabyBear, true, 0, false, 0, false};
+    phase.logup = logup;
+    start_batch(phase, hash, 0);
+    unsigned markers = 0;
+    for (int i = 0; i < 200; i++) {
+      top_->hlkp_ready = rng_() % 4 == 0;
+      top_->cell_ready = rng_() & 1;
+      top_->lkp_ready = rng_() & 1;
+      top_->eval();
+      if (top_->cell_valid || top_->lkp_valid) fail("output valid in a batch without rows");
+      if (top_->hlkp_valid && top_->hlkp_ready) {
+        if (!logup) fail("helper group in a trace pass");
+        if (!top_->hlkp_batch_end || top_->hlkp_row_last || top_->hlkp_lane_valid != 0) {
+          fail("batch end of an empty batch: batch_end %d row_last %d lanes %02x", top_->hlkp_batch_end,
+               top_->hlkp_row_last, top_->hlkp_lane_valid);
+        }
+        markers++;
+      }
+      tick();
+    }
+    top_->eval();
+    if (markers != (logup ? 1u : 0u)) fail("%u batch ends in an empty batch", markers);
+    if (!top_->empty) fail("not empty after an empty batch");
+  }
+
  private:
-  void start_batch(const Phase& phase, unsigned hash) {
+  void start_batch(const Phase& phase, unsigned hash, uint64_t rows) {
     top_->cfg_field = phase.field;
     top_->cfg_hash = hash;
+    top_->cfg_logup = phase.logup;
+    top_->cfg_real_rows = static_cast<uint32_t>(rows);
     top_->cfg_start = 1;
     top_->eval();
     tick();
@@ -1434,13 +1488,22 @@ class Harness {
     expected_cells_.clear();
     expected_lookups_.clear();
     expected_counts_.fill(0);
+    logup_ = phase.logup;
+    helper_groups_ = slot_groups(hash);
+    helper_rows_ = rows;
+    helper_row_ = 0;
+    helper_slot_ = 0;
+    helper_count_ = 0;
+    helper_pending_.clear();
+    seen_lookups_.clear();
+    lookup_position_ = -1;
   }
 
   // Queues the groups and lookups of one row and returns its lookup count
   uint64_t expect_row(const Row& row, uint64_t row_number) {
     uint64_t lookups = 0;
     for (int g = 0; g < kGroups; g++) {
-      expected_cells_.push_back(row[g]);
+      if (!logup_) expected_cells_.push_back(row[g]);
       if (row[g].lanes != 0) {
         expected_lookups_.push_back({false, row[g], row_number, g});
         for (int j = 0; j < kLanes; j++) {
@@ -1456,9 +1519,10 @@ class Harness {
 
   // Feeds row records or group operations, whichever is given, and checks
   // what comes out. Keccak rows have no within-row constraints to check here,
-  // so only SHA-256 rows go through the block checker and the recount.
+  // so only SHA-256 rows of a trace pass go through the block checker and the
+  // recount.
   void run_stream(const Phase& phase, const std::vector<Record>& records, const std::vector<Operation>& ops) {
-    const bool recounted = top_->cfg_hash == kHashSha256;
+    const bool recounted = top_->cfg_hash == kHashSha256 && !logup_;
     const std::array<uint64_t, kLookupEntries>& expected_counts = expected_counts_;
     counts_.fill(0);
     recount_.fill(0);
@@ -1469,6 +1533,7 @@ class Harness {
     size_t next_op = 0;
     uint64_t producer_wait = 0;
     uint64_t first_cell_cycle = 0, last_cell_cycle = 0;
+    uint64_t first_helper_cycle = 0, last_helper_cycle = 0;
     uint64_t idle = 0;
     bool stopped = false;
     const uint64_t total_cells = expected_cells_.size();
@@ -1489,11 +1554,14 @@ class Harness {
       if (phase.backpressure) {
         top_->cell_ready = ready_draw(cell_ready_level_, cell_ready_hold_);
         top_->lkp_ready = ready_draw(lkp_ready_level_, lkp_ready_hold_);
+        top_->hlkp_ready = ready_draw(helper_ready_level_, helper_ready_hold_);
       } else {
         top_->cell_ready = 1;
         top_->lkp_ready = 1;
+        top_->hlkp_ready = 1;
       }
-      const bool raise_stop = phase.stop_after != 0 && !stopped && cell_count_ >= phase.stop_after;
+      const bool raise_stop =
+          phase.stop_after != 0 && !stopped && cell_count_ + helper_count_ >= phase.stop_after;
       if (raise_stop) {
         stopped = true;
         if (phase.reset) {
@@ -1510,12 +1578,20 @@ class Harness {
       const bool gop_fire = top_->gop_valid && top_->gop_ready;
       const bool cell_fire = top_->cell_valid && top_->cell_ready;
       const bool lkp_fire = top_->lkp_valid && top_->lkp_ready;
+      const bool helper_fire = top_->hlkp_valid && top_->hlkp_ready;
+      if (logup_ && top_->cell_valid) fail("cell group offered in a logUp pass at cycle %" PRIu64, cycle_);
+      if (!logup_ && top_->hlkp_valid) fail("helper group offered in a trace pass at cycle %" PRIu64, cycle_);
       if (cell_fire) {
         if (cell_count_ == 0) first_cell_cycle = cycle_;
         last_cell_cycle = cycle_;
         check_cells();
       }
       if (lkp_fire) check_lookups();
+      if (helper_fire) {
+        if (helper_count_ == 0) first_helper_cycle = cycle_;
+        last_helper_cycle = cycle_;
+        check_helper();
+      }
       tick();
 
       if (row_fire) {
@@ -1528,7 +1604,7 @@ class Harness {
         next_op++;
         producer_wait = phase.max_gap && rng_() % 8 == 0 ? rng_() % (phase.max_gap + 1) : 0;
       }
-      idle = (cell_fire || lkp_fire) ? 0 : idle + 1;
+      idle = (cell_fire || lkp_fire || helper_fire) ? 0 : idle + 1;
       if (idle > kStallCycles) {
         fail("phase %s: no progress for %" PRIu64 " cycles at group %" PRIu64 " of %" PRIu64, phase.name,
              idle, cell_count_, total_cells);
@@ -1538,11 +1614,17 @@ class Harness {
         fail("watchdog: %" PRIu64 " cycles", cycle_);
         std::exit(1);
       }
-      if (cell_count_ == total_cells && expected_lookups_.empty() && top_->empty) break;
+      if (cell_count_ == total_cells && expected_lookups_.empty() && top_->empty &&
+          (!logup_ || helper_row_ == helper_rows_)) {
+        break;
+      }
       if (g_errors) return;
     }
 
     if (stopped) return;
+
+    resolve_helpers();
+    if (!helper_pending_.empty()) fail("%zu helper groups left unmatched", helper_pending_.size());
 
     // Counts against the layout model and against the emitted cells
     for (int i = 0; i < kLookupEntries; i++) {
@@ -1554,15 +1636,28 @@ class Harness {
              recount_[i]);
       }
     }
-    if (phase.measure_rate) {
+    if (phase.measure_rate && logup_) {
+      // One group a cycle, the row's last slot group leaving one cycle
+      // after the row's last group
+      const uint64_t span = last_helper_cycle - first_helper_cycle;
+      const uint64_t expect = kGroups * (helper_rows_ - 1) + kLastGroup - helper_groups_.front();
+      std::printf("  %" PRIu64 " helper groups in %" PRIu64 " cycles (expected %" PRIu64 ")\n", helper_count_,
+                  span + 1, expect + 1);
+      if (span != expect) fail("phase %s: helper stream has gaps", phase.name);
+    } else if (phase.measure_rate) {
       const uint64_t span = last_cell_cycle - first_cell_cycle;
       const uint64_t expect = (phase.field == kFieldGoldilocks ? 2 : 1) * (total_cells - 1);
       std::printf("  %" PRIu64 " groups in %" PRIu64 " cycles (expected %" PRIu64 ")\n", total_cells, span + 1,
                   expect + 1);
       if (span != expect) fail("phase %s: group stream has gaps", phase.name);
     }
-    std::printf("  %" PRIu64 " rows, %" PRIu64 " groups checked, %" PRIu64 " cycles so far\n", row_count_,
-                cell_count_, cycle_);
+    if (logup_) {
+      std::printf("  %" PRIu64 " rows, %" PRIu64 " helper groups checked, %" PRIu64 " cycles so far\n",
+                  helper_row_, helper_count_, cycle_);
+    } else {
+      std::printf("  %" PRIu64 " rows, %" PRIu64 " groups checked, %" PRIu64 " cycles so far\n", row_count_,
+                  cell_count_, cycle_);
+    }
   }
 
  private:
@@ -1662,6 +1757,7 @@ class Harness {
       }
       const ExpectedLookup expect = expected_lookups_.front();
       expected_lookups_.pop_front();
+      record_lookup(expect.row, expect.group_index, lanes);
       if (lanes != expect.group.lanes) {
         fail("row %" PRIu64 " group %d: lookup lanes %02x, expected %02x", expect.row, expect.group_index, lanes,
              expect.group.lanes);
@@ -1681,23 +1777,102 @@ class Harness {
         fail("lookup last at cycle %" PRIu64 " before the end of the batch's last row", cycle_);
         return;
       }
+      lookup_position_ = position(expected_lookups_.front().row, expected_lookups_.front().group_index);
       expected_lookups_.pop_front();
+      resolve_helpers();
+    }
+  }
+
+  static int64_t position(uint64_t row, int group) { return static_cast<int64_t>(row) * 64 + group; }
+
+  // The lookups seen toward gw_mult are the record that helper groups are
+  // checked against. Every lookup group of a logUp pass must own a slot.
+  void record_lookup(uint64_t row, int group, unsigned lanes) {
+    lookup_position_ = position(row, group);
+    if (!logup_) return;
+    bool has_slot = false;
+    for (int g : helper_groups_) has_slot = has_slot || g == group;
+    if (!has_slot) fail("row %" PRIu64 " group %d: lookups at a position without a helper slot", row, group);
+    Group seen;
+    seen.lanes = static_cast<uint8_t>(lanes);
+    for (int j = 0; j < kLanes; j++) seen.idx[j] = static_cast<uint16_t>(index_lane(j));
+    seen_lookups_[lookup_position_] = seen;
+    resolve_helpers();
+  }
+
+  // A helper group must hold every slot of its row in order, the row's last
+  // slot marked, and the batch end on the last row
+  void check_helper() {
+    const unsigned lanes = top_->hlkp_lane_valid;
+    const unsigned slot = top_->hlkp_slot;
+    const bool row_last = top_->hlkp_row_last;
+    const bool batch_end = top_->hlkp_batch_end;
+    helper_count_++;
+    if (helper_row_ >= helper_rows_) {
+      fail("helper group (slot %u) after the batch's last row at cycle %" PRIu64, slot, cycle_);
+      return;
+    }
+    const bool last_slot = helper_slot_ + 1 == helper_groups_.size();
+    const bool last_row = helper_row_ + 1 == helper_rows_;
+    if (slot != helper_slot_ || row_last != last_slot || batch_end != (last_slot && last_row)) {
+      fail("helper row %" PRIu64 ": slot %u row_last %d batch_end %d, expected slot %u row_last %d batch_end %d",
+           helper_row_, slot, row_last, batch_end, helper_slot_, last_slot, last_slot && last_row);
+    }
+    HelperGroup group;
+    group.row = helper_row_;
+    group.group_index = helper_groups_[helper_slot_];
+    group.lanes = static_cast<uint8_t>(lanes);
+    for (int j = 0; j < kLanes; j++) group.idx[j] = static_cast<uint16_t>(helper_index_lane(j));
+    helper_pending_.push_back(group);
+    if (last_slot) {
+      helper_row_++;
+      helper_slot_ = 0;
+    } else {
+      helper_slot_++;
+    }
+    resolve_helpers();
+  }
+
+  // A helper group is compared once the lookup stream has passed its
+  // position: it must carry the lanes and indices seen toward gw_mult, or
+  // no lane where that position made no lookup.
+  void resolve_helpers() {
+    while (!helper_pending_.empty() &&
+           position(helper_pending_.front().row, helper_pending_.front().group_index) <= lookup_position_) {
+      const HelperGroup got = helper_pending_.front();
+      helper_pending_.pop_front();
+      const int64_t at = position(got.row, got.group_index);
+      const auto seen = seen_lookups_.find(at);
+      const Group expect = seen == seen_lookups_.end() ? Group{} : seen->second;
+      if (seen != seen_lookups_.end()) seen_lookups_.erase(seen);
+      if (got.lanes != expect.lanes) {
+        fail("helper row %" PRIu64 " group %d: lanes %02x, toward gw_mult %02x", got.row, got.group_index, got.lanes,
+             expect.lanes);
+        continue;
+      }
+      for (int j = 0; j < kLanes; j++) {
+        if ((got.lanes >> j & 1) && got.idx[j] != expect.idx[j]) {
+          fail("helper row %" PRIu64 " group %d lane %d: index %u, toward gw_mult %u", got.row, got.group_index, j,
+               got.idx[j], expect.idx[j]);
+        }
+      }
     }
   }
 
   // Reset in mid-stream: no valid or ready while it is low, empty after it
   void run_reset() {
-    std::printf("  reset after %" PRIu64 " groups\n", cell_count_);
+    std::printf("  reset after %" PRIu64 " groups\n", cell_count_ + helper_count_);
     top_->rst_n = 0;
     for (int i = 0; i < 4; i++) {
       top_->row_valid = rng_() & 1;
       top_->gop_valid = rng_() & 1;
       top_->cell_ready = rng_() & 1;
       top_->lkp_ready = rng_() & 1;
+      top_->hlkp_ready = rng_() & 1;
       top_->eval();
       if (top_->row_ready) fail("row input ready during reset");
       if (top_->gop_ready) fail("operation input ready during reset");
-      if (i > 0 && (top_->cell_valid || top_->lkp_valid)) fail("output valid during reset");
+      if (i > 0 && (top_->cell_valid || top_->lkp_valid || top_->hlkp_valid)) fail("output valid during reset");
       tick();
     }
     top_->row_valid = 0;
@@ -1705,25 +1880,29 @@ class Harness {
     top_->rst_n = 1;
     for (int i = 0; i < 10; i++) {
       top_->eval();
-      if (top_->cell_valid || top_->lkp_valid || !top_->empty) fail("batch data left after reset");
+      if (top_->cell_valid || top_->lkp_valid || top_->hlkp_valid || !top_->empty) {
+        fail("batch data left after reset");
+      }
       tick();
     }
   }
 
-  // Ten-bit lookup index of one lane from the 80-bit port
-  unsigned index_lane(int lane) const {
+  // Ten-bit lookup index of one lane from an 80-bit port
+  static unsigned lane_of(const uint32_t* port, int lane) {
     unsigned value = 0;
     for (int bit = 0; bit < 10; bit++) {
       const int pos = 10 * lane + bit;
-      value |= ((top_->lkp_idx[pos / 32] >> (pos % 32)) & 1u) << bit;
+      value |= ((port[pos / 32] >> (pos % 32)) & 1u) << bit;
     }
     return value;
   }
+  unsigned index_lane(int lane) const { return lane_of(top_->lkp_idx.data(), lane); }
+  unsigned helper_index_lane(int lane) const { return lane_of(top_->hlkp_idx.data(), lane); }
 
   // Batch stop in mid-stream: outputs drop, input is taken and dropped, the
   // unit reports empty, and nothing of the batch comes out afterwards.
   void run_stop() {
-    std::printf("  batch stop after %" PRIu64 " groups\n", cell_count_);
+    std::printf("  batch stop after %" PRIu64 " groups\n", cell_count_ + helper_count_);
     top_->cfg_stop = 1;
     for (int i = 0; i < 30; i++) {
       if (!top_->row_valid) {
@@ -1739,10 +1918,11 @@ class Harness {
       }
       top_->cell_ready = rng_() & 1;
       top_->lkp_ready = rng_() & 1;
+      top_->hlkp_ready = rng_() & 1;
       top_->eval();
       if (!top_->row_ready) fail("row input not taken during batch stop");
       if (keccak_build() && !top_->gop_ready) fail("operation input not taken during batch stop");
-      if (i > 0 && (top_->cell_valid || top_->lkp_valid)) fail("output valid during batch stop");
+      if (i > 0 && (top_->cell_valid || top_->lkp_valid || top_->hlkp_valid)) fail("output valid during batch stop");
       if (i > 0 && !top_->empty) fail("not empty during batch stop");
       tick();
       if (top_->row_valid && top_->row_ready) top_->row_valid = 0;
@@ -1754,7 +1934,9 @@ class Harness {
     top_->eval();
     for (int i = 0; i < 10; i++) {
       top_->eval();
-      if (top_->cell_valid || top_->lkp_valid || !top_->empty) fail("batch data left after stop");
+      if (top_->cell_valid || top_->lkp_valid || top_->hlkp_valid || !top_->empty) {
+        fail("batch data left after stop");
+      }
       tick();
     }
   }
@@ -1774,6 +1956,24 @@ class Harness {
   uint64_t row_count_ = 0;
   unsigned cell_ready_level_ = 100, cell_ready_hold_ = 0;
   unsigned lkp_ready_level_ = 100, lkp_ready_hold_ = 0;
+
+  // logUp pass
+  struct HelperGroup {
+    uint64_t row = 0;
+    int group_index = 0;
+    uint8_t lanes = 0;
+    std::array<uint16_t, kLanes> idx{};
+  };
+  bool logup_ = false;
+  std::vector<int> helper_groups_;
+  uint64_t helper_rows_ = 0;
+  uint64_t helper_row_ = 0;
+  unsigned helper_slot_ = 0;
+  uint64_t helper_count_ = 0;
+  std::deque<HelperGroup> helper_pending_;
+  std::unordered_map<int64_t, Group> seen_lookups_;
+  int64_t lookup_position_ = -1;
+  unsigned helper_ready_level_ = 100, helper_ready_hold_ = 0;
 };
 
 // ---------------------------------------------------------------------------
@@ -1905,7 +2105,11 @@ int main(int argc, char** argv) {
   std::mt19937_64 stimulus(seed);
   Harness harness(seed ^ 0x5eed);
   harness.reset();
-  const char* name = harness.keccak_build() ? "decomp_keccak" : harness.ripemd_build() ? "decomp_rmd" : "decomp_rows";
+  const char* name = harness.logup_build()
+                         ? (harness.keccak_build() ? "decomp_logup_keccak"
+                            : harness.ripemd_build() ? "decomp_logup_rmd" : "decomp_logup")
+                     : harness.keccak_build() ? "decomp_keccak"
+                     : harness.ripemd_build() ? "decomp_rmd" : "decomp_rows";
   std::printf("%s seed %" PRIu64 "\n", name, seed);
 
   checker_self_test(stimulus);
@@ -1976,6 +2180,81 @@ int main(int argc, char** argv) {
         harness.run_phase(Phase{"babybear after ripemd", kFieldBabyBear, true, 60, false, 0, false},
                           random_batch(stimulus, 3));
       }
+    }
+  }
+
+  // logUp passes of each hash the build has, between trace passes, with stop
+  // and reset in mid-pass and batches without rows
+  if (harness.logup_build() && !g_errors) {
+    std::mt19937_64 logup(seed ^ 0x6c6f67);
+    auto logup_phase = [](Phase phase) {
+      phase.logup = true;
+      return phase;
+    };
+    const std::vector<std::pair<Phase, std::vector<Entry>>> logup_phases = {
+        {logup_phase(Phase{"logup full rate", kFieldBabyBear, false, 0, true, 0, false}), vector_batch(logup)},
+        {logup_phase(Phase{"logup backpressure", kFieldBabyBear, true, 80, false, 0, false}),
+         random_batch(logup, 12)},
+        {logup_phase(Phase{"logup stop", kFieldBabyBear, true, 30, false, 2000, false}), random_batch(logup, 4)},
+        {Phase{"trace after logup stop", kFieldBabyBear, true, 60, false, 0, false}, random_batch(logup, 4)},
+        {logup_phase(Phase{"logup after trace", kFieldBabyBear, true, 0, false, 0, false}), random_batch(logup, 6)},
+        {logup_phase(Phase{"logup reset", kFieldBabyBear, true, 20, false, 1500, true}), random_batch(logup, 3)},
+        {logup_phase(Phase{"logup after reset", kFieldBabyBear, true, 40, false, 0, false}),
+         random_batch(logup, 5)}};
+    for (const auto& phase : logup_phases) {
+      if (g_errors) break;
+      harness.run_phase(phase.first, phase.second);
+    }
+    if (!g_errors) harness.run_empty_batch(kHashSha256, true);
+    if (!g_errors) harness.run_empty_batch(kHashSha256, false);
+    if (!g_errors) {
+      harness.run_phase(logup_phase(Phase{"logup after empty", kFieldBabyBear, true, 10, false, 0, false}),
+                        random_batch(logup, 3));
+    }
+
+    if (harness.keccak_build()) {
+      struct KeccakPhase {
+        Phase phase;
+        unsigned hash;
+        unsigned rows;
+      };
+      const std::vector<KeccakPhase> keccak_phases = {
+          {logup_phase(Phase{"keccak logup full rate", kFieldBabyBear, false, 0, true, 0, false}), kHashKeccak256,
+           40},
+          {logup_phase(Phase{"keccak logup backpressure", kFieldBabyBear, true, 6, false, 0, false}),
+           kHashSha3_256, 60},
+          {logup_phase(Phase{"keccak logup stop", kFieldBabyBear, true, 4, false, 900, false}), kHashKeccak256, 40},
+          {Phase{"keccak trace after logup", kFieldBabyBear, true, 5, false, 0, false}, kHashSha3_256, 20},
+          {logup_phase(Phase{"keccak logup reset", kFieldBabyBear, true, 3, false, 700, true}), kHashSha3_256, 30},
+          {logup_phase(Phase{"keccak logup after reset", kFieldBabyBear, true, 5, false, 0, false}),
+           kHashKeccak256, 30}};
+      for (const KeccakPhase& k : keccak_phases) {
+        if (g_errors) break;
+        harness.run_keccak_phase(k.phase, k.hash, keccak_rows(logup, k.rows));
+      }
+      if (!g_errors) harness.run_empty_batch(kHashKeccak256, true);
+    }
+
+    if (harness.ripemd_build()) {
+      const std::vector<std::pair<Phase, std::vector<RmdEntry>>> ripemd_phases = {
+          {logup_phase(Phase{"ripemd logup full rate", kFieldBabyBear, false, 0, true, 0, false}),
+           ripemd_vector_batch(logup)},
+          {logup_phase(Phase{"ripemd logup latest records", kFieldBabyBear, false, 0, true, 0, false, true}),
+           ripemd_random_batch(logup, 4)},
+          {logup_phase(Phase{"ripemd logup backpressure", kFieldBabyBear, true, 12, false, 0, false}),
+           ripemd_random_batch(logup, 8)},
+          {logup_phase(Phase{"ripemd logup stop", kFieldBabyBear, true, 6, false, 1500, false}),
+           ripemd_random_batch(logup, 4)},
+          {Phase{"ripemd trace after logup", kFieldBabyBear, true, 8, false, 0, false}, ripemd_random_batch(logup, 3)},
+          {logup_phase(Phase{"ripemd logup reset", kFieldBabyBear, true, 3, false, 1200, true}),
+           ripemd_random_batch(logup, 3)},
+          {logup_phase(Phase{"ripemd logup after reset", kFieldBabyBear, true, 8, false, 0, false}),
+           ripemd_random_batch(logup, 4)}};
+      for (const auto& phase : ripemd_phases) {
+        if (g_errors) break;
+        harness.run_ripemd_phase(phase.first, phase.second);
+      }
+      if (!g_errors) harness.run_empty_batch(kHashRipemd160, true);
     }
   }
 

@@ -3,7 +3,8 @@ module tb_decomp
   import gw_pkg::*;
 #(
     parameter bit KECCAK = 1'b0,
-    parameter bit RIPEMD = 1'b0
+    parameter bit RIPEMD = 1'b0,
+    parameter bit LOGUP  = 1'b0
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
@@ -11,8 +12,11 @@ module tb_decomp
     input  logic                                  cfg_stop,
     input  logic     [           1:0]             cfg_field,
     input  logic     [           1:0]             cfg_hash,
+    input  logic                                  cfg_logup,
+    input  rows_t                                 cfg_real_rows,
     output logic                                  keccak_build,
     output logic                                  ripemd_build,
+    output logic                                  logup_build,
     input  logic                                  row_valid,
     output logic                                  row_ready,
     input  logic     [  RecWords-1:0][      31:0] row_word,
@@ -44,6 +48,13 @@ module tb_decomp
     output logic     [  LkpLanes-1:0]             lkp_lane_valid,
     output lkp_idx_t [  LkpLanes-1:0]             lkp_idx,
     output logic                                  lkp_last,
+    output logic                                  hlkp_valid,
+    input  logic                                  hlkp_ready,
+    output logic     [  LkpLanes-1:0]             hlkp_lane_valid,
+    output lkp_idx_t [  LkpLanes-1:0]             hlkp_idx,
+    output logic     [LogupSlotW-1:0]             hlkp_slot,
+    output logic                                  hlkp_row_last,
+    output logic                                  hlkp_batch_end,
     output logic                                  empty
 );
 
@@ -52,6 +63,7 @@ module tb_decomp
   gw_gop_if gop_bus ();
   gw_cell_if cell_bus ();
   gw_lkp_if lkp_bus ();
+  gw_hlkp_if hlkp_bus ();
 
   // Batch configuration
   assign cfg_bus.start               = cfg_start;
@@ -62,11 +74,12 @@ module tb_decomp
   assign cfg_bus.hash                = hash_e'(cfg_hash);
   assign cfg_bus.encoding            = EncCanonical;
   assign cfg_bus.height              = '0;
-  assign cfg_bus.real_rows           = '0;
+  assign cfg_bus.real_rows           = cfg_real_rows;
   assign cfg_bus.col_stride          = '0;
   assign cfg_bus.trace_base          = '0;
   assign cfg_bus.result_base         = '0;
   assign cfg_bus.mult_base           = '0;
+  assign cfg_bus.logup               = cfg_logup;
 
   // Row records
   assign row_bus.valid               = row_valid;
@@ -106,9 +119,20 @@ module tb_decomp
   assign lkp_idx                     = lkp_bus.idx;
   assign lkp_last                    = lkp_bus.last;
 
+  // Helper groups of a logUp pass
+  assign logup_build                 = LOGUP;
+  assign hlkp_valid                  = hlkp_bus.valid;
+  assign hlkp_bus.ready              = hlkp_ready;
+  assign hlkp_lane_valid             = hlkp_bus.lane_valid;
+  assign hlkp_idx                    = hlkp_bus.idx;
+  assign hlkp_slot                   = hlkp_bus.slot;
+  assign hlkp_row_last               = hlkp_bus.row_last;
+  assign hlkp_batch_end              = hlkp_bus.batch_end;
+
   gw_decomp #(
       .KECCAK(KECCAK),
-      .RIPEMD(RIPEMD)
+      .RIPEMD(RIPEMD),
+      .LOGUP (LOGUP)
   ) u_decomp (
       .clk  (clk),
       .rst_n(rst_n),
@@ -117,6 +141,7 @@ module tb_decomp
       .gop  (gop_bus),
       .cells(cell_bus),
       .lkp  (lkp_bus),
+      .hlkp (hlkp_bus),
       .empty(empty)
   );
 
