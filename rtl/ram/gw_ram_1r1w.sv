@@ -41,7 +41,8 @@ module gw_ram_1r1w #(
 `endif
     end
 
-  end else if ((DEPTH == 32 && WIDTH <= 46) || (DEPTH == 128 && WIDTH <= 64)) begin : g_macro
+  end else if ((DEPTH == 32 && WIDTH <= 46) || (DEPTH == 64 && WIDTH <= 64)
+      || (DEPTH == 128 && WIDTH <= 64)) begin : g_macro
     localparam int unsigned MacroWidth = DEPTH == 32 ? 46 : 64;
 
     logic [MacroWidth-1:0] macro_wdata;
@@ -55,6 +56,18 @@ module gw_ram_1r1w #(
 
     if (DEPTH == 32) begin : g_32x46
       fakeregfile_32x46 u_macro (
+          .wclk     (clk),
+          .wen_in   (we),
+          .waddr_in (waddr),
+          .wdata_in (macro_wdata),
+          .wmask_in ({MacroWidth{1'b1}}),
+          .rclk     (clk),
+          .ren_in   (re),
+          .raddr_in (raddr),
+          .rdata_out(macro_rdata)
+      );
+    end else if (DEPTH == 64) begin : g_64x64
+      fakeregfile_64x64 u_macro (
           .wclk     (clk),
           .wen_in   (we),
           .waddr_in (waddr),
