@@ -8,21 +8,33 @@
 // match is valid with alpha and encoding equal to the ones the table was built
 // for, and the caller skips the build when it is set. valid is cleared by
 // reset, by start and by a stop during a build, and the read ports belong to
-// the caller only while no build runs.
+// the caller only while no build runs. So does the product port, which
+// returns a b R^-1 mod p with its tag six cycles after it is given, one
+// product a cycle and no backpressure.
 module gw_logup_table
   import gw_pkg::*;
-(
-    input  logic          clk,
-    input  logic          rst_n,
-    input  logic          start,
-    input  logic          stop,
-    input  ext_t          alpha,
-    input  encoding_e     encoding,
-    output logic          busy,
-    output logic          done,
-    output logic          valid,
-    output logic          match,
-           gw_inv_if.bank rd
+#(
+    parameter int unsigned ProductTagW = 3
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic                            start,
+    input  logic                            stop,
+    input  ext_t                            alpha,
+    input  encoding_e                       encoding,
+    output logic                            busy,
+    output logic                            done,
+    output logic                            valid,
+    output logic                            match,
+           gw_inv_if.bank                   rd,
+    // Base products while no build runs
+    input  logic                            product_valid,
+    input  base_t                           product_a,
+    input  base_t                           product_b,
+    input  logic          [ProductTagW-1:0] product_tag,
+    output logic                            product_out_valid,
+    output base_t                           product_out_value,
+    output logic          [ProductTagW-1:0] product_out_tag
 );
 
   localparam int unsigned BankW = $clog2(MultBanks);
@@ -113,6 +125,19 @@ module gw_logup_table
   } result_tag_t;
 
   localparam int unsigned ResultTagW = $bits(result_tag_t);
+
+  // Base products of the norm inverse and of the product port share the
+  // multiplier, told apart by the top bit of the tag
+  typedef struct packed {
+    logic                   port;
+    logic [ProductTagW-1:0] payload;
+  } base_tag_t;
+
+  localparam int unsigned BaseTagW = $bits(base_tag_t);
+
+  if (BaseTagW > ResultTagW) begin : g_bad_tag
+    $error("gw_logup_table: ProductTagW must be below %0d", ResultTagW);
+  end
 
   function automatic bank_t line_fold(line_t at);
     return at[2:0] ^ at[5:3] ^ {2'b00, at[6]};
@@ -234,10 +259,16 @@ module gw_logup_table
   logic                                   base_valid;
   base_t                                  base_a;
   base_t                                  base_b;
-  logic                                   base_tag;
+  base_tag_t                              base_tag;
   logic                                   base_out_valid;
   base_t                                  base_out_value;
-  logic                                   base_out_tag;
+  base_tag_t                              base_out_tag;
+  logic        [            BaseTagW-1:0] base_out_tag_bits;
+  logic                                   power_valid;
+  base_t                                  power_a;
+  base_t                                  power_b;
+  logic                                   power_tag;
+  logic                                   power_out_valid;
   logic                                   power_start;
   logic                                   power_busy;
   logic                                   power_done;
@@ -556,7 +587,7 @@ module gw_logup_table
 
   gw_logup_ext #(
       .TagW    (ResultTagW),
-      .BaseTagW(1)
+      .BaseTagW(BaseTagW)
   ) u_ext (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -576,15 +607,30 @@ module gw_logup_table
       .base_tag      (base_tag),
       .base_out_valid(base_out_valid),
       .base_out_value(base_out_value),
-      .base_out_tag  (base_out_tag)
+      .base_out_tag  (base_out_tag_bits)
   );
 
   assign ext_out_tag = result_tag_t'(ext_out_tag_bits);
 
+  // Base products: the norm inverse while it runs, the port otherwise
+  always_comb begin
+    base_valid = power_valid || product_valid;
+    base_a = power_valid ? power_a : product_a;
+    base_b = power_valid ? power_b : product_b;
+    base_tag.port = !power_valid;
+    base_tag.payload = power_valid ? ProductTagW'(power_tag) : product_tag;
+  end
+
+  assign base_out_tag      = base_tag_t'(base_out_tag_bits);
+  assign power_out_valid   = base_out_valid && !base_out_tag.port;
+  assign product_out_valid = base_out_valid && base_out_tag.port;
+  assign product_out_value = base_out_value;
+  assign product_out_tag   = base_out_tag.payload;
+
   // Norm inverse. The scale leaves R/N for a Montgomery batch and 1/N for a
   // canonical one, which the next product makes R/Q or 1/Q.
-  assign power_start = ext_out_valid && ext_out_tag.norm;
-  assign power_scale = kept_encoding == EncMontgomery ? BaseW'(1) : RInverse;
+  assign power_start       = ext_out_valid && ext_out_tag.norm;
+  assign power_scale       = kept_encoding == EncMontgomery ? BaseW'(1) : RInverse;
 
   gw_logup_pow u_pow (
       .clk           (clk),
@@ -596,13 +642,13 @@ module gw_logup_table
       .busy          (power_busy),
       .done          (power_done),
       .result        (power_result),
-      .base_valid    (base_valid),
-      .base_a        (base_a),
-      .base_b        (base_b),
-      .base_tag      (base_tag),
-      .base_out_valid(base_out_valid),
+      .base_valid    (power_valid),
+      .base_a        (power_a),
+      .base_b        (power_b),
+      .base_tag      (power_tag),
+      .base_out_valid(power_out_valid),
       .base_out_value(base_out_value),
-      .base_out_tag  (base_out_tag)
+      .base_out_tag  (base_out_tag.payload[0])
   );
 
   always_ff @(posedge clk) begin

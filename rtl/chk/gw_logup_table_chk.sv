@@ -1,5 +1,5 @@
-// Assertions on gw_logup_table: read ports idle during a build, writes and
-// done, and the valid flag under reset and stop
+// Assertions on gw_logup_table: read and product ports idle during a build,
+// writes and done, and the valid flag under reset and stop
 module gw_logup_table_chk
   import gw_pkg::*;
 #(
@@ -24,7 +24,9 @@ module gw_logup_table_chk
     input logic                                       ext_start_ready,
     input logic                                       ext_out_valid,
     input logic                                       base_valid,
-    input logic                                       power_busy
+    input logic                                       power_busy,
+    input logic                                       power_valid,
+    input logic                                       product_valid
 );
 
   localparam int unsigned LineW = MultBankAddrW;
@@ -45,6 +47,9 @@ module gw_logup_table_chk
   // Read ports
   a_no_port_read_in_build :
   assert property (@(posedge clk) !rst_n || !busy || port_re == '0);
+
+  a_port_read_of_valid :
+  assert property (@(posedge clk) !rst_n || port_re == '0 || valid);
 
   a_build_reads_own :
   assert property (@(posedge clk) !rst_n || busy || bank_re == port_re);
@@ -101,6 +106,12 @@ module gw_logup_table_chk
   a_base_alone :
   assert property (@(posedge clk) !rst_n || !base_valid || (pending == '0 && ext_start_ready));
 
+  a_no_product_in_build :
+  assert property (@(posedge clk) !rst_n || !product_valid || !busy);
+
+  a_no_product_with_power :
+  assert property (@(posedge clk) !rst_n || !(product_valid && power_valid));
+
 endmodule
 
 bind gw_logup_table gw_logup_table_chk #(
@@ -125,5 +136,7 @@ bind gw_logup_table gw_logup_table_chk #(
     .ext_start_ready(ext_start_ready),
     .ext_out_valid  (ext_out_valid),
     .base_valid     (base_valid),
-    .power_busy     (power_busy)
+    .power_busy     (power_busy),
+    .power_valid    (power_valid),
+    .product_valid  (product_valid)
 );
