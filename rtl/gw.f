@@ -51,4 +51,5 @@ rtl/gw_logup_mul.sv
 rtl/gw_logup_ext.sv
 rtl/gw_logup_pow.sv
 rtl/gw_logup_table.sv
+rtl/gw_logup_side.sv
 rtl/gw_top.sv

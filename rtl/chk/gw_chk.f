@@ -14,4 +14,5 @@ rtl/chk/gw_wdma_chk.sv
 rtl/chk/gw_keccak_chk.sv
 rtl/chk/gw_logup_mul_chk.sv
 rtl/chk/gw_logup_table_chk.sv
+rtl/chk/gw_logup_side_chk.sv
 rtl/chk/gw_cover.sv
