@@ -60,7 +60,7 @@ module gw_logup_side
     coeff_t coeff;
   } product_tag_t;
 
-  // One buffer word is two cells: t_k and t_k+1, or S_k and S_k+1
+  // One buffer word is two cells, t_k and S_k
   typedef logic [HalfW-1:0] half_t;
   typedef half_t [ExtDegree-1:0] beat_word_t;
 
@@ -91,8 +91,6 @@ module gw_logup_side
   bank_t                        count_bank;
   logic                         read_go;
   logic                         land_valid;
-  bank_t                        land_bank;
-  base_t                        land_value;
 
   // Product issue
   logic                         issue_valid;
@@ -111,20 +109,11 @@ module gw_logup_side
   logic         [       SumW:0] total_minus_p;
   base_t                        reduced;
   ext_t                         running;
-  logic                         term_valid;
-  coeff_t                       term_coeff;
-  base_t                        term;
-  base_t                        term_even;
 
   // Buffer
-  logic                         half_write;
-  coeff_t                       term_word;
-  coeff_t                       sum_word;
-  base_t                        sum_even;
-  base_t                        sum_odd;
+  logic                         beat_write;
   lkp_idx_t                     written;
   logic         [ExtDegree-1:0] word_we;
-  half_t        [ExtDegree-1:0] word_wdata;
   beat_word_t                   word_rdata;
   lkp_idx_t                     fetch;
   logic                         fetch_go;
@@ -181,9 +170,9 @@ module gw_logup_side
   assign done = active && !cmd_left && cmd_open == '0 && sent == EntryCount;
 
   // Counts. An entry is taken only when the buffer has room for its beat
-  // beside every entry already taken and not yet sent.
-  assign cnt.ready = active && taken != EntryCount && held != BufferFull
-      && (!count_valid || read_go);
+  // beside every entry already taken and not yet sent. The count and index
+  // hold through the cycle after the read, when the inverse lands.
+  assign cnt.ready = active && taken != EntryCount && held != BufferFull && !count_valid;
   assign count_fire = cnt.valid && cnt.ready;
   assign send = table_src.valid && table_src.ready;
 
@@ -236,13 +225,6 @@ module gw_logup_side
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (read_go) begin
-      land_bank  <= count_bank;
-      land_value <= count_value;
-    end
-  end
-
   // Product issue, one coefficient a cycle
   always_ff @(posedge clk) begin
     if (!rst_n || stop) begin
@@ -259,8 +241,8 @@ module gw_logup_side
 
   always_ff @(posedge clk) begin
     if (land_valid) begin
-      issue_inv   <= inv.data[land_bank];
-      issue_count <= land_value;
+      issue_inv   <= inv.data[count_bank];
+      issue_count <= count_value;
     end
   end
 
@@ -300,45 +282,19 @@ module gw_logup_side
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || stop) begin
-      term_valid <= 1'b0;
-    end else begin
-      term_valid <= sum_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    term_coeff <= sum_coeff;
-    term       <= sum_term;
-    if (term_valid && !term_coeff[0]) begin
-      term_even <= term;
-    end
-  end
-
-  // Buffer writes: words 0 and 1 hold t, words 2 and 3 hold S. A pair of
-  // coefficients is written once its odd one is summed, and the beat counts
-  // as written with its second pair.
-  assign half_write = term_valid && term_coeff[0];
-
-  assign term_word = {1'b0, term_coeff[1]};
-  assign sum_word = {1'b1, term_coeff[1]};
-  assign sum_even = running[{term_coeff[1], 1'b0}];
-  assign sum_odd = running[{term_coeff[1], 1'b1}];
+  // Buffer writes: word k holds t_k and S_k, written as S_k is reduced, and
+  // the beat counts as written with its last word
+  assign beat_write = sum_valid && sum_coeff == coeff_t'(ExtDegree - 1);
 
   always_comb begin
-    word_we               = '0;
-    word_wdata            = '0;
-    word_we[term_word]    = half_write;
-    word_we[sum_word]     = half_write;
-    word_wdata[term_word] = {term, term_even};
-    word_wdata[sum_word]  = {sum_odd, sum_even};
+    word_we            = '0;
+    word_we[sum_coeff] = sum_valid;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       written <= '0;
-    end else if (half_write && term_coeff[1]) begin
+    end else if (beat_write) begin
       written <= written + 1'b1;
     end
   end
@@ -352,7 +308,7 @@ module gw_logup_side
         .clk  (clk),
         .we   (word_we[w]),
         .waddr(written[BufferAddrW-1:0]),
-        .wdata(word_wdata[w]),
+        .wdata({reduced, sum_term}),
         .re   (fetch_go),
         .raddr(fetch[BufferAddrW-1:0]),
         .rdata(word_rdata[w])
@@ -398,10 +354,9 @@ module gw_logup_side
 
   always_comb begin
     table_src.data = '0;
-    for (int c = 0; c < ExtDegree; c++) begin
-      table_src.data[CellBits*c+:CellBits] = CellBits'(out_words[c/2][BaseW*(c%2)+:BaseW]);
-      table_src.data[CellBits*(ExtDegree+c)+:CellBits] =
-          CellBits'(out_words[2+c/2][BaseW*(c%2)+:BaseW]);
+    for (int k = 0; k < ExtDegree; k++) begin
+      table_src.data[CellBits*k+:CellBits] = CellBits'(out_words[k][BaseW-1:0]);
+      table_src.data[CellBits*(ExtDegree+k)+:CellBits] = CellBits'(out_words[k][HalfW-1:BaseW]);
     end
   end
 
