@@ -1,5 +1,7 @@
 #include "model.h"
 
+#include "logup.h"
+
 #include <cstdio>
 #include <cstring>
 #include <sstream>
@@ -25,7 +27,7 @@ std::string hex(uint64_t v) {
 
 // Faults of a batch-start's own fields, wherever it sits in the ring
 uint8_t start_field_reason(const std::array<uint32_t, 8>& w) {
-  if (bits(w[0], 15, 10) || bits(w[1], 31, 23)) return kMalReserved;
+  if (bits(w[0], 15, 11) || bits(w[1], 31, 23)) return kMalReserved;
   if ((w[4] & 63) || (w[5] & 31) || (w[6] & 31)) return kMalAlign;
   const uint32_t height = bits(w[1], 22, 0);
   if (height < kMinHeight || height > kMaxHeight) return kMalHeight;
@@ -38,6 +40,20 @@ uint8_t below_count(uint8_t reason) { return reason ? reason : static_cast<uint8
 bool end_reserved(const std::array<uint32_t, 8>& w) {
   return bits(w[0], 31, 5) || w[1] || w[2] || w[3] || w[4] || w[5] || w[6] || w[7];
 }
+
+bool challenge_reserved(const std::array<uint32_t, 8>& w) { return bits(w[0], 31, 4) || w[5] || w[6] || w[7]; }
+
+// A challenge's own faults, where it belongs
+uint8_t challenge_reason(const std::array<uint32_t, 8>& w) {
+  if (challenge_reserved(w)) return kMalReserved;
+  for (int i = 1; i <= 4; i++) {
+    if (w[i] >= logup::kPrime) return kMalChallengeRange;
+  }
+  if (w[2] == 0 && w[3] == 0 && w[4] == 0) return kMalChallengeBase;
+  return 0;
+}
+
+bool known_type(uint32_t type) { return type >= kDescStart && type <= kDescChallenge; }
 
 }  // namespace
 
@@ -87,6 +103,7 @@ bool Region::contains(uint64_t addr, uint64_t n) const {
 }
 
 std::vector<Region> Batch::regions() const {
+  if (config.logup) return logup::regions(*this);
   std::vector<Region> out;
   if (checked) {
     const unsigned cb = cell_bytes(config.field);
@@ -105,6 +122,7 @@ std::vector<Region> Batch::regions() const {
 std::string Batch::describe() const {
   std::ostringstream os;
   os << "batch at ring index " << start_index << " tag " << config.tag << ": status " << int{status};
+  if (config.logup) os << " logUp";
   if (status == kStatusMalformed) os << " reason " << int{reason};
   if (status != kStatusOk) {
     os << " offset " << offset << " error address " << hex(error_addr) << " resp " << int{resp} << " record entries "
@@ -121,7 +139,11 @@ std::string Batch::stimulus() const {
   std::ostringstream os;
   os << "  batch-start index " << start_index << " count " << config.count << " height " << config.height
      << " stride " << config.stride << " trace " << hex(config.trace_base) << " result " << hex(config.result_base)
-     << " table " << hex(config.mult_base) << " tag " << config.tag << "\n";
+     << " table " << hex(config.mult_base) << " tag " << config.tag << (config.logup ? " logUp" : "") << "\n";
+  if (config.logup) {
+    os << "  challenge " << hex(config.challenge[0]) << " " << hex(config.challenge[1]) << " "
+       << hex(config.challenge[2]) << " " << hex(config.challenge[3]) << "\n";
+  }
   for (size_t m = 0; m < entries.size(); m++) {
     const Entry& e = entries[m];
     if (e.cont) {
@@ -167,8 +189,9 @@ bool Model::check_start(const std::array<uint32_t, 8>& w, const Rings& rings, Ba
   c.result_base = addr48(w[5], bits(w[3], 31, 16));
   c.mult_base = addr48(w[6], bits(w[7], 15, 0));
   c.tag = type == kDescStart ? bits(w[7], 31, 16) : 0;
+  c.logup = bits(w[0], 10, 10);
 
-  batch->record_entries = type == kDescStart && c.count >= 2 ? c.count - 2 : 0;
+  batch->record_entries = type == kDescStart && c.count > c.entry_offset() ? c.entry_count() : 0;
 
   uint8_t reason = kMalType;
   if (type == kDescStart) reason = start_field_reason(w);
@@ -182,6 +205,12 @@ bool Model::check_start(const std::array<uint32_t, 8>& w, const Rings& rings, Ba
       reason = kMalStride;
     } else if ((c.keccak() && !keccak_build) || (c.ripemd() && !ripemd_build)) {
       reason = kMalHashBuild;
+    } else if (c.logup && !logup_build) {
+      reason = kMalLogupBuild;
+    } else if (c.logup && c.field != kBabyBear) {
+      reason = kMalLogupField;
+    } else if (c.logup && c.layout == kColMajor) {
+      reason = kMalLogupLayout;
     }
   }
   if (reason) {
@@ -197,9 +226,10 @@ uint8_t Model::check_entry(const std::array<uint32_t, 8>& w, const Batch& batch,
   // A batch-start or batch-end inside the batch is a count fault, unless its
   // own fields carry a lower reason
   const uint32_t type = bits(w[0], 3, 0);
-  if (type < kDescStart || type > kDescEnd) return kMalType;
+  if (!known_type(type)) return kMalType;
   if (type == kDescStart) return below_count(start_field_reason(w));
   if (type == kDescEnd) return end_reserved(w) ? kMalReserved : kMalCount;
+  if (type == kDescChallenge) return challenge_reserved(w) ? kMalReserved : kMalChallengePlace;
   entry->cont = type == kDescContinue;
   entry->addr = addr48(w[4], bits(w[5], 15, 0));
   if (!entry->cont) {
@@ -214,7 +244,7 @@ uint8_t Model::check_entry(const std::array<uint32_t, 8>& w, const Batch& batch,
   if (w[6] & 31) return kMalAlign;
   entry->blocks = w[2];
   if (entry->blocks == 0 || entry->blocks > (1u << 26)) return kMalLength;
-  const uint64_t result_end = batch.config.result_base + 32ull * (batch.config.count - 2);
+  const uint64_t result_end = batch.config.result_base + 32ull * batch.config.entry_count();
   if (entry->chain_addr >= batch.config.result_base && entry->chain_addr < result_end) return kMalChainRegion;
   if (batch.config.keccak()) return kMalKeccakCont;
   return 0;
@@ -223,25 +253,54 @@ uint8_t Model::check_entry(const std::array<uint32_t, 8>& w, const Batch& batch,
 // The descriptor at offset count - 1, where only a batch-end belongs
 uint8_t Model::check_last(const std::array<uint32_t, 8>& w, const Batch& batch) {
   const uint32_t type = bits(w[0], 3, 0);
-  if (type < kDescStart || type > kDescEnd) return kMalType;
+  if (!known_type(type)) return kMalType;
   if (type == kDescEnd) return end_reserved(w) ? kMalReserved : 0;
   if (type == kDescStart) return below_count(start_field_reason(w));
+  if (type == kDescChallenge) return below_count(challenge_reserved(w) ? kMalReserved : 0);
   Entry entry;
   const uint8_t reason = check_entry(w, batch, &entry);
   return below_count(reason < kMalCount ? reason : 0);
 }
 
+// Offset 1 of a logUp batch, where only a challenge belongs. Any other
+// descriptor there is reason 16 unless a lower reason of its own applies,
+// and at offset count - 1 (a count of 2) a challenge is a count fault.
+uint8_t Model::check_challenge_place(const std::array<uint32_t, 8>& w, uint32_t offset, const Batch& batch,
+                                     Entry* entry) {
+  const uint32_t type = bits(w[0], 3, 0);
+  const bool last = offset == batch.config.count - 1;
+  if (type == kDescChallenge) return last ? check_last(w, batch) : challenge_reason(w);
+  const uint8_t own = last ? check_last(w, batch) : check_entry(w, batch, entry);
+  return own ? own : static_cast<uint8_t>(kMalChallengePlace);
+}
+
 // Run pass: each entry's descriptor is read again, then its sources, in
 // entry order. The blocks of every entry follow.
 void Model::run(const Rings& rings, Batch* batch) {
-  for (size_t m = 0; m < batch->entries.size(); m++) {
-    const Entry& e = batch->entries[m];
-    const uint64_t desc = rings.desc_addr(batch->start_index + static_cast<uint32_t>(m) + 1);
+  const uint32_t first = batch->config.entry_offset();
+  if (batch->config.logup) {
+    // The challenge is read again ahead of the entries
+    const uint64_t desc = rings.desc_addr(batch->start_index + 1);
     const uint8_t desc_resp = read_beat(desc);
     if (desc_resp) {
       batch->status = kStatusReadError;
       batch->resp = desc_resp;
-      batch->offset = static_cast<uint16_t>(m + 1);
+      batch->offset = 1;
+      batch->error_addr = desc;
+      return;
+    }
+    const BatchConfig& c = batch->config;
+    batch->builds = !table.valid || table.challenge != c.challenge || table.montgomery != c.montgomery;
+    if (batch->builds) table = {false, c.challenge, c.montgomery};
+  }
+  for (size_t m = 0; m < batch->entries.size(); m++) {
+    const Entry& e = batch->entries[m];
+    const uint64_t desc = rings.desc_addr(batch->start_index + static_cast<uint32_t>(m) + first);
+    const uint8_t desc_resp = read_beat(desc);
+    if (desc_resp) {
+      batch->status = kStatusReadError;
+      batch->resp = desc_resp;
+      batch->offset = static_cast<uint16_t>(m + first);
       batch->error_addr = desc;
       return;
     }
@@ -511,8 +570,12 @@ bool Model::next(Rings& rings, Batch* batch, const Injection& injection) {
     }
     const uint32_t type = bits(w[0], 3, 0);
     uint8_t reason = 0;
-    if (k == n - 1) {
-      end_read = type == kDescEnd;
+    if (k == n - 1) end_read = type == kDescEnd;
+    if (batch->config.logup && k == 1) {
+      Entry unused;
+      reason = check_challenge_place(w, k, *batch, &unused);
+      if (!reason) batch->config.challenge = {w[1], w[2], w[3], w[4]};
+    } else if (k == n - 1) {
       reason = check_last(w, *batch);
       batch->config.irq = bits(w[0], 4, 4);
     } else {
@@ -541,6 +604,7 @@ bool Model::next(Rings& rings, Batch* batch, const Injection& injection) {
   if (batch->status == kStatusOk) {
     batch->checked = true;
     run(rings, batch);
+    if (batch->builds) table.valid = batch->status == kStatusOk && !injection.write_error && !injection.abort;
   }
 
   if (batch->status == kStatusOk && !injection.write_error && !injection.abort) {

@@ -15,7 +15,7 @@
 
 namespace gw {
 
-enum DescType { kDescStart = 1, kDescMessage = 2, kDescContinue = 3, kDescEnd = 4 };
+enum DescType { kDescStart = 1, kDescMessage = 2, kDescContinue = 3, kDescEnd = 4, kDescChallenge = 5 };
 
 enum Status {
   kStatusOk = 0,
@@ -39,8 +39,17 @@ enum Malformed {
   kMalStride = 9,
   kMalHashCode = 10,  // never reported since RIPEMD-160 took code 3
   kMalHashBuild = 11,
-  kMalKeccakCont = 12
+  kMalKeccakCont = 12,
+  kMalLogupBuild = 13,
+  kMalLogupField = 14,
+  kMalLogupLayout = 15,
+  kMalChallengePlace = 16,
+  kMalChallengeRange = 17,
+  kMalChallengeBase = 18
 };
+
+// Challenge coefficients alpha0 to alpha3, plain integers below p
+using Challenge = std::array<uint32_t, 4>;
 
 // Ring registers as the host programs them. Ring pointers carry the wrap bit
 // at bit log2.
@@ -76,7 +85,12 @@ struct BatchConfig {
   uint64_t mult_base = 0;
   uint16_t tag = 0;
   bool irq = false;
+  bool logup = false;     // batch-start w0[10]
+  Challenge challenge{};  // of a logUp batch that passed its check pass
 
+  // Descriptors ahead of the entries, and the entries a count gives
+  uint32_t entry_offset() const { return logup ? 2 : 1; }
+  uint32_t entry_count() const { return count > entry_offset() ? count - entry_offset() - 1 : 0; }
   bool keccak() const { return hash == kHashKeccak256 || hash == kHashSha3_256; }
   bool ripemd() const { return hash == kHashRipemd160; }
   uint32_t block_rows() const { return keccak() ? kKecBlockRows : ripemd() ? kRmdBlockRows : kBlockRows; }
@@ -137,7 +151,8 @@ struct Batch {
   uint8_t status = kStatusOk;
   uint8_t reason = 0;
   uint16_t offset = 0;
-  uint32_t record_entries = 0;  // count - 2 of a readable batch-start, else 0
+  uint32_t record_entries = 0;  // count - 2 (count - 3 with the logUp bit) of a readable batch-start, else 0
+  bool builds = false;          // a logUp batch past its check pass whose table tag does not match
   uint8_t resp = 0;
   uint64_t error_addr = 0;
 
@@ -179,12 +194,27 @@ class Model {
   uint8_t instance_id = 0;
   bool keccak_build = false;  // the build has KECCAK 1
   bool ripemd_build = false;  // the build has RIPEMD 1
+  bool logup_build = false;   // the build has LOGUP 1
+
+  // Tag of the inverse table. Only timing depends on it: a logUp batch past
+  // its check pass builds when the table is invalid or the tag differs. An
+  // error or abort during a build leaves the table invalid, one after it
+  // leaves the table valid, and only the harness knows which it was, so a
+  // logUp batch that fails in its run pass leaves the table invalid here
+  // and the harness may set it valid again.
+  struct InverseTable {
+    bool valid = false;
+    Challenge challenge{};
+    bool montgomery = false;
+  } table;
 
  private:
   bool read_desc(const Rings& rings, uint32_t index, std::array<uint32_t, 8>* words, uint8_t* resp);
   uint8_t read_beat(uint64_t addr);
   bool check_start(const std::array<uint32_t, 8>& w, const Rings& rings, Batch* batch);
   uint8_t check_entry(const std::array<uint32_t, 8>& w, const Batch& batch, Entry* entry);
+  uint8_t check_challenge_place(const std::array<uint32_t, 8>& w, uint32_t offset, const Batch& batch,
+                                Entry* entry);
   uint8_t check_last(const std::array<uint32_t, 8>& w, const Batch& batch);
   void run(const Rings& rings, Batch* batch);
   void load_blocks(Batch* batch);

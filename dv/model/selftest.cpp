@@ -232,6 +232,7 @@ struct RingCase {
   bool next_good = true;
   bool keccak_build = false;
   bool ripemd_build = false;
+  bool logup_build = false;
 };
 
 std::vector<Desc> good_descs(Stimulus& s, uint16_t tag) {
@@ -245,6 +246,7 @@ std::string run_ring_case(const RingCase& c) {
   Bench bench(77);
   bench.model.keccak_build = c.keccak_build;
   bench.model.ripemd_build = c.ripemd_build;
+  bench.model.logup_build = c.logup_build;
   const std::vector<Desc> bad = c.build(bench.stimulus, bench);
   const uint32_t bad_start = bench.rings.dring_tail;
   post(bench.memory, bench.rings, bad);
@@ -375,7 +377,7 @@ void ring_cases() {
       {"ring_inner_start_reserved",
        with_desc(1, [](Desc& w) {
          w = Desc{};
-         w[0] = kDescStart | 1u << 10 | 3u << 16;
+         w[0] = kDescStart | 1u << 11 | 3u << 16;
          w[1] = 128;
        }),
        kStatusMalformed, kMalReserved, 1, 2, false},
@@ -1840,6 +1842,302 @@ std::string logup_forms_against_lookups(uint64_t seed, const BatchSpec& spec) {
   return "";
 }
 
+// logUp batches through the ring: the logUp bit, the challenge at offset 1,
+// entries from offset 2 and reasons 13 to 18 ranked against the others
+
+// A logUp batch of the given entries, edited after it is built. An edit of
+// the configuration writes the batch-start again.
+RingCase logup_case(const std::string& name, std::vector<EntrySpec> entries,
+                    std::function<void(BatchConfig&, std::vector<Desc>&)> edit, uint8_t status, uint8_t reason,
+                    uint16_t offset, uint32_t entries_field, bool logup_build = true) {
+  RingCase c;
+  c.name = name;
+  c.build = [entries, edit](Stimulus& s, Bench&) {
+    BatchSpec spec;
+    spec.entries = entries;
+    const std::vector<Desc> trace = s.build(spec);
+    LogupSpec pass;
+    pass.challenge = {7, 0, 0, 1};
+    BatchConfig config;
+    std::vector<Desc> d = s.logup(trace, pass, &config);
+    edit(config, d);
+    return d;
+  };
+  c.status = status;
+  c.reason = reason;
+  c.offset = offset;
+  c.entries = entries_field;
+  c.logup_build = logup_build;
+  return c;
+}
+
+// The search after the case stops at a misplaced batch-start or batch-end,
+// so the good batch need not run next
+RingCase search_stops(RingCase c) {
+  c.next_good = false;
+  return c;
+}
+
+void logup_ring_cases() {
+  auto none = [](BatchConfig&, std::vector<Desc>&) {};
+  auto start = [](std::function<void(BatchConfig&)> edit) {
+    return [edit](BatchConfig& c, std::vector<Desc>& d) {
+      edit(c);
+      d[0] = desc_start(c);
+    };
+  };
+  auto at = [](size_t index, std::function<void(Desc&)> edit) {
+    return [index, edit](BatchConfig&, std::vector<Desc>& d) { edit(d[index]); };
+  };
+  // Drops the challenge, so offset 1 holds what follows it
+  auto drop_challenge = [](BatchConfig& c, std::vector<Desc>& d) {
+    d.erase(d.begin() + 1);
+    c.count -= 1;
+    d[0] = desc_start(c);
+  };
+  auto coefficient = [](int word, uint32_t value) { return [word, value](Desc& w) { w[word] = value; }; };
+  const uint32_t p = logup::kPrime;
+  const std::vector<EntrySpec> two = {message(5), message(70)};
+
+  std::vector<RingCase> cases = {
+      logup_case("logup_ring_good", two, none, kStatusOk, 0, 0, 2),
+      logup_case("logup_ring_empty", {}, none, kStatusOk, 0, 0, 0),
+      logup_case("logup_ring_not_built", two, none, kStatusMalformed, kMalLogupBuild, 0, 2, false),
+      logup_case("logup_ring_koalabear_not_built", two, start([](BatchConfig& c) { c.field = kKoalaBear; }),
+                 kStatusMalformed, kMalLogupBuild, 0, 2, false),
+      logup_case("logup_ring_koalabear", two, start([](BatchConfig& c) { c.field = kKoalaBear; }), kStatusMalformed,
+                 kMalLogupField, 0, 2),
+      logup_case("logup_ring_goldilocks_mont", two, start([](BatchConfig& c) {
+                   c.field = kGoldilocks;
+                   c.montgomery = true;
+                 }),
+                 kStatusMalformed, kMalFieldEncoding, 0, 2, false),
+      logup_case("logup_ring_column_major", two, start([](BatchConfig& c) {
+                   c.layout = kColMajor;
+                   c.stride = 64 * 1024;
+                 }),
+                 kStatusMalformed, kMalLogupLayout, 0, 2),
+      logup_case("logup_ring_column_major_stride", two, start([](BatchConfig& c) {
+                   c.layout = kColMajor;
+                   c.stride = 64;
+                 }),
+                 kStatusMalformed, kMalStride, 0, 2),
+      logup_case("logup_ring_reserved_start", two, at(0, [](Desc& w) { w[0] |= 1u << 11; }), kStatusMalformed,
+                 kMalReserved, 0, 2, false),
+      logup_case("logup_ring_count_one", two, start([](BatchConfig& c) { c.count = 1; }), kStatusMalformed,
+                 kMalCount, 0, 0),
+      logup_case("logup_ring_message_at_1", two, drop_challenge, kStatusMalformed, kMalChallengePlace, 1, 1),
+      logup_case("logup_ring_message_at_1_reserved", two,
+                 [&](BatchConfig& c, std::vector<Desc>& d) {
+                   drop_challenge(c, d);
+                   d[1][7] = 1;
+                 },
+                 kStatusMalformed, kMalReserved, 1, 1),
+      logup_case("logup_ring_end_at_1_count_2", {},
+                 [&](BatchConfig& c, std::vector<Desc>& d) { drop_challenge(c, d); }, kStatusMalformed,
+                 kMalChallengePlace, 1, 0),
+      search_stops(logup_case("logup_ring_end_at_1_count_3", {message(5)},
+                              [](BatchConfig&, std::vector<Desc>& d) { d[1] = desc_end(false); }, kStatusMalformed,
+                              kMalCount, 1, 1)),
+      logup_case("logup_ring_challenge_at_1_count_2", {},
+                 [](BatchConfig& c, std::vector<Desc>& d) {
+                   d.resize(2);
+                   c.count = 2;
+                   d[0] = desc_start(c);
+                 },
+                 kStatusMalformed, kMalCount, 1, 0),
+      logup_case("logup_ring_second_challenge", two, at(2, [](Desc& w) { w = desc_challenge({1, 2, 3, 4}); }),
+                 kStatusMalformed, kMalChallengePlace, 2, 2),
+      logup_case("logup_ring_second_challenge_reserved", two,
+                 at(3, [](Desc& w) {
+                   w = desc_challenge({1, 2, 3, 4});
+                   w[6] = 1;
+                 }),
+                 kStatusMalformed, kMalReserved, 3, 2),
+      logup_case("logup_ring_challenge_range", two, at(1, coefficient(3, p)), kStatusMalformed, kMalChallengeRange, 1,
+                 2),
+      logup_case("logup_ring_challenge_range_alpha0", two, at(1, coefficient(1, 0xffffffff)), kStatusMalformed,
+                 kMalChallengeRange, 1, 2),
+      logup_case("logup_ring_challenge_range_reserved", two,
+                 at(1, [p](Desc& w) {
+                   w[2] = p;
+                   w[0] |= 1u << 9;
+                 }),
+                 kStatusMalformed, kMalReserved, 1, 2),
+      logup_case("logup_ring_challenge_base", two, at(1, [](Desc& w) { w = desc_challenge({5, 0, 0, 0}); }),
+                 kStatusMalformed, kMalChallengeBase, 1, 2),
+      logup_case("logup_ring_challenge_base_range", two, at(1, [p](Desc& w) { w = desc_challenge({p, 0, 0, 0}); }),
+                 kStatusMalformed, kMalChallengeRange, 1, 2),
+      logup_case("logup_ring_challenge_top", two, at(1, [p](Desc& w) { w = desc_challenge({p - 1, 0, 0, p - 1}); }),
+                 kStatusOk, 0, 0, 2),
+      logup_case("logup_ring_type_6", two, at(2, [](Desc& w) { w[0] = (w[0] & ~15u) | 6; }), kStatusMalformed,
+                 kMalType, 2, 2),
+      search_stops(logup_case("logup_ring_inner_logup_start", two,
+                              at(3, [](Desc& w) {
+                                w = Desc{};
+                                w[0] = kDescStart | 1u << 10 | 4u << 16;
+                                w[1] = 128;
+                              }),
+                              kStatusMalformed, kMalCount, 3, 2)),
+      logup_case("logup_ring_chain_in_results", {message(5), continuation(1)},
+                 [](BatchConfig& c, std::vector<Desc>& d) {
+                   d[3][6] = static_cast<uint32_t>(c.result_base + 32);
+                   d[3][7] = static_cast<uint32_t>(c.result_base >> 32);
+                 },
+                 kStatusMalformed, kMalChainRegion, 3, 2),
+      logup_case("logup_ring_chain_past_results", {message(5), continuation(1)},
+                 [](BatchConfig& c, std::vector<Desc>& d) {
+                   d[3][6] = static_cast<uint32_t>(c.result_base + 64);
+                   d[3][7] = static_cast<uint32_t>(c.result_base >> 32);
+                 },
+                 kStatusOk, 0, 0, 2),
+      logup_case("logup_ring_overflow", {message(5), message(0), message(0)},
+                 start([](BatchConfig& c) { c.height = 130; }), kStatusOverflow, 0, 4, 3),
+      logup_case("logup_ring_exact_fill", {message(5), message(0)}, start([](BatchConfig& c) { c.height = 130; }),
+                 kStatusOk, 0, 0, 2),
+  };
+
+  // A stray challenge in an ordinary batch, on either build
+  for (bool built : {false, true}) {
+    const std::string suffix = built ? "" : "_default_build";
+    RingCase stray;
+    stray.name = "logup_ring_stray_challenge" + suffix;
+    stray.build = [](Stimulus& s, Bench&) {
+      BatchSpec spec;
+      spec.entries = {message(5), message(9)};
+      std::vector<Desc> d = s.build(spec);
+      d[2] = desc_challenge({1, 2, 3, 4});
+      return d;
+    };
+    stray.status = kStatusMalformed;
+    stray.reason = kMalChallengePlace;
+    stray.offset = 2;
+    stray.entries = 2;
+    stray.logup_build = built;
+    cases.push_back(stray);
+    RingCase last = stray;
+    last.name = "logup_ring_challenge_for_end" + suffix;
+    last.build = [](Stimulus& s, Bench&) {
+      BatchSpec spec;
+      spec.entries = {message(5)};
+      std::vector<Desc> d = s.build(spec);
+      d[2] = desc_challenge({1, 2, 3, 4});
+      return d;
+    };
+    last.reason = kMalCount;
+    last.entries = 1;
+    cases.push_back(last);
+  }
+
+  // Read errors on the challenge and on entry 0, in the check pass and in
+  // the run pass's second read
+  for (int skip : {0, 1}) {
+    for (uint32_t offset : {1u, 2u}) {
+      RingCase c = logup_case("", two, none, kStatusReadError, 0, static_cast<uint16_t>(offset), 2);
+      c.name = std::string("logup_ring_read_error_") + (offset == 1 ? "challenge" : "entry") +
+               (skip ? "_run" : "_check");
+      auto inner = c.build;
+      c.build = [inner, skip, offset](Stimulus& s, Bench& b) {
+        b.memory.read_faults[b.rings.desc_addr(b.rings.dring_tail + offset)] = {2, 1, skip};
+        return inner(s, b);
+      };
+      cases.push_back(c);
+    }
+  }
+  for (const RingCase& c : cases) report(c.name, run_ring_case(c));
+}
+
+// A trace pass and its logUp pass parsed from the ring: the same entries and
+// counts, the logUp regions, and the model's logUp image accepted by the
+// checker against the trace pass's image
+std::string logup_parsed_pass(uint64_t seed, const BatchSpec& spec, const LogupSpec& pass_spec) {
+  Bench bench(seed);
+  bench.model.keccak_build = true;
+  bench.model.ripemd_build = true;
+  bench.model.logup_build = true;
+  const std::vector<Desc> trace = bench.stimulus.build(spec);
+  const std::vector<Desc> pass = bench.stimulus.logup(trace, pass_spec);
+  post(bench.memory, bench.rings, trace);
+  post(bench.memory, bench.rings, pass);
+  Batch t, l;
+  if (!bench.model.next(bench.rings, &t) || !bench.model.next(bench.rings, &l)) return "no batch";
+  if (t.status != kStatusOk || l.status != kStatusOk) return t.describe() + "; " + l.describe();
+  if (!l.config.logup || l.config.challenge != pass_spec.challenge) return "challenge not parsed";
+  if (l.entries.size() != t.entries.size() || l.record[3] != t.entries.size()) return "entry count";
+  for (size_t m = 0; m < t.entries.size(); m++) {
+    if (l.entries[m].addr != t.entries[m].addr || l.entries[m].length != t.entries[m].length) return "entry order";
+  }
+  if (l.counts != t.counts) return "counts differ between the passes";
+  if (l.record[2] != t.record[2]) return "real rows differ between the passes";
+  const std::vector<Region> regions = l.regions();
+  if (regions.size() != 4 || regions[0].bytes != 4ull * logup::helper_width(spec.hash) * l.config.height ||
+      regions[1].bytes != 32 * t.entries.size() || regions[2].bytes != logup::kSideBytes) {
+    return "regions of the logUp pass";
+  }
+  write_image(t, bench.memory);
+  const Challenge& a = l.config.challenge;
+  const logup::Ext alpha = logup::ext(a[0], a[1], a[2], a[3]);
+  logup::write_image(l, alpha, l.config.montgomery, bench.memory);
+  logup::HelperInput in;
+  in.memory = &bench.memory;
+  in.helper_base = l.config.trace_base;
+  in.side_base = l.config.mult_base;
+  in.montgomery = l.config.montgomery;
+  in.alpha = alpha;
+  const CheckReport r = logup::check(check_input(t, bench.memory), in);
+  if (!r.ok) return "logUp checker: " + r.message();
+  if (r.recount != l.counts) return "recount";
+  const std::string trace_image = compare_image(t, bench.memory);
+  if (!trace_image.empty()) return "trace pass image overwritten: " + trace_image;
+  return "";
+}
+
+// The inverse table's tag over a run of logUp batches: a build on the first,
+// on every change of challenge or encoding and after a failed run pass, and
+// none after a batch that failed its check pass
+void logup_table_tag() {
+  Bench bench(81);
+  bench.model.logup_build = true;
+  BatchSpec spec;
+  spec.entries = {message(20)};
+  const std::vector<Desc> trace = bench.stimulus.build(spec);
+  struct Step {
+    Challenge challenge;
+    bool montgomery;
+    bool malformed;
+    bool read_error;
+    bool builds;
+  };
+  const Step steps[] = {
+      {{1, 2, 3, 4}, false, false, false, true},  {{1, 2, 3, 4}, false, false, false, false},
+      {{1, 2, 3, 4}, true, false, false, true},   {{1, 2, 3, 4}, false, false, false, true},
+      {{2, 2, 3, 4}, false, false, false, true},  {{9, 9, 9, 9}, false, true, false, false},
+      {{2, 2, 3, 4}, false, false, false, false}, {{3, 2, 3, 4}, false, false, true, true},
+      {{3, 2, 3, 4}, false, false, false, true},  {{3, 2, 3, 4}, false, false, false, false},
+  };
+  std::string error;
+  for (size_t k = 0; k < sizeof steps / sizeof steps[0] && error.empty(); k++) {
+    const Step& step = steps[k];
+    LogupSpec pass;
+    pass.challenge = step.challenge;
+    pass.montgomery = step.montgomery;
+    std::vector<Desc> d = bench.stimulus.logup(trace, pass);
+    if (step.malformed) d[2][6] = 1;
+    if (step.read_error) {
+      const uint64_t addr = uint64_t{d[2][4]} | uint64_t{d[2][5] & 0xffff} << 32;
+      bench.memory.read_faults[addr & ~uint64_t{31}] = {2, 1};
+    }
+    post(bench.memory, bench.rings, d);
+    Batch b;
+    if (!bench.model.next(bench.rings, &b)) {
+      error = "no batch at step " + std::to_string(k);
+    } else if (b.builds != step.builds) {
+      error = "step " + std::to_string(k) + ": builds " + std::to_string(b.builds) + ", " + b.describe();
+    }
+  }
+  report("logup_table_tag", error);
+}
+
 void logup_passes() {
   using namespace logup;
   const Ext alpha = ext(0x12345678, 0x0abcdef0, 3, 0x77ffffff);
@@ -2155,6 +2453,29 @@ int main(int argc, char** argv) {
     ripemd_corruptions();
   }
   if (only.empty() || only == "logup") {
+    logup_ring_cases();
+    logup_table_tag();
+    {
+      BatchSpec spec;
+      spec.entries = {message(0), message(55), continuation(2), message(300)};
+      LogupSpec pass;
+      pass.challenge = {0x12345678, 0x0badf00d, 0, 0x00c0ffee};
+      report("logup_parsed_pass", logup_parsed_pass(71, spec, pass));
+      spec.layout = kColMajor;
+      spec.montgomery = true;
+      pass.montgomery = false;
+      pass.same_results = true;
+      report("logup_parsed_pass_col_trace", logup_parsed_pass(72, spec, pass));
+      BatchSpec kec;
+      kec.hash = kHashSha3_256;
+      kec.entries = {message(135), message(136)};
+      pass.montgomery = true;
+      report("logup_parsed_pass_sha3", logup_parsed_pass(73, kec, pass));
+      BatchSpec rmd;
+      rmd.hash = kHashRipemd160;
+      rmd.entries = {message(64), continuation(1)};
+      report("logup_parsed_pass_ripemd", logup_parsed_pass(74, rmd, pass));
+    }
     logup_arithmetic();
     logup_keys();
     logup_passes();

@@ -10,12 +10,14 @@
 #include <sstream>
 #include <stdexcept>
 
+#include "logup.h"
+
 namespace gw {
 
 Desc desc_start(const BatchConfig& c) {
   Desc w{};
   w[0] = kDescStart | c.layout << 4 | c.field << 5 | uint32_t{c.montgomery} << 7 | (c.hash & 3) << 8 |
-         c.count << 16;
+         uint32_t{c.logup} << 10 | c.count << 16;
   w[1] = c.height;
   w[2] = c.stride;
   w[3] = static_cast<uint32_t>(c.trace_base >> 32 & 0xffff) | static_cast<uint32_t>(c.result_base >> 32 & 0xffff) << 16;
@@ -50,6 +52,13 @@ Desc desc_continue(uint64_t addr, uint64_t blocks, uint64_t chain_addr) {
 Desc desc_end(bool irq) {
   Desc w{};
   w[0] = kDescEnd | uint32_t{irq} << 4;
+  return w;
+}
+
+Desc desc_challenge(const Challenge& alpha) {
+  Desc w{};
+  w[0] = kDescChallenge;
+  for (int i = 0; i < 4; i++) w[1 + i] = alpha[i];
   return w;
 }
 
@@ -155,6 +164,43 @@ std::vector<Desc> Stimulus::build(const BatchSpec& spec, BatchConfig* config_out
   descs.insert(descs.end(), entry_descs.begin(), entry_descs.end());
   descs.push_back(desc_end(c.irq));
   return descs;
+}
+
+std::vector<Desc> Stimulus::logup(const std::vector<Desc>& trace, const LogupSpec& spec, BatchConfig* config_out) {
+  const Desc& start = trace.front();
+  BatchConfig c;
+  c.hash = static_cast<int>(start[0] >> 8 & 3);
+  c.height = start[1] & 0x7fffff;
+  c.stride = static_cast<uint32_t>(rng_());
+  c.montgomery = spec.montgomery;
+  c.logup = true;
+  c.challenge = spec.challenge;
+  c.tag = spec.tag;
+  c.irq = spec.irq;
+  c.count = static_cast<uint32_t>(trace.size() + 1);
+  c.trace_base = alloc_.take(4ull * logup::helper_width(c.hash) * c.height, 64);
+  if (spec.same_results) {
+    c.result_base = uint64_t{start[5]} | uint64_t{start[3] >> 16} << 32;
+  } else {
+    c.result_base = alloc_.take(32 * (trace.size() - 2) + 32, 32);
+  }
+  c.mult_base = alloc_.take(logup::kSideBytes, 32);
+  if (config_out) *config_out = c;
+
+  std::vector<Desc> descs;
+  descs.push_back(desc_start(c));
+  descs.push_back(desc_challenge(c.challenge));
+  descs.insert(descs.end(), trace.begin() + 1, trace.end() - 1);
+  descs.push_back(desc_end(c.irq));
+  return descs;
+}
+
+Challenge Stimulus::random_challenge() {
+  Challenge alpha;
+  do {
+    for (uint32_t& a : alpha) a = static_cast<uint32_t>(random(0, logup::kPrime - 1));
+  } while (alpha[1] == 0 && alpha[2] == 0 && alpha[3] == 0);
+  return alpha;
 }
 
 void post(Memory& memory, Rings& rings, const std::vector<Desc>& descs) {

@@ -18,6 +18,7 @@ Desc desc_start(const BatchConfig& c);
 Desc desc_message(uint64_t addr, uint64_t length);
 Desc desc_continue(uint64_t addr, uint64_t blocks, uint64_t chain_addr);
 Desc desc_end(bool irq);
+Desc desc_challenge(const Challenge& alpha);
 
 // Bump allocator over a window of the 48-bit address space
 class Allocator {
@@ -50,6 +51,16 @@ struct BatchSpec {
   bool high_addresses = false;
 };
 
+// A logUp pass of a batch built before. Its helper rows and table side get
+// regions of their own, and its result slots too unless same_results is set.
+struct LogupSpec {
+  Challenge challenge{};
+  bool montgomery = false;
+  bool same_results = false;
+  uint16_t tag = 0;
+  bool irq = true;
+};
+
 // Seeded source of batches. Writes sources into memory and returns the
 // descriptors; the caller places them in a ring.
 class Stimulus {
@@ -58,6 +69,11 @@ class Stimulus {
       : memory_(memory), rng_(seed), alloc_(base, limit) {}
 
   std::vector<Desc> build(const BatchSpec& spec, BatchConfig* config = nullptr);
+  // The same entries as the trace pass's descriptors, behind a BabyBear
+  // row-major batch-start with the logUp bit and the challenge at offset 1
+  std::vector<Desc> logup(const std::vector<Desc>& trace, const LogupSpec& spec, BatchConfig* config = nullptr);
+  // Coefficients below p, alpha1 to alpha3 not all zero
+  Challenge random_challenge();
   BatchSpec random_spec(int min_messages, int max_messages, uint64_t max_length, int layout, int field,
                         bool montgomery, double cont_share = 0.0, int hash = kHashSha256);
   uint64_t random(uint64_t lo, uint64_t hi) { return std::uniform_int_distribution<uint64_t>(lo, hi)(rng_); }
