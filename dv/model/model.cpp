@@ -140,7 +140,7 @@ std::string Batch::stimulus() const {
   os << "  batch-start index " << start_index << " count " << config.count << " height " << config.height
      << " stride " << config.stride << " trace " << hex(config.trace_base) << " result " << hex(config.result_base)
      << " table " << hex(config.mult_base) << " tag " << config.tag << (config.logup ? " logUp" : "") << "\n";
-  if (config.logup) {
+  if (config.logup && config.challenge != Challenge{}) {
     os << "  challenge " << hex(config.challenge[0]) << " " << hex(config.challenge[1]) << " "
        << hex(config.challenge[2]) << " " << hex(config.challenge[3]) << "\n";
   }

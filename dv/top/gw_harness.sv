@@ -4,7 +4,8 @@ module gw_harness
 #(
     parameter int unsigned INSTANCES = 1,
     parameter bit KECCAK = 1'b0,
-    parameter bit RIPEMD = 1'b0
+    parameter bit RIPEMD = 1'b0,
+    parameter bit LOGUP = 1'b0
 ) (
     input  logic clk,
     input  logic i0_rst_n,
@@ -109,9 +110,14 @@ module gw_harness
     output logic i1_irq
 );
 
+  // Builds without the logUp path leave LOGUP off the instances, so they
+  // elaborate against a gw_top that does not have the parameter yet
   gw_top #(
       .INSTANCE_ID(0),
       .KECCAK(KECCAK),
+`ifdef GW_HARNESS_LOGUP
+      .LOGUP(LOGUP),
+`endif
       .RIPEMD(RIPEMD)
   ) u_top0 (
       .clk(clk),
@@ -171,6 +177,9 @@ module gw_harness
     gw_top #(
         .INSTANCE_ID(1),
         .KECCAK(KECCAK),
+`ifdef GW_HARNESS_LOGUP
+        .LOGUP(LOGUP),
+`endif
         .RIPEMD(RIPEMD)
     ) u_top1 (
         .clk(clk),

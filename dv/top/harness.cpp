@@ -469,6 +469,7 @@ Host::Host(Harness& harness, int id) : model(harness.memory), h_(harness), id_(i
   model.instance_id = static_cast<uint8_t>(id);
   model.keccak_build = kKeccakBuild;
   model.ripemd_build = kRipemdBuild;
+  model.logup_build = kLogupBuild;
 }
 
 void Host::configure(uint64_t dring_base, unsigned dring_log2, uint64_t cring_base, unsigned cring_log2) {
@@ -505,7 +506,37 @@ void Host::post(const std::vector<Desc>& descs, const Injection& injection) {
     x.stimulus = batch.stimulus();
     x.injection = injection;
     x.batch = std::move(batch);
+    const Batch& b = x.batch;
+    if (b.status == kStatusOk && b.config.logup) {
+      for (auto it = trace_passes.rbegin(); it != trace_passes.rend() && !x.trace_pass; ++it) {
+        const Batch& t = **it;
+        bool same = t.config.hash == b.config.hash && t.config.height == b.config.height &&
+                    t.entries.size() == b.entries.size();
+        for (size_t m = 0; same && m < b.entries.size(); m++) {
+          const Entry &e = t.entries[m], &f = b.entries[m];
+          same = e.cont == f.cont && e.addr == f.addr && e.length == f.length && e.blocks == f.blocks &&
+                 e.chain_addr == f.chain_addr;
+        }
+        if (same) x.trace_pass = *it;
+      }
+    } else if (b.status == kStatusOk && keep_traces > 0 && b.config.field == kBabyBear) {
+      x.listed = std::make_shared<const Batch>(b);
+      trace_passes.push_back(x.listed);
+    }
     expected.push_back(std::move(x));
+  }
+  prune_traces();
+}
+
+void Host::release_trace(const Batch& batch) {
+  const TraceGeometry g = batch.config.geometry();
+  h_.memory.release(g.base, g.layout == kRowMajor ? uint64_t{kCells} * g.cb() * g.height : uint64_t{kCells} * g.stride);
+}
+
+void Host::prune_traces() {
+  while (trace_passes.size() > keep_traces && trace_passes.front().use_count() == 1) {
+    release_trace(*trace_passes.front());
+    trace_passes.pop_front();
   }
 }
 
@@ -527,6 +558,7 @@ void Host::restart() {
 }
 
 void Host::on_reset() {
+  model.table = {};
   expected.clear();
   done.clear();
   written_.clear();
@@ -617,6 +649,8 @@ void Host::on_b(const Burst& burst, uint64_t cycle) {
     verify(x, cycle);
     irq_due_.push_back({records_acked_, cycle, x.batch.irq_bits});
     records_acked_++;
+    x.listed.reset();
+    x.trace_pass.reset();
     x.batch.blocks.clear();
     x.batch.blocks.shrink_to_fit();
     done.push_back(std::move(x));
@@ -659,26 +693,83 @@ void Host::verify(Expected& x, uint64_t cycle) {
         }
       }
     }
-    const CheckReport report = check_trace(check_input(b, h_.memory));
-    if (!report.ok) fail("constraint checker rejects the emitted trace", x.stimulus, "valid trace", report.message());
-    if (report.recount != b.counts) fail("recounted multiplicities differ from the model", x.stimulus);
-    const std::string image = compare_image(b, h_.memory);
-    if (!image.empty()) fail("memory differs from the model", x.stimulus, "model image", image);
+    if (b.config.logup) {
+      verify_logup(x);
+    } else {
+      const CheckReport report = check_trace(check_input(b, h_.memory));
+      if (!report.ok) fail("constraint checker rejects the emitted trace", x.stimulus, "valid trace", report.message());
+      if (report.recount != b.counts) fail("recounted multiplicities differ from the model", x.stimulus);
+      const std::string image = compare_image(b, h_.memory);
+      if (!image.empty()) fail("memory differs from the model", x.stimulus, "model image", image);
+    }
 
     std::string digests = check_digests(b, h_.memory, &h_.memory);
     if (digests.empty() && b.config.keccak()) digests = check_keccak_slots(b, h_.memory);
     if (!digests.empty()) fail("digest differs from OpenSSL", x.stimulus, "OpenSSL " + hash_name(b.config.hash), digests);
   }
-  std::printf("batch %zu ok: %s, %llu W beats, record at cycle %llu\n", checked, b.describe().c_str(),
+  const char* table = !b.config.logup || !b.checked ? "" : b.builds ? ", table built" : ", table kept";
+  std::printf("batch %zu ok: %s%s, %llu W beats, record at cycle %llu\n", checked, b.describe().c_str(), table,
               static_cast<unsigned long long>(x.beats), static_cast<unsigned long long>(cycle));
   std::fflush(stdout);
   checked++;
 
-  // The trace is checked, so its pages can go
-  const TraceGeometry g = b.config.geometry();
-  if (b.checked) {
-    h_.memory.release(g.base, g.layout == kRowMajor ? uint64_t{kCells} * g.cb() * g.height : uint64_t{kCells} * g.stride);
+  // The trace is checked, so its pages can go unless a logUp pass still
+  // needs them
+  if (b.checked && b.config.logup) {
+    h_.memory.release(b.config.trace_base, 4ull * logup::helper_width(b.config.hash) * b.config.height);
+  } else if (b.checked && !x.listed) {
+    release_trace(b);
   }
+}
+
+// Helper rows, result slots and table side against the model's image, the
+// two totals against each other and the model's, and the checker over the
+// trace pass's rows and the helper rows
+void Host::verify_logup(const Expected& x) {
+  using namespace logup;
+  const Batch& b = x.batch;
+  const BatchConfig& c = b.config;
+  if (!x.trace_pass) {
+    fail("logUp pass without a checked trace pass of the same batch, so the constraint checker cannot run",
+         x.stimulus, "a trace pass of the same hash, height and entries posted before", b.describe());
+  }
+  const Batch& trace = *x.trace_pass;
+  if (trace.counts != b.counts) fail("test setup: the model counts the two passes differently", x.stimulus);
+  const Ext alpha = ext(c.challenge[0], c.challenge[1], c.challenge[2], c.challenge[3]);
+
+  const std::string image = compare_image(b, alpha, c.montgomery, h_.memory);
+  if (!image.empty()) fail("logUp pass differs from the model", x.stimulus, "model image", image);
+
+  auto read_ext = [&](uint64_t addr) {
+    Ext e;
+    for (int k = 0; k < kDegree; k++) {
+      uint64_t v = 0;
+      decode_cell(kBabyBear, c.montgomery, h_.memory.word(addr + 4 * k), &v);
+      e.c[k] = static_cast<uint32_t>(v);
+    }
+    return e;
+  };
+  const unsigned width = helper_width(c.hash);
+  const Ext z = read_ext(c.trace_base + 4ull * (uint64_t{width} * (c.height - 1) + width - kZCells));
+  const Ext side = read_ext(c.mult_base + kSideBeatBytes * (kTableEntries - 1) + 16);
+  Ext total;
+  for (int i = 0; i < kTableEntries; i++) {
+    total = add(total, scale(inverse(sub(alpha, ext(entry_key(i)))), static_cast<uint32_t>(b.counts[i] % kPrime)));
+  }
+  if (z != side || side != total) {
+    fail("logUp totals differ", x.stimulus, "model total " + total.str(),
+         "Z of the last row " + z.str() + ", S_823 " + side.str());
+  }
+
+  HelperInput in;
+  in.memory = &h_.memory;
+  in.helper_base = c.trace_base;
+  in.side_base = c.mult_base;
+  in.montgomery = c.montgomery;
+  in.alpha = alpha;
+  const CheckReport report = check(check_input(trace, h_.memory), in);
+  if (!report.ok) fail("constraint checker rejects the logUp pass", x.stimulus, "valid helper rows", report.message());
+  if (report.recount != b.counts) fail("recounted multiplicities differ from the model", x.stimulus);
 }
 
 // IRQ_STATUS must hold the DONE and ERROR bits of every completion already

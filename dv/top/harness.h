@@ -12,6 +12,7 @@
 #include "Vgw_harness.h"
 #include "checker.h"
 #include "keccak.h"
+#include "logup.h"
 #include "memory.h"
 #include "model.h"
 #include "stimulus.h"
@@ -23,16 +24,21 @@
 #ifndef GW_RIPEMD_BUILD
 #define GW_RIPEMD_BUILD 0
 #endif
+#ifndef GW_LOGUP_BUILD
+#define GW_LOGUP_BUILD 0
+#endif
 
 namespace gw {
 
-// The harness build's KECCAK and RIPEMD parameters
+// The harness build's KECCAK, RIPEMD and LOGUP parameters
 constexpr bool kKeccakBuild = GW_KECCAK_BUILD;
 constexpr bool kRipemdBuild = GW_RIPEMD_BUILD;
+constexpr bool kLogupBuild = GW_LOGUP_BUILD;
 
 // ID register value of an instance of this build
 constexpr uint32_t expected_id(int instance) {
-  return 0x67571208u | uint32_t{kRipemdBuild} << 5 | uint32_t{kKeccakBuild} << 4 | static_cast<uint32_t>(instance);
+  return 0x67571208u | uint32_t{kLogupBuild} << 6 | uint32_t{kRipemdBuild} << 5 | uint32_t{kKeccakBuild} << 4 |
+         static_cast<uint32_t>(instance);
 }
 
 std::string hash_name(int hash);
@@ -296,6 +302,10 @@ struct Expected {
   uint64_t record_cycle = 0;
   uint64_t beats = 0;
   bool error_injected = false;
+  // A trace pass that later logUp passes may be checked against, and for a
+  // logUp pass the trace pass of the same batch
+  std::shared_ptr<const Batch> listed;
+  std::shared_ptr<const Batch> trace_pass;
 };
 
 // Write tracking bitmap over the 48-bit space
@@ -360,8 +370,19 @@ class Host {
   // Regions of other instances: writes there are always wrong
   std::vector<Region> foreign;
 
+  // Trace passes that a logUp pass posted later is checked against, newest
+  // last. A logUp pass is paired with the newest one of the same hash,
+  // height and entries. Their traces stay in memory while they are listed,
+  // and past keep_traces the oldest one that no batch still waiting needs is
+  // dropped. With keep_traces 0 a trace is dropped once it is checked.
+  std::deque<std::shared_ptr<const Batch>> trace_passes;
+  size_t keep_traces = kLogupBuild ? 4 : 0;
+
  private:
   void verify(Expected& x, uint64_t cycle);
+  void verify_logup(const Expected& x);
+  void release_trace(const Batch& batch);
+  void prune_traces();
   void check_irq(uint32_t status, const AxilMaster::Result& r);
 
   Harness& h_;

@@ -153,8 +153,14 @@ uint64_t total_rows(const Host& host) {
 uint64_t budget(const Host& host) {
   uint64_t beats = 0;
   for (const Expected& x : host.expected) {
-    beats += uint64_t{x.batch.config.height} * kCells * cell_bytes(x.batch.config.field) / 32 + 300 +
-             x.batch.entries.size() * 40;
+    const BatchConfig& c = x.batch.config;
+    if (c.logup) {
+      // Helper rows and table side, and a build of at most 50,000 cycles
+      beats += uint64_t{c.height} * logup::helper_width(c.hash) / 8 + kTableEntries + 12500;
+    } else {
+      beats += uint64_t{c.height} * kCells * cell_bytes(c.field) / 32;
+    }
+    beats += 300 + x.batch.entries.size() * 40;
   }
   // +budget_scale=N stretches it for very slow memory models
   return (4 * beats + 20000) * g_args.num("budget_scale", 1);
@@ -928,7 +934,7 @@ void test_malformed_rank(Harness& h) {
       {"batch-start at offset 2 with a reserved bit", 2,
        [](Desc& w) {
          w = Desc{};
-         w[0] = kDescStart | 1u << 10 | 3u << 16;
+         w[0] = kDescStart | 1u << 11 | 3u << 16;
          w[1] = 128;
        },
        kMalReserved},
@@ -4956,7 +4962,7 @@ void test_kec_rank(Harness& h) {
            w[0] |= 1u << 12;
          }), kMalReserved, 2},
         {"Keccak-256 batch-start with a reserved bit", start_edit(kHashKeccak256, [](BatchConfig&, Desc& w) {
-           w[0] |= 1u << 10;
+           w[0] |= 1u << 11;
          }), kMalReserved, 0},
         {"hash code 3 with a reserved bit", start_edit(kHashKeccak256, [](BatchConfig&, Desc& w) {
            w[0] |= 3u << 8 | 1u << 15;
@@ -5614,6 +5620,1091 @@ void test_rmd_constant(Harness& h) {
   h.pass(std::to_string(batches) + " batches of constant content");
 }
 
+// logUp passes
+
+// A logUp pass that builds its table takes this many cycles more than one
+// that keeps it, at least (the build's estimate is about 40,500) and at most
+// (the specification's budget)
+constexpr uint64_t kBuildSeen = 20000;
+constexpr uint64_t kBuildBudget = 50000;
+
+LogupSpec logup_of(const Challenge& challenge, bool mont = mont_arg()) {
+  LogupSpec pass;
+  pass.challenge = challenge;
+  pass.montgomery = mont;
+  return pass;
+}
+
+// Posts a batch as a trace pass and then as the logUp pass of it
+std::vector<Desc> post_pair(Host& host, Stimulus& s, const BatchSpec& spec, const LogupSpec& pass,
+                            const Injection& injection = {}) {
+  const std::vector<Desc> trace = s.build(spec);
+  host.post(trace);
+  host.post(s.logup(trace, pass), injection);
+  return trace;
+}
+
+// Posts and runs a trace pass on its own doorbell
+std::vector<Desc> run_trace(Harness& h, Stimulus& s, const BatchSpec& spec) {
+  const std::vector<Desc> trace = s.build(spec);
+  h.host(0).post(trace);
+  run_posted(h);
+  if (h.host(0).done.back().batch.status != kStatusOk) fail("test setup: the trace pass is not good");
+  return trace;
+}
+
+// Write beats of a logUp pass: helper rows, table side, result slots and the
+// completion record
+uint64_t logup_beats(const Batch& b) {
+  return uint64_t{b.config.height} * logup::helper_width(b.config.hash) / 8 + kTableEntries + b.entries.size() + 1;
+}
+
+void expect_builds(const Expected& x, bool builds) {
+  if (x.batch.builds != builds) {
+    fail(std::string("test setup: the model expects the logUp pass ") + (x.batch.builds ? "to build" : "to keep") +
+             " its table",
+         x.stimulus, builds ? "a build" : "no build", x.batch.describe());
+  }
+}
+
+// Port events of one logUp pass. The pass is posted alone on its own doorbell,
+// so the second R beat of its challenge is the run pass's read of it.
+struct LogupWatch {
+  uint64_t challenge = 0;
+  uint64_t helper_base = 0, helper_end = 0, row_bytes = 0, real_end = 0, last_slot_addr = 0;
+  uint64_t side_base = 0, side_end = 0;
+  unsigned challenge_reads = 0;
+  uint64_t reread = 0;      // cycle of the run pass's read of the challenge
+  uint64_t first_real = 0;  // first W beat of a real row
+  uint64_t real_beats = 0, helper_beats = 0, handshakes = 0;
+  uint64_t first_helper = 0, last_helper = 0, before_first_helper = 0, through_last_helper = 0;
+  uint64_t last_slot = 0, before_last_slot = 0;  // last slot beat of the last real row
+  uint64_t last_side = 0, through_last_side = 0;
+  uint64_t error_cycle = 0;  // first R beat or B with an error response
+};
+
+void watch_logup(Harness& h, int i, const Expected& x, LogupWatch& w) {
+  const Batch& b = x.batch;
+  const BatchConfig& c = b.config;
+  w = LogupWatch();
+  w.challenge = h.host(i).rings.desc_addr(b.start_index + 1);
+  w.row_bytes = 4ull * logup::helper_width(c.hash);
+  w.helper_base = c.trace_base;
+  w.helper_end = c.trace_base + w.row_bytes * c.height;
+  w.real_end = c.trace_base + w.row_bytes * b.real_rows();
+  w.last_slot_addr = w.real_end - 64;
+  w.side_base = c.mult_base;
+  w.side_end = c.mult_base + logup::kSideBytes;
+  h.reader(i).watch_r = [&w](const Burst&, uint64_t addr, uint8_t resp, uint64_t cycle) {
+    if (addr == w.challenge && ++w.challenge_reads == 2) w.reread = cycle;
+    if (resp && !w.error_cycle) w.error_cycle = cycle;
+  };
+  h.writer(i).watch_b = [&w](const Burst& burst, uint64_t cycle) {
+    if (burst.resp && !w.error_cycle) w.error_cycle = cycle;
+  };
+  h.writer(i).watch_w = [&w](uint64_t addr, const uint32_t*, uint32_t strb, uint64_t cycle) {
+    w.handshakes++;
+    if (strb == 0) return;
+    if (addr >= w.helper_base && addr < w.helper_end) {
+      if (w.helper_beats++ == 0) {
+        w.first_helper = cycle;
+        w.before_first_helper = w.handshakes - 1;
+      }
+      w.last_helper = cycle;
+      w.through_last_helper = w.handshakes;
+      if (addr < w.real_end) {
+        if (w.real_beats++ == 0) w.first_real = cycle;
+      }
+      if (addr == w.last_slot_addr) {
+        w.last_slot = cycle;
+        w.before_last_slot = w.handshakes - 1;
+      }
+    } else if (addr >= w.side_base && addr < w.side_end) {
+      w.last_side = cycle;
+      w.through_last_side = w.handshakes;
+    }
+  };
+}
+
+void unwatch_logup(Harness& h, int i) {
+  h.reader(i).watch_r = nullptr;
+  h.writer(i).watch_b = nullptr;
+  h.writer(i).watch_w = nullptr;
+}
+
+// Runs the posted logUp pass on its own doorbell and returns the cycles from
+// the doorbell to its completion record
+uint64_t run_timed(Harness& h, LogupWatch* w = nullptr) {
+  Host& host = h.host(0);
+  LogupWatch scratch;
+  watch_logup(h, 0, host.expected.front(), w ? *w : scratch);
+  run_posted(h);
+  unwatch_logup(h, 0);
+  const Expected& x = host.done.back();
+  return x.record_cycle - host.doorbell_cycle;
+}
+
+// Batch times of logUp passes of one batch against the model's build flags.
+// A pass that builds takes at least kBuildSeen and at most kBuildBudget
+// cycles more than the quickest pass that keeps its table, and one that keeps
+// it takes less than kBuildSeen more.
+struct BuildLog {
+  struct Pass {
+    std::string name;
+    uint64_t cycles;
+    bool builds;
+  };
+  std::vector<Pass> passes;
+
+  // Posts a logUp pass of the trace pass, runs it alone and logs its time
+  void run(Harness& h, Stimulus& s, const std::vector<Desc>& trace, const LogupSpec& spec, const std::string& name,
+           bool builds) {
+    Host& host = h.host(0);
+    host.post(s.logup(trace, spec));
+    expect_builds(host.expected.front(), builds);
+    const uint64_t cycles = run_timed(h);
+    if (host.done.back().batch.status != kStatusOk) fail("logUp pass ended with an error", host.done.back().stimulus);
+    passes.push_back({name, cycles, builds});
+  }
+
+  void check() const {
+    uint64_t kept = UINT64_MAX;
+    for (const Pass& p : passes) {
+      if (!p.builds) kept = std::min(kept, p.cycles);
+    }
+    if (kept == UINT64_MAX) fail("test setup: no logUp pass keeps its table");
+    for (const Pass& p : passes) {
+      std::printf("%s: %llu cycles from doorbell to record, %s\n", p.name.c_str(),
+                  static_cast<unsigned long long>(p.cycles), p.builds ? "builds" : "keeps the table");
+    }
+    for (const Pass& p : passes) {
+      const std::string seen = std::to_string(p.cycles) + " cycles against " + std::to_string(kept) + " kept";
+      if (p.builds && p.cycles < kept + kBuildSeen) {
+        fail("no build seen in a logUp pass that must build (" + p.name + ")", "",
+             "at least " + std::to_string(kBuildSeen) + " cycles more than a pass that keeps the table", seen);
+      }
+      if (p.builds && p.cycles > kept + kBuildBudget) {
+        fail("build over the specification's budget (" + p.name + ")", "",
+             "at most " + std::to_string(kBuildBudget) + " cycles more than a pass that keeps the table", seen);
+      }
+      if (!p.builds && p.cycles >= kept + kBuildSeen) {
+        fail("logUp pass that must keep its table took as long as a build (" + p.name + ")", "",
+             "less than " + std::to_string(kBuildSeen) + " cycles more than the quickest", seen);
+      }
+    }
+  }
+};
+
+// logUp acceptance: random batches, each run as a trace pass and then as a
+// logUp pass with a random challenge in the encoding of the arguments. Each
+// +batch=min:max:length adds a batch. +hash=both alternates Keccak-256 and
+// SHA3-256, +cont mixes in continuations, and +mixed runs every other trace
+// pass column-major in the other encoding. Every other logUp pass writes
+// its result slots over the trace pass's.
+void test_log_accept(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  std::vector<std::string> batches = g_args.all("batch");
+  if (batches.empty()) batches.assign(g_args.num("batches", 2), "1:200:4096");
+  const bool both = g_args.get("hash") == "both";
+  const bool mont = mont_arg();
+  uint64_t messages = 0, builds = 0;
+  for (size_t k = 0; k < batches.size(); k++) {
+    unsigned lo = 1, hi = 200;
+    unsigned long long length = 4096;
+    std::sscanf(batches[k].c_str(), "%u:%u:%llu", &lo, &hi, &length);
+    const int hash = both ? (k % 2 ? kHashSha3_256 : kHashKeccak256) : hash_arg(kHashSha256);
+    const double cont_share = g_args.has("cont") && !keccak_hash(hash) ? 0.2 : 0.0;
+    const bool flip = g_args.has("mixed") && k % 2;
+    const BatchSpec spec =
+        s.random_spec(lo, hi, length, flip ? kColMajor : kRowMajor, kBabyBear, mont != flip, cont_share, hash);
+    messages += spec.entries.size();
+    LogupSpec pass = logup_of(s.random_challenge(), mont);
+    pass.tag = static_cast<uint16_t>(s.random(0, 0xffff));
+    pass.irq = s.random(0, 1);
+    pass.same_results = k % 2;
+    post_pair(host, s, spec, pass);
+    builds += host.expected.back().batch.builds;
+    run_posted(h);
+  }
+  check_counters(h);
+  h.pass(std::to_string(batches.size()) + " batches as trace and logUp passes, " + std::to_string(messages) +
+         " messages, " + std::to_string(builds) + " builds");
+}
+
+// Messages of 0, 55, 56, 63 and 64 bytes alone and in one batch, all with
+// one challenge
+void test_log_lengths(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  const LogupSpec pass = logup_of(s.random_challenge());
+  for (uint64_t n : {0, 55, 56, 63, 64}) post_pair(host, s, spec_of({message(n)}), pass);
+  post_pair(host, s, spec_of({message(0), message(55), message(56), message(63), message(64)}), pass);
+  run_posted(h);
+  check_counters(h);
+  h.pass("6 batches as trace and logUp passes");
+}
+
+void test_log_page_cross(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  post_pair(h.host(0), s,
+            spec_of({message(100, 4096 - 3), message(64, 4096 - 1), message(700, 4096 - 301), message(1500, 4096 - 7),
+                     message(1, 4096 - 1), message(63, 4096 - 31)}),
+            logup_of(s.random_challenge()));
+  run_posted(h);
+  check_counters(h);
+  h.pass("1 batch as trace and logUp passes");
+}
+
+void test_log_continuation(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  post_pair(h.host(0), s,
+            spec_of({message(100), continuation(3), message(0), continuation(1), message(64), continuation(2),
+                     message(1000)}),
+            logup_of(s.random_challenge()));
+  run_posted(h);
+  check_counters(h);
+  h.pass("1 batch as trace and logUp passes");
+}
+
+// Batches that fill their height exactly, so the logUp pass has no padding
+// row and no head, and batches with one and with seven padding rows
+void test_log_exact_fill(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  const LogupSpec pass = logup_of(s.random_challenge());
+  BatchSpec small = spec_of({message(55), message(0)});
+  small.height = 130;
+  BatchSpec large = spec_of({message(16 * 64 - 9)});
+  large.height = 1040;
+  BatchSpec one = spec_of({message(200), message(10)});
+  one.extra_rows = 1;
+  BatchSpec seven = spec_of({message(300)});
+  seven.extra_rows = 7;
+  for (const BatchSpec* spec : {&small, &large, &one, &seven}) post_pair(host, s, *spec, pass);
+  run_posted(h);
+  check_counters(h);
+  h.pass("4 batches as trace and logUp passes");
+}
+
+// logUp batches with no entries (count 3) at two heights, then one with a
+// message
+void test_log_empty(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  const LogupSpec pass = logup_of(s.random_challenge());
+  BatchSpec empty = spec_of({});
+  empty.height = 64;
+  post_pair(host, s, empty, pass);
+  empty.height = 100;
+  post_pair(host, s, empty, pass);
+  post_pair(host, s, spec_of({message(33)}), pass);
+  run_posted(h);
+  check_counters(h);
+  h.pass("3 batches as trace and logUp passes");
+}
+
+// Three batches with one challenge and encoding, each run as a trace pass
+// and then as a logUp pass on its own doorbell. Only the first logUp pass
+// builds, which the batch times show.
+void test_log_keep(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  const LogupSpec pass = logup_of(s.random_challenge());
+  BuildLog log;
+  for (int k = 0; k < 3; k++) {
+    BatchSpec spec = spec_of({message(55), message(300)});
+    spec.height = 512;
+    const std::vector<Desc> trace = run_trace(h, s, spec);
+    log.run(h, s, trace, pass, "batch " + std::to_string(k), k == 0);
+  }
+  log.check();
+  check_counters(h);
+  h.pass("3 logUp passes with one challenge, one build");
+}
+
+// Changed challenges on one batch: a new challenge builds, and so does one
+// that differs only in alpha0
+void test_log_change(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  BatchSpec spec = spec_of({message(55), message(300)});
+  spec.height = 512;
+  const std::vector<Desc> trace = run_trace(h, s, spec);
+  const Challenge a = s.random_challenge();
+  const Challenge b = s.random_challenge();
+  Challenge b0 = b;
+  b0[0] = (b0[0] + 1) % logup::kPrime;
+  BuildLog log;
+  log.run(h, s, trace, logup_of(a), "challenge A", true);
+  log.run(h, s, trace, logup_of(a), "challenge A again", false);
+  log.run(h, s, trace, logup_of(b), "challenge B", true);
+  log.run(h, s, trace, logup_of(b0), "challenge B with another alpha0", true);
+  log.run(h, s, trace, logup_of(b0), "challenge B with another alpha0 again", false);
+  log.check();
+  check_counters(h);
+  h.pass("changed challenges each build");
+}
+
+// One challenge in canonical, Montgomery and canonical encoding: each change
+// of encoding alone builds
+void test_log_encoding(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  BatchSpec spec = spec_of({message(120), message(7)});
+  spec.height = 512;
+  const std::vector<Desc> trace = run_trace(h, s, spec);
+  const Challenge a = s.random_challenge();
+  BuildLog log;
+  log.run(h, s, trace, logup_of(a, false), "canonical", true);
+  log.run(h, s, trace, logup_of(a, false), "canonical again", false);
+  log.run(h, s, trace, logup_of(a, true), "Montgomery", true);
+  log.run(h, s, trace, logup_of(a, true), "Montgomery again", false);
+  log.run(h, s, trace, logup_of(a, false), "canonical after Montgomery", true);
+  log.check();
+  check_counters(h);
+  h.pass("each change of encoding builds");
+}
+
+// Posts a logUp pass that is aborted during its build: the abort is written
+// a while after the run pass has read the challenge again and before any
+// helper beat of a real row, which waits for the table
+void abort_in_build(Harness& h, Stimulus& s, const std::vector<Desc>& trace, const LogupSpec& pass, int i = 0) {
+  Host& host = h.host(i);
+  Injection abort;
+  abort.abort = true;
+  host.post(s.logup(trace, pass), abort);
+  LogupWatch w;
+  watch_logup(h, i, host.expected.back(), w);
+  host.doorbell();
+  h.run_until([&] { return w.reread && h.cycle > w.reread + 1000; }, 200000, "the run pass's read of the challenge");
+  const AxilMaster::Result r = h.access(i, {true, false, kRegCtrl, kCtrlEnable | kCtrlAbort, 0xf, 0});
+  host.drain(200000);
+  unwatch_logup(h, i);
+  if (w.first_real && w.first_real <= r.write_cycle) {
+    fail("test setup: a real helper row was written before the abort, so the build had ended",
+         host.done.back().stimulus, "no real row before cycle " + std::to_string(r.write_cycle),
+         "first real row beat at cycle " + std::to_string(w.first_real));
+  }
+  expect_status(host.done.back(), kStatusAborted);
+  if (i == 0) check_err_log(h, i, host.done.back());
+  std::printf("aborted during the build: challenge read again at cycle %llu, abort at cycle %llu\n",
+              static_cast<unsigned long long>(w.reread), static_cast<unsigned long long>(r.write_cycle));
+}
+
+// An abort during the build leaves the table invalid, so the next logUp
+// pass with the same challenge builds
+void test_log_abort_build(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  BatchSpec spec = spec_of({message(300), message(55)});
+  spec.height = 512;
+  const std::vector<Desc> trace = run_trace(h, s, spec);
+  const LogupSpec pass = logup_of(s.random_challenge());
+  abort_in_build(h, s, trace, pass);
+  BuildLog log;
+  log.run(h, s, trace, pass, "after the aborted build", true);
+  log.run(h, s, trace, pass, "again", false);
+  log.check();
+  check_counters(h);
+  h.pass("abort during a build");
+}
+
+// An abort in the real helper rows of a logUp pass while 32 write bursts are
+// outstanding leaves the table valid, so the next logUp pass with the same
+// challenge keeps it
+void test_log_abort_pass(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  const std::vector<Desc> trace = run_trace(h, s, spec_of({message(2000), message(300)}));
+  const LogupSpec pass = logup_of(s.random_challenge());
+  Injection abort;
+  abort.abort = true;
+  host.post(s.logup(trace, pass), abort);
+  expect_builds(host.expected.front(), true);
+  LogupWatch w;
+  watch_logup(h, 0, host.expected.front(), w);
+  bool hold = false;
+  h.writer(0).hold_b = [&hold] { return hold; };
+  h.watchdog = h.cycle + 600000;
+  host.doorbell();
+  h.run_until([&] { return w.real_beats >= 500; }, 300000, "500 beats of real helper rows");
+  hold = true;
+  h.run_until([&] { return h.writer(0).outstanding() >= 32; }, 100000, "32 write bursts outstanding");
+  const AxilMaster::Result r = h.access(0, {true, false, kRegCtrl, kCtrlEnable | kCtrlAbort, 0xf, 0});
+  const size_t outstanding = h.writer(0).outstanding();
+  h.run(200);
+  hold = false;
+  host.drain(300000);
+  h.writer(0).hold_b = nullptr;
+  unwatch_logup(h, 0);
+  expect_status(host.done.back(), kStatusAborted);
+  check_err_log(h, 0, host.done.back());
+  std::printf("aborted at cycle %llu with %zu write bursts outstanding, %llu real helper beats written\n",
+              static_cast<unsigned long long>(r.write_cycle), outstanding,
+              static_cast<unsigned long long>(w.real_beats));
+
+  // The build had ended, so the table holds the challenge
+  host.model.table.valid = true;
+  BuildLog log;
+  log.run(h, s, trace, pass, "same challenge after the abort", false);
+  log.run(h, s, trace, logup_of(s.random_challenge()), "new challenge", true);
+  log.check();
+  check_counters(h);
+  h.pass("abort with " + std::to_string(outstanding) + " bursts outstanding in the helper rows");
+}
+
+// SLVERR and DECERR during the build: on a read of the first entry's
+// descriptor or data in the run pass, and on the B of a head padding row's
+// burst, which is written while the table is built. Each failing pass is
+// followed by passes with the same challenge, the first of which builds.
+// The table holds another challenge before each case.
+void test_log_errors_build(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  BatchSpec spec = spec_of({message(200), message(70), message(100)});
+  spec.height = 540;
+  const std::vector<Desc> trace = run_trace(h, s, spec);
+  const unsigned rounds = static_cast<unsigned>(g_args.num("rounds", 4));
+  BuildLog log;
+  for (unsigned k = 0; k < rounds; k++) {
+    log.run(h, s, trace, logup_of(s.random_challenge()), "another challenge before case " + std::to_string(k),
+            true);
+    const LogupSpec pass = logup_of(s.random_challenge());
+    const uint8_t resp = k % 2 ? 3 : 2;
+    BatchConfig config;
+    const std::vector<Desc> descs = s.logup(trace, pass, &config);
+    Injection injection;
+    std::string what;
+    if (k % 2 == 0) {
+      // A read in the run pass: entry 0's descriptor or one of its first two beats
+      const uint64_t data = uint64_t{descs[2][4]} | uint64_t{descs[2][5] & 0xffff} << 32;
+      const unsigned pick = static_cast<unsigned>(s.random(0, 2));
+      if (pick == 0) {
+        h.memory.read_faults[host.rings.desc_addr(host.rings.dring_tail + 2)] = {resp, 1, 1};
+        what = "read of entry 0's descriptor in the run pass";
+      } else {
+        h.memory.read_faults[(data & ~uint64_t{31}) + 32 * (pick - 1)] = {resp, 1};
+        what = "read of entry 0's data beat " + std::to_string(pick - 1);
+      }
+    } else {
+      // The B of a burst of a head padding row
+      injection.write_error = true;
+      const uint64_t row_bytes = 4ull * logup::helper_width(config.hash);
+      const uint64_t head = config.trace_base + row_bytes * (config.height - 8);
+      const uint64_t end = config.trace_base + row_bytes * config.height;
+      const uint64_t skip = s.random(0, 3);
+      auto seen = std::make_shared<uint64_t>(0);
+      inject_b(h, 0, resp, [=](const Burst& b) { return b.addr >= head && b.addr < end && (*seen)++ == skip; });
+      what = "B of head padding row burst " + std::to_string(skip);
+    }
+    host.post(descs, injection);
+    const Expected& x = host.expected.front();
+    expect_status(x, k % 2 ? kStatusWriteError : kStatusReadError);
+    expect_builds(x, true);
+    LogupWatch w;
+    watch_logup(h, 0, x, w);
+    run_posted(h);
+    unwatch_logup(h, 0);
+    h.writer(0).bresp = nullptr;
+    const Expected& failed = host.done.back();
+    check_err_log(h, 0, failed);
+    if (!w.error_cycle || (w.first_real && w.first_real <= w.error_cycle)) {
+      fail("test setup: the error did not come during the build (" + what + ")", failed.stimulus,
+           "error before any real helper row", "error at cycle " + std::to_string(w.error_cycle) +
+                                                    ", first real row beat at cycle " + std::to_string(w.first_real));
+    }
+    std::printf("case %u: %s %s at cycle %llu, challenge read again at cycle %llu\n", k,
+                resp == 2 ? "SLVERR" : "DECERR", what.c_str(), static_cast<unsigned long long>(w.error_cycle),
+                static_cast<unsigned long long>(w.reread));
+    log.run(h, s, trace, pass, "same challenge after case " + std::to_string(k), true);
+    log.run(h, s, trace, pass, "again after case " + std::to_string(k), false);
+  }
+  log.check();
+  check_counters(h);
+  h.pass(std::to_string(rounds) + " errors during the build");
+}
+
+// SLVERR and DECERR in the middle of a logUp pass that keeps its table: on
+// a data beat of a later entry, on the B of a real helper row's burst and on
+// the B of a table-side burst. The table stays valid, so the pass after each
+// keeps it.
+void test_log_errors_pass(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  BatchSpec spec = spec_of({message(2000), message(300), message(100)});
+  const std::vector<Desc> trace = run_trace(h, s, spec);
+  const LogupSpec pass = logup_of(s.random_challenge());
+  BuildLog log;
+  log.run(h, s, trace, pass, "first pass", true);
+  const unsigned rounds = static_cast<unsigned>(g_args.num("rounds", 6));
+  for (unsigned k = 0; k < rounds; k++) {
+    const uint8_t resp = (k / 3) % 2 ? 3 : 2;
+    BatchConfig config;
+    const std::vector<Desc> descs = s.logup(trace, pass, &config);
+    Injection injection;
+    std::string what;
+    const uint64_t row_bytes = 4ull * logup::helper_width(config.hash);
+    switch (k % 3) {
+      case 0: {
+        const uint64_t data = uint64_t{descs[3][4]} | uint64_t{descs[3][5] & 0xffff} << 32;
+        const uint64_t beat = s.random(0, 8);
+        h.memory.read_faults[(data & ~uint64_t{31}) + 32 * beat] = {resp, 1};
+        what = "read of entry 1's data beat " + std::to_string(beat);
+        break;
+      }
+      case 1: {
+        injection.write_error = true;
+        const uint64_t from = config.trace_base + row_bytes * s.random(200, 1500);
+        const uint64_t end = from + row_bytes * 100;
+        inject_b(h, 0, resp, [from, end](const Burst& b) { return b.addr >= from && b.addr < end; });
+        what = "B of a real helper row burst from " + hex(from);
+        break;
+      }
+      default: {
+        injection.write_error = true;
+        const uint64_t from = config.mult_base + 32 * s.random(0, kTableEntries - 1);
+        const uint64_t end = config.mult_base + logup::kSideBytes;
+        inject_b(h, 0, resp, [from, end](const Burst& b) { return b.addr + 32ull * b.len >= from && b.addr < end; });
+        what = "B of a table-side burst from " + hex(from);
+        break;
+      }
+    }
+    host.post(descs, injection);
+    const Expected& x = host.expected.front();
+    expect_builds(x, false);
+    LogupWatch w;
+    watch_logup(h, 0, x, w);
+    run_posted(h);
+    unwatch_logup(h, 0);
+    h.writer(0).bresp = nullptr;
+    const Expected& failed = host.done.back();
+    expect_status(failed, k % 3 ? kStatusWriteError : kStatusReadError);
+    check_err_log(h, 0, failed);
+    if (!w.first_real || w.error_cycle <= w.first_real) {
+      fail("test setup: the error did not come in the middle of the pass (" + what + ")", failed.stimulus,
+           "error after the first real helper row", "error at cycle " + std::to_string(w.error_cycle) +
+                                                        ", first real row beat at cycle " + std::to_string(w.first_real));
+    }
+    std::printf("case %u: %s %s at cycle %llu\n", k, resp == 2 ? "SLVERR" : "DECERR", what.c_str(),
+                static_cast<unsigned long long>(w.error_cycle));
+    log.run(h, s, trace, pass, "after case " + std::to_string(k), false);
+  }
+  log.check();
+  check_counters(h);
+  h.pass(std::to_string(rounds) + " errors in the middle of a logUp pass");
+}
+
+// Reset during the build (+phase=build) or in the real helper rows
+// (+phase=pass), with the memory port reset alongside and ID read in the
+// first cycle after. Reset leaves the table invalid, so the next logUp pass
+// with the same challenge builds.
+void test_log_reset(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  BatchSpec spec = spec_of({message(1000)});
+  spec.height = 1060;
+  const std::vector<Desc> trace = run_trace(h, s, spec);
+  const LogupSpec pass = logup_of(s.random_challenge());
+  const bool in_build = g_args.get("phase", "build") == "build";
+  host.post(s.logup(trace, pass));
+  expect_builds(host.expected.front(), true);
+  LogupWatch w;
+  watch_logup(h, 0, host.expected.front(), w);
+  host.doorbell();
+  if (in_build) {
+    h.run_until([&] { return w.reread && h.cycle > w.reread + 2000; }, 200000, "the run pass's read of the challenge");
+    if (w.real_beats) fail("test setup: a real helper row was written before the reset, so the build had ended");
+  } else {
+    h.run_until([&] { return w.real_beats >= 3000 && h.writer(0).outstanding() > 0; }, 400000,
+                "3000 beats of real helper rows");
+  }
+  std::printf("reset at cycle %llu, %llu real helper beats written, %zu writes and %zu reads outstanding\n",
+              static_cast<unsigned long long>(h.cycle), static_cast<unsigned long long>(w.real_beats),
+              h.writer(0).outstanding(), h.reader(0).outstanding());
+  unwatch_logup(h, 0);
+  h.reset(0, 10);
+
+  const uint64_t released = h.cycle;
+  const AxilMaster::Result r = h.access(0, {false, true, 0, 0, 0xf, kRegId});
+  check_first_access(r, false, released, "read ID in the first cycle after a reset in a logUp pass");
+  if (r.rdata != expected_id(0)) fail("ID register after a reset in a logUp pass", "", hex(expected_id(0)), hex(r.rdata));
+
+  bring_up(h, 0, s);
+  BuildLog log;
+  log.run(h, s, trace, pass, "same challenge after the reset", true);
+  log.run(h, s, trace, pass, "again", false);
+  log.check();
+  check_counters(h);
+  h.pass(std::string("reset ") + (in_build ? "during the build" : "in the helper rows"));
+}
+
+// A trace batch after an aborted build, then the logUp pass with the old
+// challenge, which builds again
+void test_log_trace_between(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  BatchSpec spec = spec_of({message(300), message(55)});
+  spec.height = 512;
+  const std::vector<Desc> trace = run_trace(h, s, spec);
+  const LogupSpec pass = logup_of(s.random_challenge());
+  BuildLog log;
+  log.run(h, s, trace, pass, "first pass", true);
+  log.run(h, s, trace, pass, "kept", false);
+  const LogupSpec other = logup_of(s.random_challenge());
+  abort_in_build(h, s, trace, other);
+  run_trace(h, s, spec_of({message(500), continuation(2)}));
+  log.run(h, s, trace, pass, "old challenge after the aborted build and a trace batch", true);
+  log.run(h, s, trace, pass, "old challenge again", false);
+  log.check();
+  check_counters(h);
+  h.pass("trace batch between an aborted build and a logUp pass");
+}
+
+// Two instances on one memory with their own challenges, trace and logUp
+// passes interleaved, and on instance 1 an abort during a build while
+// instance 0 runs. Neither writes into the other's window.
+void test_log_two_instances(Harness& h) {
+  if (h.instances() < 2) fail("test needs the two-instance build");
+  Stimulus s0 = stimulus(h, 0), s1 = stimulus(h, 1);
+  bring_up(h, 0, s0);
+  bring_up(h, 1, s1);
+  Stimulus* s[2] = {&s0, &s1};
+  for (int i = 0; i < 2; i++) h.host(i).foreign.push_back({Region::kTrace, window(1 - i), kWindowBytes, 0, 1});
+  const LogupSpec pass[2] = {logup_of(s0.random_challenge()), logup_of(s1.random_challenge(), !mont_arg())};
+
+  auto run_both = [&] {
+    const uint64_t limit = budget(h.host(0)) + budget(h.host(1));
+    h.watchdog = h.cycle + limit + 20000;
+    const uint64_t end = h.cycle + limit;
+    while (!h.host(0).idle() || !h.host(1).idle()) {
+      if (h.cycle > end) fail("two-instance batches not completed");
+      h.run(64);
+      h.host(0).service();
+      h.host(1).service();
+    }
+    h.host(0).drain(20000);
+    h.host(1).drain(20000);
+  };
+
+  const unsigned rounds = static_cast<unsigned>(g_args.num("rounds", 3));
+  for (unsigned round = 0; round < rounds; round++) {
+    BatchSpec spec[2];
+    for (int i = 0; i < 2; i++) {
+      h.host(i).post(s[i]->build(s[i]->random_spec(1, 4, 200, kRowMajor, round % 2 ? kKoalaBear : kBabyBear, false)));
+      spec[i] = s[i]->random_spec(1, 8, 400, kRowMajor, kBabyBear, i == 1);
+    }
+    if (round != 1) {
+      for (int i = 0; i < 2; i++) {
+        post_pair(h.host(i), *s[i], spec[i], pass[i]);
+        h.host(i).doorbell();
+      }
+      run_both();
+      continue;
+    }
+
+    // Instance 1 runs its trace pass first, then builds for its challenge
+    // while instance 0 runs its batches, and is aborted in the build
+    Host& host = h.host(1);
+    const std::vector<Desc> trace1 = s1.build(spec[1]);
+    host.post(trace1);
+    host.doorbell();
+    while (!host.idle()) {
+      h.run(64);
+      host.service();
+    }
+    host.drain(20000);
+    post_pair(h.host(0), s0, spec[0], pass[0]);
+    Injection abort;
+    abort.abort = true;
+    host.post(s1.logup(trace1, pass[1]), abort);
+    LogupWatch w;
+    watch_logup(h, 1, host.expected.back(), w);
+    host.doorbell();
+    h.host(0).doorbell();
+    h.run_until([&] { return w.reread && h.cycle > w.reread + 1000; }, 200000, "instance 1's read of its challenge");
+    if (h.host(0).idle()) fail("test setup: instance 0 is idle during instance 1's build");
+    const AxilMaster::Result r = h.access(1, {true, false, kRegCtrl, kCtrlEnable | kCtrlAbort, 0xf, 0});
+    run_both();
+    unwatch_logup(h, 1);
+    if (w.first_real && w.first_real <= r.write_cycle) fail("test setup: instance 1's build had ended at the abort");
+    expect_status(host.done.back(), kStatusAborted);
+    std::printf("instance 1 aborted during its build at cycle %llu while instance 0 ran\n",
+                static_cast<unsigned long long>(r.write_cycle));
+  }
+  for (int i = 0; i < 2; i++) {
+    for (const Expected& x : h.host(i).done) {
+      if (((x.record[0] >> 8) & 7) != static_cast<uint32_t>(i)) {
+        fail("instance number in a completion record", x.stimulus, std::to_string(i), hex(x.record[0]));
+      }
+    }
+    check_counters(h, i);
+  }
+  h.pass(std::to_string(rounds) + " rounds of trace and logUp passes on two instances");
+}
+
+// A logUp pass of trace, edited after it is built. An edit of the
+// configuration writes the batch-start again.
+std::vector<Desc> edited_logup(Stimulus& s, const std::vector<Desc>& trace,
+                               const std::function<void(BatchConfig&, std::vector<Desc>&)>& edit) {
+  BatchConfig config;
+  std::vector<Desc> d = s.logup(trace, logup_of(s.random_challenge()), &config);
+  edit(config, d);
+  return d;
+}
+
+// Malformed logUp batches on a build with the path, each followed by a good
+// logUp pass: reasons 14 to 18, the lower reason of the same descriptor
+// winning, and reason 1 for type 6. Then a logUp batch with another
+// challenge that fails its check pass at a later descriptor, between two
+// passes with one challenge: the third must not build.
+void test_log_malformed(Harness& h) {
+  if (!kLogupBuild) fail("test needs a build with the logUp path");
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  const std::vector<Desc> trace = run_trace(h, s, spec_of({message(100), message(20), continuation(1)}));
+  const uint32_t p = logup::kPrime;
+  auto start = [](std::function<void(BatchConfig&)> edit) {
+    return [edit](BatchConfig& c, std::vector<Desc>& d) {
+      edit(c);
+      d[0] = desc_start(c);
+    };
+  };
+  auto at = [](size_t index, std::function<void(Desc&)> edit) {
+    return [index, edit](BatchConfig&, std::vector<Desc>& d) { edit(d[index]); };
+  };
+  struct Case {
+    const char* name;
+    std::function<void(BatchConfig&, std::vector<Desc>&)> edit;
+    uint8_t reason;
+    size_t offset;
+  };
+  const std::vector<Case> cases = {
+      {"KoalaBear", start([](BatchConfig& c) { c.field = kKoalaBear; }), kMalLogupField, 0},
+      {"Goldilocks", start([](BatchConfig& c) { c.field = kGoldilocks; }), kMalLogupField, 0},
+      {"Goldilocks Montgomery", start([](BatchConfig& c) {
+         c.field = kGoldilocks;
+         c.montgomery = true;
+       }),
+       kMalFieldEncoding, 0},
+      {"column-major", start([](BatchConfig& c) {
+         c.layout = kColMajor;
+         c.stride = 64 * 1024;
+       }),
+       kMalLogupLayout, 0},
+      {"column-major with a short stride", start([](BatchConfig& c) {
+         c.layout = kColMajor;
+         c.stride = 64;
+       }),
+       kMalStride, 0},
+      {"KoalaBear column-major", start([](BatchConfig& c) {
+         c.field = kKoalaBear;
+         c.layout = kColMajor;
+         c.stride = 64 * 1024;
+       }),
+       kMalLogupField, 0},
+      {"message at offset 1",
+       [](BatchConfig& c, std::vector<Desc>& d) {
+         d.erase(d.begin() + 1);
+         c.count -= 1;
+         d[0] = desc_start(c);
+       },
+       kMalChallengePlace, 1},
+      {"batch-end at offset 1 with a count of 2",
+       [](BatchConfig& c, std::vector<Desc>& d) {
+         d = {d[0], d.back()};
+         c.count = 2;
+         d[0] = desc_start(c);
+       },
+       kMalChallengePlace, 1},
+      {"message with a reserved bit at offset 1",
+       [](BatchConfig& c, std::vector<Desc>& d) {
+         d.erase(d.begin() + 1);
+         c.count -= 1;
+         d[0] = desc_start(c);
+         d[1][1] = 1;
+       },
+       kMalReserved, 1},
+      {"second challenge in place of entry 1", at(3, [](Desc& w) { w = desc_challenge({1, 2, 3, 4}); }),
+       kMalChallengePlace, 3},
+      {"challenge in place of the batch-end",
+       [](BatchConfig&, std::vector<Desc>& d) { d.back() = desc_challenge({1, 2, 3, 4}); }, kMalCount, 5},
+      {"alpha1 equal to p", at(1, [p](Desc& w) { w[2] = p; }), kMalChallengeRange, 1},
+      {"alpha0 of all ones", at(1, [](Desc& w) { w[1] = 0xffffffff; }), kMalChallengeRange, 1},
+      {"alpha3 equal to p with a reserved bit", at(1, [p](Desc& w) {
+         w[4] = p;
+         w[7] = 1;
+       }),
+       kMalReserved, 1},
+      {"challenge in the base field", at(1, [](Desc& w) { w = desc_challenge({12345, 0, 0, 0}); }),
+       kMalChallengeBase, 1},
+      {"challenge of p in the base field", at(1, [p](Desc& w) { w = desc_challenge({p, 0, 0, 0}); }),
+       kMalChallengeRange, 1},
+      {"type 6 at offset 2", at(2, [](Desc& w) { w[0] = (w[0] & ~15u) | 6; }), kMalType, 2},
+  };
+  const LogupSpec good = logup_of(s.random_challenge());
+  for (const Case& c : cases) {
+    std::printf("case: %s\n", c.name);
+    run_malformed_case(h, edited_logup(s, trace, c.edit), s.logup(trace, good), c.reason, c.offset);
+  }
+
+  // A challenge in a trace batch
+  {
+    std::printf("case: challenge at offset 1 of a trace batch\n");
+    std::vector<Desc> d = s.build(spec_of({message(10), message(20)}));
+    d[1] = desc_challenge(s.random_challenge());
+    run_malformed_case(h, d, s.logup(trace, good), kMalChallengePlace, 1);
+  }
+
+  // The tag stays with a batch that fails its check pass
+  const LogupSpec kept = logup_of(s.random_challenge());
+  BuildLog log;
+  log.run(h, s, trace, kept, "new challenge", true);
+  std::printf("case: another challenge, reserved bit at offset 3\n");
+  run_malformed_case(h, edited_logup(s, trace, at(3, [](Desc& w) { w[6] = 1; })), s.logup(trace, kept),
+                     kMalReserved, 3);
+  log.run(h, s, trace, kept, "same challenge after the malformed batch", false);
+  log.check();
+  check_counters(h);
+  h.pass(std::to_string(cases.size() + 2) + " malformed logUp cases");
+}
+
+// A build without the logUp path: ID.LOGUP reads 0, a logUp batch-start is
+// reason 13 unless a lower reason of it applies, a challenge in a trace batch
+// is reason 16, and type 6 is reason 1. The trace batch behind each runs.
+void test_log_not_built(Harness& h) {
+  if (kLogupBuild) fail("test needs a build without the logUp path");
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  const uint32_t id = h.read_reg(0, kRegId);
+  if (id != expected_id(0) || (id >> 6 & 1)) fail("ID.LOGUP on a build without the path", "", hex(expected_id(0)), hex(id));
+  const std::vector<Desc> trace = s.build(spec_of({message(60), message(3)}));
+  auto logup_edit = [&](std::function<void(BatchConfig&, std::vector<Desc>&)> edit) {
+    return edited_logup(s, trace, edit);
+  };
+  auto start = [](std::function<void(BatchConfig&)> edit) {
+    return [edit](BatchConfig& c, std::vector<Desc>& d) {
+      edit(c);
+      d[0] = desc_start(c);
+    };
+  };
+  auto none = [](BatchConfig&, std::vector<Desc>&) {};
+  auto good = [&] { return s.build(spec_of({message(30), continuation(1)})); };
+  struct Case {
+    const char* name;
+    std::vector<Desc> descs;
+    uint8_t reason;
+    size_t offset;
+  };
+  std::vector<Case> cases = {
+      {"logUp batch", logup_edit(none), kMalLogupBuild, 0},
+      {"logUp batch in Montgomery form", logup_edit(start([](BatchConfig& c) { c.montgomery = true; })),
+       kMalLogupBuild, 0},
+      {"logUp batch in KoalaBear", logup_edit(start([](BatchConfig& c) { c.field = kKoalaBear; })), kMalLogupBuild,
+       0},
+      {"logUp batch column-major", logup_edit(start([](BatchConfig& c) {
+         c.layout = kColMajor;
+         c.stride = 64 * 1024;
+       })),
+       kMalLogupBuild, 0},
+      {"logUp batch in Goldilocks Montgomery", logup_edit(start([](BatchConfig& c) {
+         c.field = kGoldilocks;
+         c.montgomery = true;
+       })),
+       kMalFieldEncoding, 0},
+      {"logUp batch with a height of 10", logup_edit(start([](BatchConfig& c) { c.height = 10; })), kMalHeight, 0},
+      {"logUp batch with a reserved bit", logup_edit([](BatchConfig&, std::vector<Desc>& d) { d[0][0] |= 1u << 11; }),
+       kMalReserved, 0},
+      {"logUp batch with a challenge in the base field",
+       logup_edit([](BatchConfig&, std::vector<Desc>& d) { d[1] = desc_challenge({3, 0, 0, 0}); }), kMalLogupBuild,
+       0},
+      {"logUp batch with no entries",
+       logup_edit([](BatchConfig& c, std::vector<Desc>& d) {
+         d = {d[0], d[1], d.back()};
+         c.count = 3;
+         d[0] = desc_start(c);
+       }),
+       kMalLogupBuild, 0},
+  };
+  {
+    std::vector<Desc> d = s.build(spec_of({message(10), message(20)}));
+    d[1] = desc_challenge(s.random_challenge());
+    cases.push_back({"challenge at offset 1 of a trace batch", d, kMalChallengePlace, 1});
+    d = s.build(spec_of({message(10), message(20), message(30)}));
+    d[2] = desc_challenge({1, 0, 0, 0});
+    cases.push_back({"challenge in the base field at offset 2 of a trace batch", d, kMalChallengePlace, 2});
+    d = s.build(spec_of({message(10)}));
+    d[1] = desc_challenge({1, 2, 3, 4});
+    d[1][5] = 1;
+    cases.push_back({"challenge with a reserved bit in a trace batch", d, kMalReserved, 1});
+    d = s.build(spec_of({message(10)}));
+    d[2] = desc_challenge({1, 2, 3, 4});
+    cases.push_back({"challenge in place of the batch-end", d, kMalCount, 2});
+    d = s.build(spec_of({message(10), message(20)}));
+    d[1][0] = (d[1][0] & ~15u) | 6;
+    cases.push_back({"type 6 at offset 1", d, kMalType, 1});
+  }
+  for (const Case& c : cases) {
+    std::printf("case: %s\n", c.name);
+    run_malformed_case(h, c.descs, good(), c.reason, c.offset);
+  }
+  check_counters(h);
+  h.pass(std::to_string(cases.size()) + " logUp cases rejected on a build without the path");
+}
+
+// Latency of a 55-byte SHA-256 message in a 128-row logUp batch whose table is
+// already built, doorbell to completion record, against the batch's write
+// beats plus +slack (300). From the last slot beat of the last real row to
+// the last table-side beat, W must carry a beat on 95% of the cycles.
+void test_log_latency(Harness& h) {
+  if (!g_args.has("fixed")) fail("the latency target is defined on the fixed-latency memory only (+fixed)");
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  BatchSpec spec = spec_of({message(55)});
+  spec.height = 128;
+  const std::vector<Desc> trace = run_trace(h, s, spec);
+  const LogupSpec pass = logup_of(s.random_challenge());
+  host.post(s.logup(trace, pass));
+  expect_builds(host.expected.front(), true);
+  run_posted(h);
+
+  host.post(s.logup(trace, pass));
+  const Expected& next = host.expected.front();
+  expect_builds(next, false);
+  const uint64_t beats = logup_beats(next.batch);
+  LogupWatch w;
+  const uint64_t latency = run_timed(h, &w);
+  const Expected& x = host.done.back();
+  if (x.batch.status != kStatusOk) fail("latency batch ended with an error", x.stimulus, "status 0", x.batch.describe());
+  const uint64_t slack = g_args.num("slack", 300);
+  const uint64_t bound = beats + slack;
+  std::printf("latency: doorbell at cycle %llu, completion record W at cycle %llu: %llu cycles, bound %llu "
+              "(%llu write beats + %llu)\n",
+              static_cast<unsigned long long>(host.doorbell_cycle), static_cast<unsigned long long>(x.record_cycle),
+              static_cast<unsigned long long>(latency), static_cast<unsigned long long>(bound),
+              static_cast<unsigned long long>(beats), static_cast<unsigned long long>(slack));
+  if (!w.last_slot || !w.last_side || w.last_side < w.last_slot) {
+    fail("last slot beat of the last real row or last table-side beat not seen in order", x.stimulus, "",
+         "cycles " + std::to_string(w.last_slot) + " and " + std::to_string(w.last_side));
+  }
+  const uint64_t window = w.last_side - w.last_slot + 1;
+  const uint64_t busy = w.through_last_side - w.before_last_slot;
+  const double percent = 100.0 * static_cast<double>(busy) / static_cast<double>(window);
+  std::printf("tail: %llu W handshakes in %llu cycles from the last real row's last slot beat to the last "
+              "table-side beat: %.2f%%, bound 95%%\n",
+              static_cast<unsigned long long>(busy), static_cast<unsigned long long>(window), percent);
+  if (latency > bound) {
+    fail("latency over the bound", x.stimulus, "at most " + std::to_string(bound) + " cycles",
+         std::to_string(latency) + " cycles");
+  }
+  if (busy * 100 < 95 * window) {
+    char seen[32];
+    std::snprintf(seen, sizeof seen, "%.2f%%", percent);
+    fail("W idle in the tail of the logUp pass", x.stimulus, "at least 95%", seen);
+  }
+  h.pass("latency " + std::to_string(latency) + " of " + std::to_string(bound));
+}
+
+// The same logUp pass with the table invalid and with it built. The first
+// may take at most 50,000 cycles more, doorbell to record. We also print the
+// cycles from the run pass's read of the challenge to the first beat of a
+// real helper row, which is as close as the ports come to the build.
+void test_log_build(Harness& h) {
+  if (!g_args.has("fixed")) fail("the build target is measured on the fixed-latency memory only (+fixed)");
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  BatchSpec spec = spec_of({message(55)});
+  spec.height = 128;
+  const std::vector<Desc> trace = run_trace(h, s, spec);
+  const LogupSpec pass = logup_of(s.random_challenge());
+  LogupWatch first, second;
+  host.post(s.logup(trace, pass));
+  expect_builds(host.expected.front(), true);
+  const uint64_t building = run_timed(h, &first);
+  host.post(s.logup(trace, pass));
+  expect_builds(host.expected.front(), false);
+  const uint64_t kept = run_timed(h, &second);
+  for (const Expected* x : {&host.done[host.done.size() - 2], &host.done.back()}) {
+    if (x->batch.status != kStatusOk) fail("logUp pass ended with an error", x->stimulus);
+  }
+  if (!first.reread || !first.first_real || !second.reread || !second.first_real) {
+    fail("run pass read of the challenge or first real helper beat not seen");
+  }
+  const uint64_t wait_first = first.first_real - first.reread, wait_second = second.first_real - second.reread;
+  std::printf("build: %llu cycles doorbell to record with the table invalid, %llu with it built, %llu more "
+              "(bound %llu); challenge read again to the first real helper beat %llu and %llu cycles, %llu more\n",
+              static_cast<unsigned long long>(building), static_cast<unsigned long long>(kept),
+              static_cast<unsigned long long>(building - std::min(building, kept)),
+              static_cast<unsigned long long>(kBuildBudget), static_cast<unsigned long long>(wait_first),
+              static_cast<unsigned long long>(wait_second),
+              static_cast<unsigned long long>(wait_first - std::min(wait_first, wait_second)));
+  if (building > kept + kBuildBudget) {
+    fail("build over the specification's budget", "", "at most " + std::to_string(kept + kBuildBudget) + " cycles",
+         std::to_string(building) + " cycles");
+  }
+  check_counters(h);
+  h.pass("build " + std::to_string(building - std::min(building, kept)) + " cycles of at most " +
+         std::to_string(kBuildBudget));
+}
+
+// W occupancy of a logUp pass of one 64 KiB message in a batch of exactly
+// its height, from its first helper beat to its last, on the fixed-latency
+// memory. +target is the least occupancy in percent and +row_cycles the most
+// cycles per row over the same window.
+void test_log_rate(Harness& h) {
+  if (!g_args.has("fixed")) fail("the rate targets are defined on the fixed-latency memory only (+fixed)");
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s);
+  Host& host = h.host(0);
+  BatchSpec spec = spec_of({message(65536)});
+  spec.height = static_cast<int64_t>(entry_rows(spec.hash, spec.entries[0]));
+  const std::vector<Desc> trace = run_trace(h, s, spec);
+  host.post(s.logup(trace, logup_of(s.random_challenge())));
+  const std::string stimulus_text = host.expected.front().stimulus;
+  LogupWatch w;
+  run_timed(h, &w);
+  if (!w.helper_beats) fail("no helper beat seen", stimulus_text);
+  const uint64_t window = w.last_helper - w.first_helper + 1;
+  const uint64_t busy = w.through_last_helper - w.before_first_helper;
+  const double percent = 100.0 * static_cast<double>(busy) / static_cast<double>(window);
+  const double per_row = static_cast<double>(window) / static_cast<double>(spec.height);
+  std::printf("logUp rate: %llu W handshakes in %llu cycles from the first helper beat (cycle %llu) to the last "
+              "(cycle %llu): %.2f%%, %.2f cycles a row over %lld rows; %llu helper beats, %zu write bursts "
+              "outstanding at most\n",
+              static_cast<unsigned long long>(busy), static_cast<unsigned long long>(window),
+              static_cast<unsigned long long>(w.first_helper), static_cast<unsigned long long>(w.last_helper), percent,
+              per_row, static_cast<long long>(spec.height), static_cast<unsigned long long>(w.helper_beats),
+              h.writer(0).max_outstanding);
+  if (g_args.has("target") && busy * 100 < g_args.num("target", 90) * window) {
+    char seen[32];
+    std::snprintf(seen, sizeof seen, "%.2f%%", percent);
+    fail("W occupancy of the logUp pass under the target", stimulus_text,
+         "at least " + g_args.get("target") + "%", seen);
+  }
+  if (g_args.has("row_cycles") && window > g_args.num("row_cycles", 49) * static_cast<uint64_t>(spec.height)) {
+    char seen[32];
+    std::snprintf(seen, sizeof seen, "%.2f", per_row);
+    fail("logUp row rate under the target", stimulus_text, "one row every " + g_args.get("row_cycles") + " cycles",
+         std::string(seen) + " cycles a row");
+  }
+  check_counters(h);
+  char summary[96];
+  std::snprintf(summary, sizeof summary, "occupancy %.2f%%, %.2f cycles a row", percent, per_row);
+  h.pass(summary);
+}
+
 struct Test {
   void (*run)(Harness&);
   int instances;
@@ -5694,6 +6785,27 @@ const std::map<std::string, Test> kTests = {
     {"rmd_chain", {test_rmd_chain, 1}},
     {"rmd_rows_large", {test_rmd_rows_large, 1}},
     {"rmd_constant", {test_rmd_constant, 1}},
+    {"log_accept", {test_log_accept, 1}},
+    {"log_lengths", {test_log_lengths, 1}},
+    {"log_page_cross", {test_log_page_cross, 1}},
+    {"log_continuation", {test_log_continuation, 1}},
+    {"log_exact_fill", {test_log_exact_fill, 1}},
+    {"log_empty", {test_log_empty, 1}},
+    {"log_keep", {test_log_keep, 1}},
+    {"log_change", {test_log_change, 1}},
+    {"log_encoding", {test_log_encoding, 1}},
+    {"log_abort_build", {test_log_abort_build, 1}},
+    {"log_abort_pass", {test_log_abort_pass, 1}},
+    {"log_errors_build", {test_log_errors_build, 1}},
+    {"log_errors_pass", {test_log_errors_pass, 1}},
+    {"log_reset", {test_log_reset, 1}},
+    {"log_trace_between", {test_log_trace_between, 1}},
+    {"log_two_instances", {test_log_two_instances, 2}},
+    {"log_malformed", {test_log_malformed, 1}},
+    {"log_not_built", {test_log_not_built, 1}},
+    {"log_latency", {test_log_latency, 1}},
+    {"log_build", {test_log_build, 1}},
+    {"log_rate", {test_log_rate, 1}},
 };
 
 }  // namespace

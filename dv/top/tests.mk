@@ -13,7 +13,9 @@ VLT       ?= rtl/lint/verilator.vlt
 # Harness builds: top1 and top2 hold one and two gw_top of the default build,
 # topk1 and topk2 the same with the Keccak path (KECCAK 1), topr1 one with the
 # RIPEMD-160 path (RIPEMD 1), and topf1 and topf2 the full build with both
-# paths. A test names its build in top_<name>_BUILD, and top1 is the default.
+# paths. The letter l adds the logUp path (LOGUP 1): topfl1 and topfl2 are
+# the full build with it and topl1 the build with the logUp path alone. A
+# test names its build in top_<name>_BUILD, and top1 is the default.
 TOP_SOURCES ?= -f $(RTL_F) -f $(MACRO_F) -f $(CHK_F)
 TOP_RTL     := $(wildcard $(shell cat $(RTL_F) $(MACRO_F) $(CHK_F) 2>/dev/null)) dv/top/gw_harness.sv
 TOP_CPP     := dv/top/harness.cpp dv/top/tests.cpp
@@ -25,16 +27,19 @@ TOP_VFLAGS  := --cc --exe --build -j $(VERIF_JOBS) --assert --x-assign unique --
 # Verilator's own make does not see the model library, so the old binary goes
 # first to force the link. The letters of the build name give its paths and
 # the digit its instances.
-top_instances = $(subst k,,$(subst r,,$(subst f,,$1)))
+top_instances = $(subst l,,$(subst k,,$(subst r,,$(subst f,,$1))))
 top_keccak    = $(if $(findstring k,$1)$(findstring f,$1),1,0)
 top_ripemd    = $(if $(findstring r,$1)$(findstring f,$1),1,0)
+top_logup     = $(if $(findstring l,$1),1,0)
 
 $(VERIF_BUILD)/top%/Vgw_harness: $(MODEL_LIB) $(TOP_CPP) dv/top/harness.h $(TOP_RTL) $(TOP_EXTRA)
 	rm -f $@
 	$(VERILATOR) $(TOP_VFLAGS) --Mdir $(@D) -GINSTANCES=$(call top_instances,$*) \
-	  -GKECCAK=$(call top_keccak,$*) -GRIPEMD=$(call top_ripemd,$*) \
+	  -GKECCAK=$(call top_keccak,$*) -GRIPEMD=$(call top_ripemd,$*) -GLOGUP=$(call top_logup,$*) \
+	  $(if $(findstring l,$*),+define+GW_HARNESS_LOGUP) \
 	  $(TOP_SOURCES) dv/top/gw_harness.sv $(abspath $(TOP_CPP) $(TOP_EXTRA)) \
-	  -CFLAGS "$(TOP_CFLAGS) -DGW_KECCAK_BUILD=$(call top_keccak,$*) -DGW_RIPEMD_BUILD=$(call top_ripemd,$*)" \
+	  -CFLAGS "$(TOP_CFLAGS) -DGW_KECCAK_BUILD=$(call top_keccak,$*) -DGW_RIPEMD_BUILD=$(call top_ripemd,$*) \
+	    -DGW_LOGUP_BUILD=$(call top_logup,$*)" \
 	  -LDFLAGS "$(abspath $(MODEL_LIB)) -lcrypto"
 
 # Every test has its own fixed seed. The acceptance runs in CI are sized to
@@ -366,10 +371,68 @@ top_rmd_only_id_BUILD       := r1
 top_rmd_not_built_BUILD     := 1
 top_rmd_not_built_keccak_BUILD := k1
 
+# logUp passes run on the full build with the path, so that trace and logUp
+# batches of every hash meet in one instance. The targets of the SHA-256
+# passes and a short acceptance test run on the build with the logUp path
+# alone, and the builds without it must reject a logUp batch.
+TOP_LOG_TESTS := log_accept log_accept_mont log_keccak log_rmd log_lengths log_page_cross log_continuation \
+                 log_exact_fill log_empty log_keep log_change log_encoding log_abort_build log_abort_pass \
+                 log_errors_build log_errors_pass log_reset_build log_reset_pass log_trace_between \
+                 log_two_instances log_malformed log_id log_only_accept log_only_id log_latency \
+                 log_latency_mont log_build log_rate log_rate_kec log_rate_rmd
+TOP_LOG_DESC_TESTS := log_not_built log_not_built_full
+
+top_log_accept_ARGS         := +test=log_accept +seed=501 +mixed +batch=1:200:96 +batch=1:4:4096
+top_log_accept_mont_ARGS    := +test=log_accept +seed=502 +mont +mixed +batch=1:200:96 +batch=1:4:4096 +tag=_mont
+top_log_keccak_ARGS         := +test=log_accept +seed=503 +hash=both +mixed +batch=1:30:400 +batch=1:3:1500 \
+                               +batch=1:20:300 +tag=_keccak
+top_log_rmd_ARGS            := +test=log_accept +seed=504 +hash=ripemd +cont +mixed +batch=1:100:96 \
+                               +batch=1:4:2048 +batch=1:20:300 +mont +tag=_rmd
+top_log_lengths_ARGS        := +test=log_lengths +seed=505
+top_log_page_cross_ARGS     := +test=log_page_cross +seed=506
+top_log_continuation_ARGS   := +test=log_continuation +seed=507 +mont
+top_log_exact_fill_ARGS     := +test=log_exact_fill +seed=508
+top_log_empty_ARGS          := +test=log_empty +seed=509
+top_log_keep_ARGS           := +test=log_keep +seed=510 +fixed
+top_log_change_ARGS         := +test=log_change +seed=511 +fixed
+top_log_encoding_ARGS       := +test=log_encoding +seed=512 +fixed
+top_log_abort_build_ARGS    := +test=log_abort_build +seed=513
+top_log_abort_pass_ARGS     := +test=log_abort_pass +seed=514 +mont
+top_log_errors_build_ARGS   := +test=log_errors_build +seed=515 +rounds=4
+top_log_errors_pass_ARGS    := +test=log_errors_pass +seed=516 +rounds=6
+top_log_reset_build_ARGS    := +test=log_reset +seed=517 +phase=build
+top_log_reset_pass_ARGS     := +test=log_reset +seed=518 +phase=pass +mont
+top_log_trace_between_ARGS  := +test=log_trace_between +seed=519
+top_log_two_instances_ARGS  := +test=log_two_instances +seed=520 +rounds=3
+top_log_malformed_ARGS      := +test=log_malformed +seed=521
+top_log_id_ARGS             := +test=id +seed=522 +instances=2 +tag=_log
+top_log_only_accept_ARGS    := +test=log_accept +seed=523 +batch=1:12:300 +batch=1:3:1500 +tag=_only
+top_log_only_id_ARGS        := +test=id +seed=524 +instances=1 +tag=_log_only
+top_log_latency_ARGS        := +test=log_latency +seed=525 +fixed
+top_log_latency_mont_ARGS   := +test=log_latency +seed=526 +fixed +mont +tag=_mont
+top_log_build_ARGS          := +test=log_build +seed=527 +fixed
+top_log_rate_ARGS           := +test=log_rate +seed=528 +fixed +target=90
+top_log_rate_kec_ARGS       := +test=log_rate +seed=529 +fixed +hash=keccak +target=90 +tag=_kec
+top_log_rate_rmd_ARGS       := +test=log_rate +seed=530 +fixed +hash=ripemd +row_cycles=49 +tag=_rmd
+top_log_not_built_ARGS      := +test=log_not_built +seed=531
+top_log_not_built_full_ARGS := +test=log_not_built +seed=532 +tag=_full
+
+$(foreach t,$(TOP_LOG_TESTS),$(eval top_$t_BUILD := fl1))
+top_log_two_instances_BUILD := fl2
+top_log_id_BUILD            := fl2
+$(foreach t,log_only_accept log_only_id log_latency log_latency_mont log_build log_rate,\
+  $(eval top_$t_BUILD := l1))
+top_log_not_built_BUILD     := 1
+top_log_not_built_full_BUILD := f1
+
+# The logUp tests join make test once gw_top has the LOGUP parameter.
+TOP_LOGUP_RTL := $(shell grep -Eqs 'parameter +bit +LOGUP' rtl/gw_top.sv && echo 1)
+
 TESTS += $(addprefix top_,$(TOP_TESTS) $(TOP_KEC_TESTS) $(TOP_RMD_TESTS))
+TESTS += $(if $(TOP_LOGUP_RTL),$(addprefix top_,$(TOP_LOG_TESTS) $(TOP_LOG_DESC_TESTS)))
 
 # Parallel tests share one build, so the build goes through one lock
-$(addprefix test-top_,$(TOP_TESTS) $(TOP_KEC_TESTS) $(TOP_RMD_TESTS)): test-top_%:
+$(addprefix test-top_,$(TOP_TESTS) $(TOP_KEC_TESTS) $(TOP_RMD_TESTS) $(TOP_LOG_TESTS) $(TOP_LOG_DESC_TESTS)): test-top_%:
 	@mkdir -p $(VERIF_BUILD)
 	flock $(VERIF_LOCK) $(VERIF_MAKE) $(VERIF_BUILD)/top$(or $(top_$*_BUILD),1)/Vgw_harness
 	$(VERIF_BUILD)/top$(or $(top_$*_BUILD),1)/Vgw_harness $(top_$*_ARGS)
@@ -378,7 +441,8 @@ $(addprefix test-top_,$(TOP_TESTS) $(TOP_KEC_TESTS) $(TOP_RMD_TESTS)): test-top_
 # 4 KiB on several seeds, canonical and Montgomery, then one seed in
 # column-major BabyBear and one in Goldilocks, on the Keccak build one seed
 # of each Keccak hash, and on the build with every path two RIPEMD-160
-# seeds, far past the CI budget.
+# seeds, far past the CI budget. Where gw_top has the logUp path, two seeds
+# run every batch as a trace pass and a logUp pass, canonical and Montgomery.
 TOP_LONG_SEEDS ?= 1 2 3 4
 TOP_LONG_COL_SEED ?= 5
 TOP_LONG_GOLDILOCKS_SEED ?= 6
@@ -386,6 +450,7 @@ TOP_LONG_KECCAK_SEED ?= 7
 TOP_LONG_SHA3_SEED ?= 8
 TOP_LONG_RIPEMD_SEED ?= 9
 TOP_LONG_RIPEMD_COL_SEED ?= 10
+TOP_LONG_LOGUP_SEEDS ?= 11 12
 .PHONY: test-top_long
 test-top_long:
 	@mkdir -p $(VERIF_BUILD)
@@ -408,6 +473,11 @@ test-top_long:
 	  +tag=_long_ripemd
 	$(VERIF_BUILD)/topf1/Vgw_harness +test=accept +seed=$(TOP_LONG_RIPEMD_COL_SEED) +batches=3 +hash=ripemd \
 	  +layout=col +field=koalabear +mont +tag=_long_ripemd_col
+	$(if $(TOP_LOGUP_RTL),flock $(VERIF_LOCK) $(VERIF_MAKE) $(VERIF_BUILD)/topfl1/Vgw_harness)
+	$(if $(TOP_LOGUP_RTL),set -e; for seed in $(TOP_LONG_LOGUP_SEEDS); do \
+	  $(VERIF_BUILD)/topfl1/Vgw_harness +test=log_accept +seed=$$seed +batches=3 +cont +mixed +tag=_long; \
+	  $(VERIF_BUILD)/topfl1/Vgw_harness +test=log_accept +seed=$$seed +batches=3 +mont +mixed +tag=_long_mont; \
+	done)
 
 # Random sweep of the Keccak build, outside make test. Every seed draws its
 # own layout, field, encoding and memory timing (dv/scripts/kec_sweep.sh).
