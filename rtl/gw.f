@@ -54,4 +54,5 @@ rtl/gw_logup_pow.sv
 rtl/gw_logup_table.sv
 rtl/gw_logup_helper.sv
 rtl/gw_logup_side.sv
+rtl/gw_logup.sv
 rtl/gw_top.sv

@@ -17,3 +17,4 @@ rtl/chk/gw_logup_table_chk.sv
 rtl/chk/gw_logup_side_chk.sv
 rtl/chk/gw_cover.sv
 rtl/chk/gw_logup_helper_chk.sv
+rtl/chk/gw_logup_chk.sv
