@@ -8,7 +8,10 @@
 // register-file macros.
 module gw_wdma
   import gw_pkg::*;
-(
+#(
+    // Trace limit of the logUp pass
+    parameter bit LOGUP = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -253,11 +256,25 @@ module gw_wdma
   // once the data of its command is on offer with nothing of its own ahead in
   // the W queue, because a burst whose data waits on the rows behind it
   // would block the W channel for good.
+  logic trace_ahead;
+
   always_comb begin
     for (int s = 0; s < Sources; s++) begin
       may_issue[s] = committed[s] || (w_owed[s] == '0 && data_valid[s]);
     end
-    may_issue[SrcTrace] = 1'b1;
+    may_issue[SrcTrace] = trace_ahead;
+  end
+
+  // The table side of a logUp pass makes a beat only every four cycles, so
+  // its bursts are raised once their beats are buffered. We keep the trace
+  // at most four bursts ahead of W in that pass, so that a table burst never
+  // waits behind hundreds of helper beats.
+  if (LOGUP) begin : g_logup_limit
+    localparam int unsigned TraceAhead = 4;
+
+    assign trace_ahead = !cfg.logup || w_owed[SrcTrace] < OutstandingW'(TraceAhead);
+  end else begin : g_no_logup_limit
+    assign trace_ahead = 1'b1;
   end
 
   assign eligible = burst_valid & ~flush & may_issue;

@@ -36,6 +36,8 @@ module gw_wdma_chk
     input logic  [ 3:0] grant,
     input logic  [ 3:0] owed,
     input logic  [ 3:0] built,
+    input logic  [ 5:0] trace_owed,
+    input logic         logup,
     input logic         queue_write,
     input logic  [ 4:0] queue_tail,
 
@@ -339,6 +341,16 @@ module gw_wdma_chk
   a_owed_one_beat :
   assert property (@(posedge clk) !rst_n || (grant & owed & OneBeat) == '0);
 
+  // In a logUp pass of a build with the path, at most four trace bursts have
+  // their AW out and W beats still to send
+  localparam int unsigned TraceAhead = 4;
+
+  a_logup_trace_ahead :
+  assert property (@(posedge clk) !rst_n || !logup || trace_owed <= 6'(TraceAhead));
+
+  a_logup_trace_grant :
+  assert property (@(posedge clk) !rst_n || !logup || !grant[0] || trace_owed < 6'(TraceAhead));
+
   // What the AXI slave and the sources must do: checked in simulation,
   // assumed in a proof
   logic               b_order_ok;
@@ -446,6 +458,8 @@ bind gw_wdma gw_wdma_chk u_chk (
     .grant        (grant),
     .owed         ({w_owed[3] != '0, w_owed[2] != '0, w_owed[1] != '0, w_owed[0] != '0}),
     .built        (built),
+    .trace_owed   (w_owed[0]),
+    .logup        (LOGUP && cfg.logup),
     .queue_write  (aw_fresh),
     .queue_tail   (w_tail),
     .idle         (idle),
