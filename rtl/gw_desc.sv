@@ -160,6 +160,7 @@ module gw_desc
   logic              end_found;
   logic              end_irq;
   logic       [31:0] entries;
+  logic       [31:0] cpl_entries;
   logic       [15:0] slot_count;
   logic              batch_logup;
   rows_t             real_rows;
@@ -223,6 +224,7 @@ module gw_desc
       .end_found   (end_found),
       .end_irq     (end_irq),
       .entries     (entries),
+      .cpl_entries (cpl_entries),
       .slot_count  (slot_count),
       .real_rows   (real_rows),
       .last_offset (last_offset),
@@ -714,7 +716,7 @@ module gw_desc
     record.tag = start_valid ? tag : '0;
     record.start_index = 16'(start_ptr & dring_index);
     record.real_rows = err_set ? '0 : real_rows;
-    record.entries = entries;
+    record.entries = cpl_entries;
     record.err_offset = err_offset;
     record.err_reason = 8'(err_reason);
     record.err_resp = err_resp;

@@ -46,6 +46,7 @@ module gw_desc_check
     output logic              end_found,
     output logic              end_irq,
     output logic       [31:0] entries,
+    output logic       [31:0] cpl_entries,
     output logic       [15:0] slot_count,
     output rows_t             real_rows,
 
@@ -237,6 +238,18 @@ module gw_desc_check
   end
 
   assign last_offset = entry_count + 16'd1;
+
+  // The record counts the entries from offset 2 in a batch with the logUp
+  // bit, in every build, so a count of 2 gives 0 there as well
+  logic start_logup;
+
+  always_ff @(posedge clk) begin
+    if (header_beat) begin
+      start_logup <= count_ok && beat_start.logup;
+    end
+  end
+
+  assign cpl_entries = 32'(entry_count - 16'(start_logup && entry_count != '0));
 
   // Base alignment is checked on the batch-start and a batch that fails never
   // starts, so the low bits are not stored
