@@ -178,7 +178,8 @@ module gw_tile
       case (state)
         RowIdle: begin
           setup_step <= '0;
-          if (cfg.start && !col_layout) begin
+          // A logUp pass writes helper rows and padding through gw_logup
+          if (cfg.start && !col_layout && !cfg.logup) begin
             state <= RowSetup;
           end
         end

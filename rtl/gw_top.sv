@@ -67,7 +67,7 @@ module gw_top
   output logic irq
 );
 
-  localparam int unsigned NumUnits = 11;
+  localparam int unsigned NumUnits = 12;
 
   gw_ctl_if    ctl ();
   gw_cfg_if    cfg ();
@@ -93,6 +93,8 @@ module gw_top
   gw_wsrc_if   result_src ();
   gw_wsrc_if   table_src ();
   gw_wsrc_if   cpl_src ();
+  gw_wsrc_if   wr_trace ();
+  gw_wsrc_if   wr_table ();
 
   logic cnt_block;
   logic sha_block_done;
@@ -101,6 +103,8 @@ module gw_top
   logic clearing;
   logic trace_done;
   logic table_done;
+  logic tile_trace_done;
+  logic mult_table_done;
   logic wr_idle;
   logic wr_err;
   logic [1:0] wr_err_resp;
@@ -124,11 +128,12 @@ module gw_top
   logic fenc_empty;
   logic wdma_empty;
   logic keccak_empty;
+  logic logup_empty;
   logic [NumUnits-1:0] unit_empty;
 
   assign unit_empty = {
     rdma_empty, pad_empty, sched_empty, round_empty, result_empty,
-    decomp_empty, mult_empty, tile_empty, fenc_empty, wdma_empty, keccak_empty
+    decomp_empty, mult_empty, tile_empty, fenc_empty, wdma_empty, keccak_empty, logup_empty
   };
 
   assign cnt_block = sha_block_done || kec_block_done;
@@ -319,7 +324,8 @@ module gw_top
 
   gw_decomp #(
     .KECCAK(KECCAK),
-    .RIPEMD(RIPEMD)
+    .RIPEMD(RIPEMD),
+    .LOGUP (LOGUP)
   ) u_decomp (
     .clk  (clk),
     .rst_n(rst_n),
@@ -332,11 +338,11 @@ module gw_top
     .empty(decomp_empty)
   );
 
-  // No helper builder takes logUp groups yet
-  assign hlkp.ready = 1'b0;
-
   // Back end
-  gw_mult #(.LANE_DEPTH(KECCAK ? 4 : 0)) u_mult (
+  gw_mult #(
+    .LANE_DEPTH(KECCAK ? 4 : 0),
+    .LOGUP     (LOGUP)
+  ) u_mult (
     .clk       (clk),
     .rst_n     (rst_n),
     .cfg       (cfg),
@@ -344,7 +350,7 @@ module gw_top
     .redc      (redc),
     .table_src (table_src),
     .cnt       (counts),
-    .table_done(table_done),
+    .table_done(mult_table_done),
     .clearing  (clearing),
     .empty     (mult_empty)
   );
@@ -356,7 +362,7 @@ module gw_top
     .rows_in   (decomp_cells),
     .cells_out (tile_cells),
     .cmd       (trace_src),
-    .trace_done(trace_done),
+    .trace_done(tile_trace_done),
     .empty     (tile_empty)
   );
 
@@ -370,13 +376,100 @@ module gw_top
     .empty(fenc_empty)
   );
 
-  gw_wdma u_wdma (
+  // logUp path. In a logUp pass gw_logup takes the writer's trace and table
+  // ports and reports their ends, and otherwise gw_tile with gw_fenc and
+  // gw_mult do. A build without the path passes those straight through.
+  if (LOGUP) begin : g_logup
+    gw_wsrc_if logup_trace ();
+    gw_wsrc_if logup_table ();
+    logic      logup_trace_done;
+    logic      logup_table_done;
+
+    gw_logup u_logup (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .hlkp      (hlkp),
+      .cnt       (counts),
+      .trace     (logup_trace),
+      .table_src (logup_table),
+      .trace_done(logup_trace_done),
+      .table_done(logup_table_done),
+      .empty     (logup_empty)
+    );
+
+    assign wr_trace.cmd_valid    = cfg.logup ? logup_trace.cmd_valid : trace_src.cmd_valid;
+    assign wr_trace.cmd_addr     = cfg.logup ? logup_trace.cmd_addr : trace_src.cmd_addr;
+    assign wr_trace.cmd_beats    = cfg.logup ? logup_trace.cmd_beats : trace_src.cmd_beats;
+    assign wr_trace.valid        = cfg.logup ? logup_trace.valid : trace_src.valid;
+    assign wr_trace.data         = cfg.logup ? logup_trace.data : trace_src.data;
+    assign wr_trace.strb         = cfg.logup ? logup_trace.strb : trace_src.strb;
+    assign trace_src.cmd_ready   = !cfg.logup && wr_trace.cmd_ready;
+    assign trace_src.ready       = !cfg.logup && wr_trace.ready;
+    assign trace_src.done        = !cfg.logup && wr_trace.done;
+    assign trace_src.err         = wr_trace.err;
+    assign logup_trace.cmd_ready = cfg.logup && wr_trace.cmd_ready;
+    assign logup_trace.ready     = cfg.logup && wr_trace.ready;
+    assign logup_trace.done      = cfg.logup && wr_trace.done;
+    assign logup_trace.err       = wr_trace.err;
+
+    assign wr_table.cmd_valid    = cfg.logup ? logup_table.cmd_valid : table_src.cmd_valid;
+    assign wr_table.cmd_addr     = cfg.logup ? logup_table.cmd_addr : table_src.cmd_addr;
+    assign wr_table.cmd_beats    = cfg.logup ? logup_table.cmd_beats : table_src.cmd_beats;
+    assign wr_table.valid        = cfg.logup ? logup_table.valid : table_src.valid;
+    assign wr_table.data         = cfg.logup ? logup_table.data : table_src.data;
+    assign wr_table.strb         = cfg.logup ? logup_table.strb : table_src.strb;
+    assign table_src.cmd_ready   = !cfg.logup && wr_table.cmd_ready;
+    assign table_src.ready       = !cfg.logup && wr_table.ready;
+    assign table_src.done        = !cfg.logup && wr_table.done;
+    assign table_src.err         = wr_table.err;
+    assign logup_table.cmd_ready = cfg.logup && wr_table.cmd_ready;
+    assign logup_table.ready     = cfg.logup && wr_table.ready;
+    assign logup_table.done      = cfg.logup && wr_table.done;
+    assign logup_table.err       = wr_table.err;
+
+    assign trace_done = cfg.logup ? logup_trace_done : tile_trace_done;
+    assign table_done = cfg.logup ? logup_table_done : mult_table_done;
+  end else begin : g_no_logup
+    assign hlkp.ready   = 1'b0;
+    assign counts.ready = 1'b0;
+    assign logup_empty  = 1'b1;
+
+    assign wr_trace.cmd_valid  = trace_src.cmd_valid;
+    assign wr_trace.cmd_addr   = trace_src.cmd_addr;
+    assign wr_trace.cmd_beats  = trace_src.cmd_beats;
+    assign wr_trace.valid      = trace_src.valid;
+    assign wr_trace.data       = trace_src.data;
+    assign wr_trace.strb       = trace_src.strb;
+    assign trace_src.cmd_ready = wr_trace.cmd_ready;
+    assign trace_src.ready     = wr_trace.ready;
+    assign trace_src.done      = wr_trace.done;
+    assign trace_src.err       = wr_trace.err;
+
+    assign wr_table.cmd_valid  = table_src.cmd_valid;
+    assign wr_table.cmd_addr   = table_src.cmd_addr;
+    assign wr_table.cmd_beats  = table_src.cmd_beats;
+    assign wr_table.valid      = table_src.valid;
+    assign wr_table.data       = table_src.data;
+    assign wr_table.strb       = table_src.strb;
+    assign table_src.cmd_ready = wr_table.cmd_ready;
+    assign table_src.ready     = wr_table.ready;
+    assign table_src.done      = wr_table.done;
+    assign table_src.err       = wr_table.err;
+
+    assign trace_done = tile_trace_done;
+    assign table_done = mult_table_done;
+  end
+
+  gw_wdma #(
+    .LOGUP(LOGUP)
+  ) u_wdma (
     .clk          (clk),
     .rst_n        (rst_n),
     .cfg          (cfg),
-    .trace        (trace_src),
+    .trace        (wr_trace),
     .res          (result_src),
-    .table_src    (table_src),
+    .table_src    (wr_table),
     .cpl          (cpl_src),
     .m_axi_awvalid(m_axi_awvalid),
     .m_axi_awready(m_axi_awready),
