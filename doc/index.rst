@@ -647,8 +647,7 @@ unit       in a logUp pass
 =========  ===================================================================
 gw_desc    Checks the logUp bit and the challenge (reasons 13 to 18), numbers
            the entries from offset 2, sizes the regions of a logUp pass and
-           passes the challenge to gw_logup when the run pass reads it
-           again.
+           holds the challenge from the check pass for gw_logup.
 gw_decomp  Builds every group as usual and sends its lookups to gw_mult. It
            also offers each group to gw_logup with its position, lane mask,
            indices and a row-end flag, and sends no cell groups to gw_tile.
@@ -670,11 +669,13 @@ A logUp pass goes through these steps.
 1. The check pass reads the batch-start, the challenge and the entries. A
    fault ends the batch as in any batch, and the inverse table keeps its
    state.
-2. When the run pass reads the challenge again, gw_logup compares it and
-   the encoding with the table's tag, word by word. If they differ, or the
-   table is invalid, it writes the new tag and builds the table. Taking the
-   challenge from the run pass means the tag never changes for a batch
-   that fails its check pass, and no register holds the challenge twice.
+2. When the run pass starts, gw_logup compares the challenge that gw_desc
+   kept from the check pass, and the encoding, with the table's tag, word by
+   word. If they differ, or the table is invalid, it writes the new tag and
+   builds the table. The run pass starts only for a batch that passed its
+   checks, so the tag never changes for a batch that fails them. The run
+   pass does not read the challenge again, since its entries start at
+   offset 2.
 3. The run pass goes on as usual. gw_logup writes the zero beats of the
    head padding rows at once, during a build too.
 4. Once the table is valid, the helper builder takes gw_decomp's groups and
@@ -759,9 +760,8 @@ pipeline fill, drain and tag                  about 100
 total                             2,469       about 40,500
 ================================  ==========  ================================
 
-The build starts once the run pass has read the challenge again, about 70
-cycles after the check pass, so it ends about 40,600 cycles after the check
-pass, within the 50,000 of Performance. Batch stop ends it at once and
+The build starts with the run pass, right after the check pass, so it ends
+about 40,500 cycles after the check pass, within the 50,000 of Performance. Batch stop ends it at once and
 leaves the table invalid.
 
 Helper builder
@@ -806,6 +806,10 @@ Table side
 ~~~~~~~~~~
 
 The table side starts when gw_mult's counts arrive after the last lookup.
+gw_logup passes it the first count only once the helper builder has sent
+the Z beat of the last real row, by which time every read of the builder
+has landed, so the two never read the banks in the same cycle and the bank
+read ports simply pass from one to the other.
 Each count has already passed gw_fenc's multiply-reduce, which gives ``c
 R mod p`` in either encoding (DR-25). For entry ``i`` the side reads the
 inverse, in the batch's encoding ``E``, and takes four products on the
@@ -827,9 +831,9 @@ table burst reaches W within about 64 cycles and the buffer never fills.
 Write order of a logUp pass
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-gw_logup raises every helper row as two commands to gw_wdma, its ``2 n``
-slot beats and its Z beat, and sends the beats in the order of its
-commands. A padding row has zero slots, and its ``Z`` is the batch's total,
+gw_logup raises a real or head row as two commands to gw_wdma, its ``2 n``
+slot beats and its Z beat, and a tail row as one command of the whole row,
+and sends the beats in the order of its commands. A padding row has zero slots, and its ``Z`` is the batch's total,
 known only after the last real row. With ``R`` real rows, height ``H`` and
 ``T = min(H - R, 8)``, the order is:
 
@@ -848,6 +852,15 @@ cycles of other beats to run beside. In the 128-row latency case that is
 55 tail rows, the 8 head Z beats and the result slot beside the 824 table
 beats. Each Z beat is a burst of one beat, one more AW a row, which the 32
 bursts outstanding carry easily.
+
+The helper builder makes rows 0 to ``H - T - 1`` in row order, each with its
+Z beat last, and gw_logup puts them in this order on the way out. It sends
+the head rows' zero slot beats itself while the builder waits. It keeps a
+real row's Z beat in one register and swaps it for the next row's Z beat
+once that row's slot beats are through, so the swap costs no cycle. After
+the last real row the register holds the batch's total (zero without real
+rows), and the head rows' Z beats are sent from it, so the builder never
+makes the head rows' slot beats a second time.
 
 Cells
 ~~~~~
@@ -1051,9 +1064,11 @@ The build runs eight prefix        A single chain waits about 28 cycles for
 chains, one per bank, in turn.     each 16-cycle product. Taking turns keeps
                                    the multiplier full, and the build takes
                                    about 40,500 cycles against 50,000.
-gw_logup takes the challenge from  The tag then never changes for a batch
-the run pass's reread of the       that fails its check pass, and no
-challenge descriptor.              register holds the challenge twice.
+gw_logup takes the challenge that  The check pass already holds the
+gw_desc kept from the check pass,  challenge, and the tag is written only
+when the run pass starts. The run  when a run pass starts, so it still
+pass does not read it again.       never changes for a batch that fails
+                                   its checks.
 RIPEMD-160 helper constraints      The plan expected linear keys from the
 have degree 4 and Keccak ones      same rule as SHA-256. The function groups
 degree 5, with fixed selector      and the splits of S in RIPEMD-160 rows,
