@@ -13,7 +13,8 @@ VLT     := $(wildcard rtl/lint/*.vlt)
 MACROS  := $(basename $(notdir $(shell cat $(MACRO_F))))
 
 # Tops to check, each written as top:-Gname=value:...
-GW_BUILDS := gw_top gw_top:-GKECCAK=1 gw_top:-GRIPEMD=1 gw_top:-GKECCAK=1:-GRIPEMD=1
+GW_BUILDS := gw_top gw_top:-GKECCAK=1 gw_top:-GRIPEMD=1 gw_top:-GKECCAK=1:-GRIPEMD=1 \
+             gw_top:-GLOGUP=1 gw_top:-GKECCAK=1:-GRIPEMD=1:-GLOGUP=1
 LINT_TOPS ?= $(GW_BUILDS) gw_top:-GINSTANCE_ID=7 \
              gw_ram_sp:-GDEPTH=16:-GWIDTH=32 gw_ram_sp:-GDEPTH=64:-GWIDTH=256 \
              gw_ram_1r1w:-GDEPTH=32:-GWIDTH=46 gw_ram_1r1w:-GDEPTH=128:-GWIDTH=40
@@ -76,7 +77,8 @@ elab:
 # Ready paths between units: at most one boundary and no macro pin each. Each
 # build is written as name:readies:-Gname=value:..., where readies is how many
 # the build has between its units and at its ports.
-READY_BUILDS ?= default:35 keccak:35:-GKECCAK=1 ripemd:35:-GRIPEMD=1 full:35:-GKECCAK=1:-GRIPEMD=1
+READY_BUILDS ?= default:35 keccak:35:-GKECCAK=1 ripemd:35:-GRIPEMD=1 full:35:-GKECCAK=1:-GRIPEMD=1 \
+                logup:45:-GLOGUP=1 fullx:45:-GKECCAK=1:-GRIPEMD=1:-GLOGUP=1
 
 .PHONY: ready-paths
 ready-paths:
@@ -200,7 +202,9 @@ mutants:
 # scratch because the flow does not track changes to syn/config.mk.
 #   SYNTH_RUNS  flat (the figure that counts), units (per-unit breakdown),
 #               keccak, ripemd and full (the flat runs of the builds with the
-#               Keccak path, the RIPEMD-160 path and both), or any of them
+#               Keccak path, the RIPEMD-160 path and both), logup (the logUp
+#               path alone) and fullx (every path, logUp included), or any
+#               of them
 #   PNR_TOPS    gw_top, or units for every unit of gw_top as its own top, or
 #               a list of tops
 #   GW_KECCAK   1 lays the tops out as the Keccak build elaborates them, in
@@ -212,7 +216,7 @@ FLOW_HOME  ?= /opt/orfs/flow
 PYTHON     ?= python3
 STA        ?= sta
 NUM_CORES  ?= 2
-SYNTH_RUNS ?= flat units keccak ripemd full
+SYNTH_RUNS ?= flat units keccak ripemd full logup fullx
 PNR_TOPS   ?= gw_top
 GW_UNITS   := gw_regs gw_desc gw_rdma gw_pad gw_sched gw_round gw_result gw_decomp gw_mult gw_tile gw_fenc gw_wdma
 GW_KECCAK  ?= 0
@@ -242,9 +246,14 @@ RIPEMD_HOME := $(FLOW_DIR)/gw_top_ripemd
 RIPEMD_RPT  := $(RIPEMD_HOME)/reports/asap7/gw_top/base
 FULL_HOME  := $(FLOW_DIR)/gw_top_full
 FULL_RPT   := $(FULL_HOME)/reports/asap7/gw_top/base
+LOGUP_HOME := $(FLOW_DIR)/gw_top_logup
+LOGUP_RPT  := $(LOGUP_HOME)/reports/asap7/gw_top/base
+FULLX_HOME := $(FLOW_DIR)/gw_top_fullx
+FULLX_RPT  := $(FULLX_HOME)/reports/asap7/gw_top/base
 NETLIST    := $(FLAT_OUT)/1_2_yosys.v
 
-.PHONY: synth synth-flat synth-units synth-keccak synth-ripemd synth-full sta pnr gate
+.PHONY: synth synth-flat synth-units synth-keccak synth-ripemd synth-full synth-logup synth-fullx \
+        sta pnr gate
 
 synth:
 	@$(MAKE) --no-print-directory -j3 $(addprefix synth-,$(SYNTH_RUNS))
@@ -252,7 +261,9 @@ synth:
 	  $(if $(filter units,$(SYNTH_RUNS)),--units $(UNITS_RPT)/synth_stat.txt) \
 	  $(if $(filter keccak,$(SYNTH_RUNS)),--keccak $(KECCAK_RPT)/synth_stat.txt) \
 	  $(if $(filter ripemd,$(SYNTH_RUNS)),--ripemd $(RIPEMD_RPT)/synth_stat.txt) \
-	  $(if $(filter full,$(SYNTH_RUNS)),--full $(FULL_RPT)/synth_stat.txt)
+	  $(if $(filter full,$(SYNTH_RUNS)),--full $(FULL_RPT)/synth_stat.txt) \
+	  $(if $(filter logup,$(SYNTH_RUNS)),--logup $(LOGUP_RPT)/synth_stat.txt) \
+	  $(if $(filter fullx,$(SYNTH_RUNS)),--fullx $(FULLX_RPT)/synth_stat.txt)
 
 synth-flat: WORK_HOME := $(FLAT_HOME)
 synth-units: WORK_HOME := $(UNITS_HOME)
@@ -263,7 +274,11 @@ synth-ripemd: WORK_HOME := $(RIPEMD_HOME)
 synth-ripemd: FLOW_ARGS := GW_RIPEMD=1
 synth-full: WORK_HOME := $(FULL_HOME)
 synth-full: FLOW_ARGS := GW_KECCAK=1 GW_RIPEMD=1
-synth-flat synth-units synth-keccak synth-ripemd synth-full:
+synth-logup: WORK_HOME := $(LOGUP_HOME)
+synth-logup: FLOW_ARGS := GW_LOGUP=1
+synth-fullx: WORK_HOME := $(FULLX_HOME)
+synth-fullx: FLOW_ARGS := GW_KECCAK=1 GW_RIPEMD=1 GW_LOGUP=1
+synth-flat synth-units synth-keccak synth-ripemd synth-full synth-logup synth-fullx:
 	@mkdir -p $(WORK_HOME)
 	@$(FLOW) WORK_HOME=$(WORK_HOME) $(FLOW_ARGS) clean_synth > /dev/null
 	@echo "synthesis ($(@:synth-%=%)) started, log in $(WORK_HOME)/synth.log"
@@ -278,7 +293,7 @@ sta:
 	@mkdir -p $(FLOW_DIR)/sta
 	@libs="$$($(FLOW) WORK_HOME=$(FLAT_HOME) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')"; \
 	  status=0; \
-	  for home in $(FLAT_HOME) $(foreach home,$(KECCAK_HOME) $(RIPEMD_HOME) $(FULL_HOME), \
+	  for home in $(FLAT_HOME) $(foreach home,$(KECCAK_HOME) $(RIPEMD_HOME) $(FULL_HOME) $(LOGUP_HOME) $(FULLX_HOME), \
 	                $(if $(wildcard $(home)/results/asap7/gw_top/base/1_2_yosys.v),$(home))); do \
 	    name=$$(basename $$home); echo "timing of $$name"; \
 	    GW_LIBS="$$libs" GW_NETLIST=$$home/results/asap7/gw_top/base/1_2_yosys.v \

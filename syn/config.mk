@@ -28,9 +28,15 @@ endif
 GW_RIPEMD ?= 0
 GW_RIPEMD_PARAMS := $(if $(filter gw_top gw_regs gw_desc gw_pad gw_sched gw_round gw_result \
                       gw_decomp,$(DESIGN_NAME)),RIPEMD=1)
+# GW_LOGUP=1 gives LOGUP=1 to gw_top and the units with a LOGUP parameter,
+# alone or with the two above
+GW_LOGUP ?= 0
+GW_LOGUP_PARAMS := $(if $(filter gw_top gw_regs gw_desc gw_decomp gw_mult gw_wdma, \
+                     $(DESIGN_NAME)),LOGUP=1)
 export SYNTH_SLANG_ARGS = -D SYNTHESIS --allow-toplevel-iface-ports \
   $(if $(filter 1,$(GW_KECCAK)),$(addprefix -G ,$(GW_KECCAK_PARAMS))) \
-  $(if $(filter 1,$(GW_RIPEMD)),$(addprefix -G ,$(GW_RIPEMD_PARAMS)))
+  $(if $(filter 1,$(GW_RIPEMD)),$(addprefix -G ,$(GW_RIPEMD_PARAMS))) \
+  $(if $(filter 1,$(GW_LOGUP)),$(addprefix -G ,$(GW_LOGUP_PARAMS)))
 # Without -noabc the adders map to slow ripple chains
 export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=

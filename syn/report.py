@@ -9,6 +9,7 @@ TOP = "gw_top"
 CELL_LIMIT = 50000
 KECCAK_BUDGET = 5000
 RIPEMD_BUDGET = 3500
+LOGUP_BUDGET = 25000
 MACRO_BYTE_LIMIT = 64 * 1024
 
 # Area targets per unit, in standard cells. They guide the breakdown and
@@ -182,6 +183,8 @@ def main():
     parser.add_argument("--keccak", help="statistics of the flat run with the Keccak path")
     parser.add_argument("--ripemd", help="statistics of the flat run with the RIPEMD-160 path")
     parser.add_argument("--full", help="statistics of the flat run with every path")
+    parser.add_argument("--logup", help="statistics of the flat run with the logUp path")
+    parser.add_argument("--fullx", help="statistics of the flat run with every path, logUp included")
     args = parser.parse_args()
     failures = []
 
@@ -210,6 +213,8 @@ def main():
         (args.keccak, "with the Keccak path", "Keccak", KECCAK_BUDGET),
         (args.ripemd, "with the RIPEMD-160 path", "RIPEMD-160", RIPEMD_BUDGET),
         (args.full, "with every path", None, None),
+        (args.logup, "with the logUp path", "logUp", LOGUP_BUDGET),
+        (args.fullx, "with every path, logUp included", None, None),
     ]
     for path, build, share_name, budget in builds:
         if not path:

@@ -6,7 +6,7 @@ set work    $::env(GW_WORK)
 set params  $::env(GW_PARAMS)
 set least   $::env(GW_READIES)
 
-set units {regs desc rdma pad sched round keccak result decomp mult tile fenc wdma}
+set units {regs desc rdma pad sched round keccak result decomp mult tile fenc wdma logup}
 set seq_types {$_*DFF* $_DLATCH* $mem* fakeram* fakeregfile*}
 
 # Names of the objects in a selection, without the module
