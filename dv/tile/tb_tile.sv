@@ -451,6 +451,7 @@ module tb_tile;
     cfg.trace_base  = '0;
     cfg.result_base = '0;
     cfg.mult_base   = '0;
+    cfg.logup       = 1'b0;
     batch.field     = FieldBabyBear;
     rst_n           = 1'b0;
     repeat (4) @(negedge clk);
