@@ -458,7 +458,9 @@ package desc_tb_pkg;
           int reason;
           count = word(d, 0) >> 16;
           o.tag = 16'(bits(d, 240, 16));
-          o.entries = count >= 2 ? count - 2 : 0;
+          // Entries from offset 2 with the logUp bit, in every build
+          if (d[10]) o.entries = count >= 3 ? count - 3 : 0;
+          else o.entries = count >= 2 ? count - 2 : 0;
           o.hash = int'(d[9:8]);
           o.col_major = d[4];
           o.field = int'(d[6:5]);

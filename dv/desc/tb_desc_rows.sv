@@ -82,6 +82,7 @@ module tb_desc_rows;
       .end_found   (end_found),
       .end_irq     (end_irq),
       .entries     (entries),
+      .cpl_entries (),
       .slot_count  (slot_count),
       .real_rows   (real_rows),
       .last_offset (last_offset),
