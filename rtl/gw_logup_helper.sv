@@ -157,6 +157,13 @@ module gw_logup_helper
   lane_t    [     DEPTH-1:0][BeatLanes-1:0] place_alias;
   ext_t     [     DEPTH-1:0][BeatLanes-1:0] place_data;
   logic                                     drain;
+  logic                                     head_valid;
+  logic                                     head_done;
+  logic                                     head_z;
+  logic                                     head_pass_last;
+  logic     [ BeatLanes-1:0]                head_active;
+  lane_t    [ BeatLanes-1:0]                head_alias;
+  ext_t     [ BeatLanes-1:0]                head_data;
 
   // Bank picks
   logic     [     DEPTH-1:0][BeatLanes-1:0] place_req;
@@ -323,7 +330,30 @@ module gw_logup_helper
   // own has landed. An entry that leaves can take the next beat in the same
   // cycle.
   assign room  = count < FillW'(DEPTH) || drain;
-  assign drain = entry_valid[head] && entry_done[head] && !stall;
+  assign drain = head_valid && head_done && !stall;
+
+  // The head entry, picked by compare so that the codes of head past DEPTH
+  // read zero rather than undefined
+  always_comb begin
+    head_valid     = 1'b0;
+    head_done      = 1'b0;
+    head_z         = 1'b0;
+    head_pass_last = 1'b0;
+    head_active    = '0;
+    head_alias     = '0;
+    head_data      = '0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      if (head == entry_t'(entry)) begin
+        head_valid     = entry_valid[entry];
+        head_done      = entry_done[entry];
+        head_z         = entry_z[entry];
+        head_pass_last = entry_pass_last[entry];
+        head_active    = place_active[entry];
+        head_alias     = place_alias[entry];
+        head_data      = place_data[entry];
+      end
+    end
+  end
 
   always_comb begin
     for (int entry = 0; entry < DEPTH; entry++) begin
@@ -524,7 +554,7 @@ module gw_logup_helper
 
   always_comb begin
     for (int lane = 0; lane < BeatLanes; lane++) begin
-      head_value[lane] = place_active[head][lane] ? place_data[head][place_alias[head][lane]] : '0;
+      head_value[lane] = head_active[lane] ? head_data[head_alias[lane]] : '0;
     end
   end
 
@@ -540,8 +570,8 @@ module gw_logup_helper
 
   always_ff @(posedge clk) begin
     if (!stall) begin
-      p1_z         <= entry_z[head];
-      p1_pass_last <= entry_pass_last[head];
+      p1_z         <= head_z;
+      p1_pass_last <= head_pass_last;
       for (int pair = 0; pair < BeatPairs; pair++) begin
         p1_h[pair] <= ext_add(head_value[2*pair], head_value[2*pair+1]);
       end
