@@ -27,7 +27,7 @@ module gw_logup_pow
   localparam int unsigned ExpW = BaseW;
   localparam int unsigned BitW = $clog2(ExpW);
   // Every code of position reads a bit, the one past the exponent zero
-  localparam logic [(1 << BitW)-1:0] Exponent = (1 << BitW)'(BabyBearP - 32'd2);
+  localparam logic [(1 << BitW)-1:0] Exponent = BabyBearP - 32'd2;
   // R mod p, the Montgomery form of 1
   localparam base_t MontOne = 31'h0fff_fffe;
   localparam logic TagSquare = 1'b0;
