@@ -1,4 +1,5 @@
-// gw_fenc testbench: trace cells (+test=cells) or count encoding (+test=redc)
+// gw_fenc testbench: trace cells (+test=cells), count encoding (+test=redc) or
+// the counts of logUp passes in both encodings (+test=logup)
 module tb_gw_fenc;
   import gw_pkg::*;
 
@@ -307,10 +308,10 @@ module tb_gw_fenc;
     $display("batch stop: pipeline emptied, next batch clean");
   endtask
 
-  task automatic run_redc(input field_e field);
+  task automatic run_redc(input field_e field, input encoding_e encoding = EncMontgomery);
     logic [31:0] edges[$];
     int unsigned checked_before = redc_checked;
-    start_batch(field, EncMontgomery);
+    start_batch(field, encoding);
     edges = '{
         32'd0,
         32'd1,
@@ -341,7 +342,8 @@ module tb_gw_fenc;
     while (redc_values.size() != 0 || redc_expected.size() != 0) begin
       @(negedge clk);
     end
-    $display("field %0d: %0d counts checked", field, redc_checked - checked_before);
+    $display("field %0d encoding %0d: %0d counts checked", field, encoding,
+             redc_checked - checked_before);
   endtask
 
   initial begin
@@ -395,6 +397,13 @@ module tb_gw_fenc;
       valid_percent = 80;
       ready_percent = 70;
       run_stop();
+    end else if (test_name == "logup") begin
+      // A logUp pass sends its counts through in either encoding and expects
+      // c R mod p from both
+      run_redc(FieldBabyBear, EncCanonical);
+      run_redc(FieldBabyBear, EncMontgomery);
+      valid_percent = 100;
+      run_redc(FieldBabyBear, EncCanonical);
     end else if (test_name == "redc") begin
       run_redc(FieldBabyBear);
       run_redc(FieldKoalaBear);

@@ -1,6 +1,7 @@
 # gw_fenc unit tests: every trace cell in every field and encoding, and the
-# count multiply-reduce against 64-bit arithmetic
-FENC_TESTS := fenc_cells fenc_redc
+# count multiply-reduce against 64-bit arithmetic, in Montgomery batches and
+# in logUp passes of both encodings
+FENC_TESTS := fenc_cells fenc_redc fenc_logup
 TESTS += $(FENC_TESTS)
 
 VERILATOR ?= verilator

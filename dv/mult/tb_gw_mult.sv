@@ -1,4 +1,7 @@
-// Testbench of gw_mult against a software count of the events it is sent
+// Testbench of gw_mult against a software count of the events it is sent.
+// +test=counts (the default) runs table batches, and +test=logup and
+// +test=logup_stop run logUp passes, or stops and resets in them, ahead of
+// the same table batches.
 
 module tb_gw_mult #(
     parameter int unsigned LANE_DEPTH = 0,
@@ -41,8 +44,16 @@ module tb_gw_mult #(
     StopEvents,
     StopEncode,
     StopFlush,
-    StopCommand
+    StopCommand,
+    StopStream
   } stop_e;
+
+  // Ready of the count sink
+  typedef enum int {
+    CountReadyAlways,
+    CountReadyQuarter,
+    CountReadyRandom
+  } count_ready_e;
 
   logic clk;
   logic rst_n;
@@ -82,8 +93,9 @@ module tb_gw_mult #(
   localparam logic [1:0] MainSource = 2'd0;
   localparam logic [1:0] SinkSource = 2'd1;
   localparam logic [1:0] RedcSource = 2'd2;
+  localparam logic [1:0] CountSource = 2'd3;
 
-  longint unsigned random_state[3];
+  longint unsigned random_state[4];
 
   function automatic int unsigned below(logic [1:0] source, int unsigned limit);
     longint unsigned state = random_state[source];
@@ -179,6 +191,54 @@ module tb_gw_mult #(
     end
     beat_offered <= table_src.valid && !table_src.ready;
     stop_prev    <= cfg.stop;
+  end
+
+  // Count sink. Quarter takes a count at most one cycle in four, as the table
+  // side does. While count_hold is set it takes counts only up to a total of
+  // count_limit.
+  count_ready_e    count_ready_mode;
+  int unsigned     count_ready_pct;
+  logic            count_hold;
+  int unsigned     count_limit;
+  lkp_idx_t        count_idx            [$];
+  base_t           count_value          [$];
+  logic            count_last           [$];
+  longint unsigned count_first_cycle;
+  longint unsigned count_end_cycle;
+  int unsigned     count_misses;
+  int unsigned     count_offers_in_stop;
+
+  always @(negedge clk) begin
+    case (count_ready_mode)
+      CountReadyAlways: cnt.ready = 1'b1;
+      CountReadyQuarter: cnt.ready = cycle % 4 == 0;
+      default: cnt.ready = below(CountSource, 100) < count_ready_pct;
+    endcase
+    if (count_hold && count_idx.size() >= count_limit) begin
+      cnt.ready = 1'b0;
+    end
+  end
+
+  // A ready cycle that finds no count between the first count and the last
+  // is a miss
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cnt.valid && cnt.ready) begin
+        if (count_idx.size() == 0) begin
+          count_first_cycle = cycle;
+        end
+        count_idx.push_back(cnt.idx);
+        count_value.push_back(cnt.value);
+        count_last.push_back(cnt.last);
+        count_end_cycle = cycle;
+      end else if (cnt.ready && !cfg.stop && count_idx.size() != 0
+                   && count_idx.size() < LkpEntries) begin
+        count_misses++;
+      end
+      if (cfg.stop && stop_prev && cnt.valid) begin
+        count_offers_in_stop++;
+      end
+    end
   end
 
   // Multiply-reduce model: fixed latency, responses cannot be held off
@@ -364,7 +424,8 @@ module tb_gw_mult #(
     end
   endtask
 
-  task automatic start_batch(field_e field, encoding_e encoding, logic has_rows);
+  task automatic start_batch(field_e field, encoding_e encoding, logic has_rows,
+                             logic logup = 1'b0);
     @(negedge clk);
     batch_field    = field;
     batch_encoding = encoding;
@@ -373,11 +434,16 @@ module tb_gw_mult #(
     cfg.encoding   = encoding;
     cfg.mult_base  = batch_base;
     cfg.real_rows  = has_rows ? rows_t'(65 * (1 + below(MainSource, 100))) : '0;
+    cfg.logup      = logup;
     cfg.active     = 1'b1;
     cfg.start      = 1'b1;
     beats.delete();
     cmd_addrs.delete();
     cmd_lengths.delete();
+    count_idx.delete();
+    count_value.delete();
+    count_last.delete();
+    count_misses = 0;
     req_base    = req_count;
     offers_base = new_offers_in_stop;
     for (int entry = 0; entry < LkpEntries; entry++) begin
@@ -558,6 +624,148 @@ module tb_gw_mult #(
     batches++;
   endtask
 
+  // Compare the captured count stream with the software count. Every entry
+  // leaves as c R mod p, whatever the encoding.
+  task automatic check_counts(string name);
+    int unsigned mismatches = 0;
+    if (cmd_addrs.size() != 0 || beats.size() != 0) begin
+      fail($sformatf(
+           "%s: %0d table commands and %0d beats in a logUp pass",
+           name,
+           cmd_addrs.size(),
+           beats.size()
+           ));
+    end
+    if (count_idx.size() != LkpEntries) begin
+      fail($sformatf("%s: %0d counts, expected %0d", name, count_idx.size(), LkpEntries));
+      return;
+    end
+    for (int entry = 0; entry < LkpEntries; entry++) begin
+      base_t want = BaseW'(montgomery_of(expected[entry], FieldBabyBear));
+      if (count_idx[entry] != lkp_idx_t'(entry) || count_value[entry] != want
+          || count_last[entry] != (entry == LkpEntries - 1)) begin
+        mismatches++;
+        if (mismatches <= 5) begin
+          fail($sformatf(
+               "%s: count %0d is entry %0d value %0d last %0d, expected entry %0d value %0d (count %0d)",
+               name,
+               entry,
+               count_idx[entry],
+               count_value[entry],
+               count_last[entry],
+               entry,
+               want,
+               expected[entry]
+               ));
+        end
+      end
+    end
+    if (mismatches > 5) begin
+      fail($sformatf("%s: %0d counts wrong in all", name, mismatches));
+    end
+    if (count_ready_mode == CountReadyQuarter && req_ready_pct == 100 && count_misses != 0) begin
+      fail($sformatf("%s: %0d ready cycles without a count", name, count_misses));
+    end
+  endtask
+
+  // One logUp pass: events, the last group, then the count stream. With
+  // StopStream the sink holds after stop_after counts and batch stop comes a
+  // few cycles later, with requests in flight and a count on offer.
+  task automatic run_logup_batch(string name, encoding_e encoding, stream_e stream,
+                                 int unsigned groups, int unsigned gap_pct, stop_e stop_at,
+                                 int unsigned stop_after = 0);
+    lkp_idx_t                   hot        [3];
+    logic        [LkpLanes-1:0] lanes;
+    lkp_idx_t    [LkpLanes-1:0] indices;
+    int unsigned                stop_group;
+    int unsigned                taken;
+
+    for (int slot = 0; slot < 3; slot++) begin
+      hot[slot] = lkp_idx_t'(below(MainSource, LkpEntries));
+    end
+    stop_group  = stop_at == StopEvents ? below(MainSource, groups) : groups + 1;
+    count_hold  = stop_at == StopStream;
+    count_limit = stop_after;
+    offers_base = count_offers_in_stop;
+
+    start_batch(FieldBabyBear, encoding, groups != 0, 1'b1);
+    for (int group = 0; group < groups; group++) begin
+      if (group == stop_group) begin
+        idle_events(1);
+        cfg.stop = 1'b1;
+      end
+      idle_events(gap_cycles(gap_pct));
+      make_group(stream, hot, lanes, indices);
+      if (group == groups - 1 && below(MainSource, 3) == 0) begin
+        lanes = '0;
+      end
+      send_group(lanes, indices, group == groups - 1, !cfg.stop);
+    end
+    idle_events(1);
+
+    if (stop_at == StopStream) begin
+      int unsigned waited = 0;
+      @(negedge clk);
+      #1;
+      while (count_idx.size() < stop_after || req_count - req_base <= stop_after) begin
+        if (++waited > WaitCycles) begin
+          $fatal(1, "%s: the stream to stop in never came", name);
+        end
+        @(negedge clk);
+        #1;
+      end
+      wait_cycles(below(MainSource, 12));
+      cfg.stop = 1'b1;
+      taken = count_idx.size();
+      wait_cycles(2);
+      count_hold = 1'b0;
+    end
+
+    if (cfg.stop) begin
+      for (int group = 0; group < 20; group++) begin
+        make_group(StreamRandom, hot, lanes, indices);
+        send_group(lanes, indices, 1'b0, 1'b0);
+      end
+      idle_events(1);
+      wait_for_empty(name);
+      if (count_offers_in_stop != offers_base) begin
+        fail($sformatf(
+             "%s: %0d counts offered during stop", name, count_offers_in_stop - offers_base));
+      end
+      if (stop_at == StopStream && count_idx.size() != taken) begin
+        fail($sformatf("%s: %0d counts taken after stop", name, count_idx.size() - taken));
+      end
+      if (cmd_addrs.size() != 0 || beats.size() != 0) begin
+        fail($sformatf("%s: table traffic in a stopped logUp pass", name));
+      end
+      wait_cycles(5);
+      if (!empty) begin
+        fail($sformatf("%s: empty fell during stop", name));
+      end
+      @(negedge clk);
+      cfg.stop   = 1'b0;
+      cfg.active = 1'b0;
+      cfg.logup  = 1'b0;
+      wait_cycles(3);
+      if (stop_at == StopStream) begin
+        $display("%-28s stopped after %0d counts", name, taken);
+      end else begin
+        $display("%-28s stopped", name);
+      end
+    end else begin
+      wait_for_table(name);
+      check_counts(name);
+      wait_for_empty(name);
+      $display("%-28s %6d events, %5d groups, %4d counts in %5d cycles", name, events_sent, groups,
+               count_idx.size(), count_end_cycle - count_first_cycle + 1);
+      @(negedge clk);
+      cfg.active = 1'b0;
+      cfg.logup  = 1'b0;
+    end
+    count_hold = 1'b0;
+    batches++;
+  endtask
+
   // Keccak rows: every row has 42 operation groups, group k + k / 6 for
   // operation k, the first two rows of a block absorb and the other 168 are
   // seven rows for each of 24 rounds.
@@ -685,44 +893,265 @@ module tb_gw_mult #(
     end
   endtask
 
+  // Reset in a logUp pass's stream once some counts have gone
+  task automatic reset_in_stream(string name);
+    lkp_idx_t                   hot                                   [3];
+    logic        [LkpLanes-1:0] lanes;
+    lkp_idx_t    [LkpLanes-1:0] indices;
+    int unsigned                waited = 0;
+    int unsigned                after = below(MainSource, LkpEntries);
+    for (int slot = 0; slot < 3; slot++) begin
+      hot[slot] = '0;
+    end
+    start_batch(FieldBabyBear, EncCanonical, 1'b1, 1'b1);
+    for (int group = 0; group < 500; group++) begin
+      make_group(StreamRandom, hot, lanes, indices);
+      send_group(lanes, indices, group == 499, 1'b1);
+    end
+    idle_events(1);
+    while (count_idx.size() < after) begin
+      if (++waited > WaitCycles) begin
+        $fatal(1, "%s: the stream never came", name);
+      end
+      @(negedge clk);
+    end
+    apply_reset(3);
+    cfg.logup  = 1'b0;
+    cfg.active = 1'b0;
+    check_clearing(name);
+    $display("%-28s reset after %0d counts", name, after);
+  endtask
+
+  // logUp passes in both encodings, with every sink, and table batches
+  // between them. Each step calls one batch task, so that the simulator
+  // builds each task body only once.
+  task automatic run_logup_tests();
+    for (int step = 0; step < 14; step++) begin
+      string       name;
+      logic        table_batch;
+      encoding_e   encoding;
+      stream_e     stream;
+      int unsigned groups;
+      int unsigned gap_pct;
+      table_batch = 1'b0;
+      gap_pct = 0;
+      beat_ready_pct = 100;
+      cmd_ready_pct = 100;
+      req_ready_pct = 100;
+      case (step)
+        0: begin
+          count_ready_mode = CountReadyAlways;
+          name             = "logup canonical";
+          encoding         = EncCanonical;
+          stream           = StreamRandom;
+          groups           = 3000;
+        end
+        1: begin
+          name     = "logup montgomery";
+          encoding = EncMontgomery;
+          stream   = StreamMixed;
+          groups   = 2000;
+          gap_pct  = 10;
+        end
+        2: begin
+          name     = "logup same index";
+          encoding = EncCanonical;
+          stream   = StreamSame;
+          groups   = 1000;
+        end
+        // One count every four cycles must find the stream ready
+        3: begin
+          count_ready_mode = CountReadyQuarter;
+          name             = "logup canonical quarter";
+          encoding         = EncCanonical;
+          stream           = StreamRandom;
+          groups           = 1500;
+        end
+        4: begin
+          name     = "logup montgomery quarter";
+          encoding = EncMontgomery;
+          stream   = StreamHot;
+          groups   = 1500;
+        end
+        // Random count ready and multiply-reduce ready
+        5: begin
+          count_ready_mode = CountReadyRandom;
+          count_ready_pct  = 30;
+          req_ready_pct    = 70;
+          name             = "logup canonical random";
+          encoding         = EncCanonical;
+          stream           = StreamMixed;
+          groups           = 1500;
+          gap_pct          = 20;
+        end
+        6: begin
+          count_ready_pct = 80;
+          req_ready_pct   = 70;
+          name            = "logup montgomery random";
+          encoding        = EncMontgomery;
+          stream          = StreamRandom;
+          groups          = 1500;
+        end
+        7: begin
+          name     = "logup empty";
+          encoding = EncMontgomery;
+          stream   = StreamRandom;
+          groups   = 0;
+        end
+        // Table batches and logUp passes back to back
+        default: begin
+          beat_ready_pct = 20 + below(MainSource, 81);
+          req_ready_pct = 20 + below(MainSource, 81);
+          cmd_ready_pct = 10 + below(MainSource, 91);
+          count_ready_pct = 10 + below(MainSource, 91);
+          table_batch = step % 2 == 1;
+          name = $sformatf("%s back to back %0d", table_batch ? "table" : "logup", step - 8);
+          encoding = below(MainSource, 2) == 0 ? EncMontgomery : EncCanonical;
+          stream = StreamMixed;
+          groups = 200 + below(MainSource, 800);
+          gap_pct = below(MainSource, 30);
+        end
+      endcase
+      if (table_batch) begin
+        run_batch(name, FieldBabyBear, encoding, stream, groups, gap_pct, StopNone);
+      end else begin
+        run_logup_batch(name, encoding, stream, groups, gap_pct, StopNone);
+      end
+    end
+    count_ready_mode = CountReadyAlways;
+  endtask
+
+  // Batch stop in every phase of a logUp pass and reset in its stream, each
+  // followed by a table batch and a logUp pass
+  task automatic run_logup_stop_tests();
+    beat_ready_pct = 70;
+    cmd_ready_pct  = 50;
+    for (int step = 0; step < 10; step++) begin
+      string       name;
+      encoding_e   encoding;
+      stream_e     stream;
+      stop_e       stop_at;
+      int unsigned stop_after;
+      int unsigned gap_pct;
+      req_ready_pct    = 100;
+      count_ready_mode = CountReadyRandom;
+      count_ready_pct  = 50;
+      stream           = StreamMixed;
+      gap_pct          = 0;
+      stop_at          = StopStream;
+      stop_after       = 0;
+      case (step)
+        0: begin
+          name     = "logup stop in events";
+          encoding = EncCanonical;
+          stop_at  = StopEvents;
+          gap_pct  = 10;
+        end
+        1: begin
+          name     = "logup stop before counts";
+          encoding = EncMontgomery;
+          stream   = StreamRandom;
+        end
+        2, 3, 4, 5: begin
+          count_ready_mode = step % 2 == 0 ? CountReadyQuarter : CountReadyRandom;
+          req_ready_pct    = step < 4 ? 100 : 60;
+          name             = $sformatf("logup stop in stream %0d", step - 2);
+          encoding         = step % 2 == 0 ? EncCanonical : EncMontgomery;
+          stop_after       = 1 + below(MainSource, LkpEntries - 2);
+        end
+        6: begin
+          name       = "logup stop at last count";
+          encoding   = EncMontgomery;
+          stream     = StreamHot;
+          stop_after = LkpEntries - 1;
+        end
+        7: begin
+          count_ready_mode = CountReadyQuarter;
+          name             = "logup stop near the end";
+          encoding         = EncCanonical;
+          stop_after       = LkpEntries - 2 - below(MainSource, 4);
+        end
+        default: begin
+          name    = step == 8 ? "reset in canonical stream" : "reset in montgomery stream";
+          stop_at = StopNone;
+        end
+      endcase
+      if (stop_at == StopNone) begin
+        reset_in_stream(name);
+      end else begin
+        run_logup_batch(name, encoding, stream, 1000, gap_pct, stop_at, stop_after);
+      end
+      run_batch({"table after ", name}, FieldBabyBear, step % 2 == 0 ? EncMontgomery : EncCanonical,
+                StreamRandom, 600, 0, StopNone);
+      run_logup_batch({"logup after ", name}, step % 2 == 0 ? EncCanonical : EncMontgomery,
+                      StreamRandom, 600, 0, StopNone);
+    end
+    count_ready_mode = CountReadyAlways;
+  endtask
+
   initial begin
     int unsigned seed;
+    string       test_name;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
-    $display("tb_gw_mult seed %0d", seed);
-    random_state[MainSource] = 64'h9e37_79b9_7f4a_7c15 ^ 64'(seed);
-    random_state[SinkSource] = 64'hd1b5_4a32_d192_ed03 ^ 64'(seed);
-    random_state[RedcSource] = 64'h8cb9_2ba7_2f3d_8dd7 ^ 64'(seed);
-    errors                   = 0;
-    batches                  = 0;
-    req_count                = 0;
-    new_offers_in_stop       = 0;
-    beat_ready_pct           = 100;
-    cmd_ready_pct            = 100;
-    sink_hold                = 1'b0;
-    sink_limit               = 0;
-    req_ready_pct            = 100;
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "counts";
+    end
+    $display("tb_gw_mult %s seed %0d", test_name, seed);
+    random_state[MainSource]  = 64'h9e37_79b9_7f4a_7c15 ^ 64'(seed);
+    random_state[SinkSource]  = 64'hd1b5_4a32_d192_ed03 ^ 64'(seed);
+    random_state[RedcSource]  = 64'h8cb9_2ba7_2f3d_8dd7 ^ 64'(seed);
+    random_state[CountSource] = 64'h4f1b_bcdc_bfa5_4c6b ^ 64'(seed);
+    errors                    = 0;
+    batches                   = 0;
+    req_count                 = 0;
+    new_offers_in_stop        = 0;
+    beat_ready_pct            = 100;
+    cmd_ready_pct             = 100;
+    sink_hold                 = 1'b0;
+    sink_limit                = 0;
+    req_ready_pct             = 100;
 
-    cfg.start                = 1'b0;
-    cfg.active               = 1'b0;
-    cfg.stop                 = 1'b0;
-    cfg.layout               = LayoutRowMajor;
-    cfg.field                = FieldBabyBear;
-    cfg.encoding             = EncCanonical;
-    cfg.height               = rows_t'(MaxHeight);
-    cfg.real_rows            = '0;
-    cfg.col_stride           = '0;
-    cfg.trace_base           = '0;
-    cfg.result_base          = '0;
-    cfg.mult_base            = '0;
-    cfg.logup                = 1'b0;
-    cnt.ready                = 1'b0;
-    lkp.valid                = 1'b0;
-    rst_n                    = 1'b0;
+    cfg.start                 = 1'b0;
+    cfg.active                = 1'b0;
+    cfg.stop                  = 1'b0;
+    cfg.layout                = LayoutRowMajor;
+    cfg.field                 = FieldBabyBear;
+    cfg.encoding              = EncCanonical;
+    cfg.height                = rows_t'(MaxHeight);
+    cfg.real_rows             = '0;
+    cfg.col_stride            = '0;
+    cfg.trace_base            = '0;
+    cfg.result_base           = '0;
+    cfg.mult_base             = '0;
+    cfg.logup                 = 1'b0;
+    count_ready_mode          = CountReadyAlways;
+    count_ready_pct           = 100;
+    count_hold                = 1'b0;
+    count_limit               = 0;
+    count_offers_in_stop      = 0;
+    count_misses              = 0;
+    count_first_cycle         = 0;
+    count_end_cycle           = 0;
+    lkp.valid                 = 1'b0;
+    rst_n                     = 1'b0;
     wait_cycles(4);
     rst_n = 1'b1;
     check_clearing("reset");
+
+    if (test_name == "logup") begin
+      run_logup_tests();
+    end else if (test_name == "logup_stop") begin
+      run_logup_stop_tests();
+    end else if (test_name != "counts") begin
+      $fatal(1, "unknown test %s", test_name);
+    end
+
+    // Table batches. After logUp passes they run with ready restored.
+    beat_ready_pct = 100;
+    cmd_ready_pct  = 100;
+    req_ready_pct  = 100;
 
     // Full rate, no backpressure
     run_batch("random babybear", FieldBabyBear, EncCanonical, StreamRandom, 3000, 0, StopNone);
@@ -821,6 +1250,7 @@ module tb_gw_mult #(
               StopEvents);
     run_batch("after stop with lanes full", FieldKoalaBear, EncMontgomery, StreamOneBank, 300, 0,
               StopNone);
+
 
     if (errors != 0) begin
       $fatal(1, "FAIL: %0d errors over %0d batches", errors, batches);

@@ -1,10 +1,11 @@
 # Multiplicity counter tests: mult_counts on the default build, mult_lanes
-# with the lane buffers of the Keccak build
+# with the lane buffers of the Keccak build, mult_logup and mult_logup_stop
+# with the count stream of the logUp build
 VERILATOR ?= verilator
 BUILD     ?= build
 VLT       ?= rtl/lint/verilator.vlt
 
-TESTS += mult_counts mult_lanes
+TESTS += mult_counts mult_lanes mult_logup mult_logup_stop
 
 MULT_DIR  := $(BUILD)/mult/counts
 MULT_SRCS := rtl/lint/mult.vlt rtl/gw_pkg.sv rtl/if/gw_cfg_if.sv rtl/if/gw_lkp_if.sv \
@@ -17,7 +18,10 @@ MULT_LANES_DIR   := $(BUILD)/mult/lanes
 MULT_LANES_DEPTH := 4
 MULT_LANES_SEEDS := 3 4
 
-.PHONY: test-mult_counts test-mult_lanes
+MULT_LOGUP_SEEDS := 5 6
+MULT_LOGUP_STOP_SEEDS := 7 8
+
+.PHONY: test-mult_counts test-mult_lanes test-mult_logup test-mult_logup_stop
 test-mult_counts:
 	mkdir -p $(MULT_DIR)
 	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique $(VLT) \
@@ -33,4 +37,14 @@ test-mult_lanes:
 	  $(MULT_SRCS)
 	@for seed in $(MULT_LANES_SEEDS); do \
 	  $(MULT_LANES_DIR)/sim +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed || exit 1; \
+	done
+
+# The logUp tests build their own copy, so that they can run beside each other
+test-mult_logup test-mult_logup_stop: test-mult_%:
+	mkdir -p $(BUILD)/mult/$*
+	$(VERILATOR) --binary --timing --assert --x-assign unique --x-initial unique $(VLT) \
+	  --Mdir $(BUILD)/mult/$* -o sim --top-module tb_gw_mult -GLOGUP=1 -j 2 $(MULT_SRCS)
+	@for seed in $(MULT_$(shell echo $* | tr a-z A-Z)_SEEDS); do \
+	  $(BUILD)/mult/$*/sim +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed +test=$* \
+	    || exit 1; \
 	done
