@@ -327,7 +327,9 @@ module gw_top
     .empty(decomp_empty)
   );
 
-  // Back end
+  // Back end. The count stream of a logUp pass has no receiver in this build.
+  assign counts.ready = 1'b0;
+
   gw_mult #(.LANE_DEPTH(KECCAK ? 4 : 0)) u_mult (
     .clk       (clk),
     .rst_n     (rst_n),
