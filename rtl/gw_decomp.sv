@@ -783,21 +783,23 @@ module gw_decomp
     assign logup = cfg.logup;
 
     // Keccak operation k sits in group k + floor(k / 6), so every seventh
-    // group has no slot and the slot is the group less the spacers before it
+    // group has no slot, and we count the slot groups of the row instead
     function automatic logic keccak_spacer(logic [GroupIdxW-1:0] group);
       return group == 6'd6 || group == 6'd13 || group == 6'd20 || group == 6'd27
           || group == 6'd34 || group == 6'd41 || group == 6'd48;
     endfunction
 
-    function automatic logic [LogupSlotW-1:0] keccak_slot(logic [GroupIdxW-1:0] group);
-      logic [LogupSlotW-1:0] slot_of = group;
-      for (int spacer = 6; spacer < RowGroups; spacer += 7) begin
-        if (group > GroupIdxW'(spacer)) begin
-          slot_of = slot_of - 1'b1;
-        end
+    logic [LogupSlotW-1:0] slot_count;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || cfg.stop) begin
+        slot_count <= '0;
+      end else if (load && row_done) begin
+        slot_count <= '0;
+      end else if (load && has_slot) begin
+        slot_count <= slot_count + 1'b1;
       end
-      return slot_of;
-    endfunction
+    end
 
     // SHA-256 slots are the odd groups 1 to 47 and RIPEMD-160 slots the odd
     // groups 1 to 39, group 2k + 1 in slot k
@@ -805,7 +807,7 @@ module gw_decomp
       if (keccak) begin
         has_slot  = !keccak_spacer(group_idx);
         last_slot = group_idx == KeccakLastSlotGroup;
-        slot      = keccak_slot(group_idx);
+        slot      = slot_count;
       end else if (ripemd) begin
         has_slot  = group_idx[0] && group_idx <= RipemdLastSlotGroup;
         last_slot = group_idx == RipemdLastSlotGroup;
