@@ -1347,7 +1347,7 @@ struct ExpectedLookup {
 
 class Harness {
  public:
-  explicit Harness(uint64_t seed) : rng_(seed) {
+  explicit Harness(uint64_t seed) : rng_(seed), helper_rng_(seed ^ 0x686c6b70) {
     context_ = std::make_unique<VerilatedContext>();
     top_ = std::make_unique<Vtb_decomp>(context_.get());
   }
@@ -1366,7 +1366,7 @@ class Harness {
     top_->cfg_real_rows = 0;
     top_->cell_ready = rng_() & 1;
     top_->lkp_ready = rng_() & 1;
-    top_->hlkp_ready = rng_() & 1;
+    top_->hlkp_ready = helper_rng_() & 1;
     for (int i = 0; i < 5; i++) {
       top_->eval();
       if (top_->gop_ready) fail("operation input ready during reset");
@@ -1455,7 +1455,7 @@ class Harness {
     start_batch(phase, hash, 0);
     unsigned markers = 0;
     for (int i = 0; i < 200; i++) {
-      top_->hlkp_ready = rng_() % 4 == 0;
+      top_->hlkp_ready = helper_rng_() % 4 == 0;
       top_->cell_ready = rng_() & 1;
       top_->lkp_ready = rng_() & 1;
       top_->eval();
@@ -1554,7 +1554,7 @@ class Harness {
       if (phase.backpressure) {
         top_->cell_ready = ready_draw(cell_ready_level_, cell_ready_hold_);
         top_->lkp_ready = ready_draw(lkp_ready_level_, lkp_ready_hold_);
-        top_->hlkp_ready = ready_draw(helper_ready_level_, helper_ready_hold_);
+        top_->hlkp_ready = ready_draw(helper_ready_level_, helper_ready_hold_, helper_rng_);
       } else {
         top_->cell_ready = 1;
         top_->lkp_ready = 1;
@@ -1682,14 +1682,15 @@ class Harness {
     return position % 5 == 4 ? 9 - 2 : 10 - 2;
   }
 
-  bool ready_draw(unsigned& level, unsigned& hold) {
+  bool ready_draw(unsigned& level, unsigned& hold) { return ready_draw(level, hold, rng_); }
+  static bool ready_draw(unsigned& level, unsigned& hold, std::mt19937_64& rng) {
     static const unsigned kLevels[] = {100, 90, 50, 15};
     if (hold == 0) {
-      level = kLevels[rng_() % 4];
-      hold = 20 + rng_() % 400;
+      level = kLevels[rng() % 4];
+      hold = 20 + rng() % 400;
     }
     hold--;
-    return rng_() % 100 < level;
+    return rng() % 100 < level;
   }
 
   void drive_record(const Record& rec) {
@@ -1868,7 +1869,7 @@ class Harness {
       top_->gop_valid = rng_() & 1;
       top_->cell_ready = rng_() & 1;
       top_->lkp_ready = rng_() & 1;
-      top_->hlkp_ready = rng_() & 1;
+      top_->hlkp_ready = helper_rng_() & 1;
       top_->eval();
       if (top_->row_ready) fail("row input ready during reset");
       if (top_->gop_ready) fail("operation input ready during reset");
@@ -1918,7 +1919,7 @@ class Harness {
       }
       top_->cell_ready = rng_() & 1;
       top_->lkp_ready = rng_() & 1;
-      top_->hlkp_ready = rng_() & 1;
+      top_->hlkp_ready = helper_rng_() & 1;
       top_->eval();
       if (!top_->row_ready) fail("row input not taken during batch stop");
       if (keccak_build() && !top_->gop_ready) fail("operation input not taken during batch stop");
@@ -1942,6 +1943,7 @@ class Harness {
   }
 
   std::mt19937_64 rng_;
+  std::mt19937_64 helper_rng_;  // helper ready only, so the other draws match a build without logUp
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vtb_decomp> top_;
   uint64_t cycle_ = 0;
