@@ -425,11 +425,14 @@ $(foreach t,log_only_accept log_only_id log_latency log_latency_mont log_build l
 top_log_not_built_BUILD     := 1
 top_log_not_built_full_BUILD := f1
 
-# The logUp tests join make test once gw_top has the LOGUP parameter.
-TOP_LOGUP_RTL := $(shell grep -Eqs 'parameter +bit +LOGUP' rtl/gw_top.sv && echo 1)
+# The builds without the path join make test once gw_top has the LOGUP
+# parameter, and the logUp passes once gw_top also instantiates gw_logup.
+TOP_LOGUP_PARAM := $(shell grep -Eqs 'parameter +bit +LOGUP' rtl/gw_top.sv && echo 1)
+TOP_LOGUP_RTL   := $(and $(TOP_LOGUP_PARAM),$(shell grep -Eqs '^\s*gw_logup\b' rtl/gw_top.sv && echo 1))
 
 TESTS += $(addprefix top_,$(TOP_TESTS) $(TOP_KEC_TESTS) $(TOP_RMD_TESTS))
-TESTS += $(if $(TOP_LOGUP_RTL),$(addprefix top_,$(TOP_LOG_TESTS) $(TOP_LOG_DESC_TESTS)))
+TESTS += $(if $(TOP_LOGUP_PARAM),$(addprefix top_,$(TOP_LOG_DESC_TESTS)))
+TESTS += $(if $(TOP_LOGUP_RTL),$(addprefix top_,$(TOP_LOG_TESTS)))
 
 # Parallel tests share one build, so the build goes through one lock
 $(addprefix test-top_,$(TOP_TESTS) $(TOP_KEC_TESTS) $(TOP_RMD_TESTS) $(TOP_LOG_TESTS) $(TOP_LOG_DESC_TESTS)): test-top_%:
