@@ -378,9 +378,9 @@ top_rmd_not_built_keccak_BUILD := k1
 TOP_LOG_TESTS := log_accept log_accept_mont log_keccak log_rmd log_lengths log_page_cross log_continuation \
                  log_exact_fill log_empty log_keep log_change log_encoding log_abort_build log_abort_pass \
                  log_errors_build log_errors_pass log_reset_build log_reset_pass log_trace_between \
-                 log_two_instances log_malformed log_id log_only_accept log_only_id log_latency \
-                 log_latency_mont log_build log_rate log_rate_kec log_rate_rmd
-TOP_LOG_DESC_TESTS := log_not_built log_not_built_full
+                 log_two_instances log_malformed log_only_accept log_latency log_latency_mont log_build \
+                 log_rate log_rate_kec log_rate_rmd
+TOP_LOG_DESC_TESTS := log_not_built log_not_built_full log_id log_only_id
 
 top_log_accept_ARGS         := +test=log_accept +seed=501 +mixed +batch=1:200:96 +batch=1:4:4096
 top_log_accept_mont_ARGS    := +test=log_accept +seed=502 +mont +mixed +batch=1:200:96 +batch=1:4:4096 +tag=_mont
@@ -425,7 +425,7 @@ $(foreach t,log_only_accept log_only_id log_latency log_latency_mont log_build l
 top_log_not_built_BUILD     := 1
 top_log_not_built_full_BUILD := f1
 
-# The builds without the path join make test once gw_top has the LOGUP
+# The ID and check-pass tests join make test once gw_top has the LOGUP
 # parameter, and the logUp passes once gw_top also instantiates gw_logup.
 TOP_LOGUP_PARAM := $(shell grep -Eqs 'parameter +bit +LOGUP' rtl/gw_top.sv && echo 1)
 TOP_LOGUP_RTL   := $(and $(TOP_LOGUP_PARAM),$(shell grep -Eqs '^\s*gw_logup\b' rtl/gw_top.sv && echo 1))
