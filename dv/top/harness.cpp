@@ -506,26 +506,33 @@ void Host::post(const std::vector<Desc>& descs, const Injection& injection) {
     x.stimulus = batch.stimulus();
     x.injection = injection;
     x.batch = std::move(batch);
-    const Batch& b = x.batch;
-    if (b.status == kStatusOk && b.config.logup) {
-      for (auto it = trace_passes.rbegin(); it != trace_passes.rend() && !x.trace_pass; ++it) {
-        const Batch& t = **it;
-        bool same = t.config.hash == b.config.hash && t.config.height == b.config.height &&
-                    t.entries.size() == b.entries.size();
-        for (size_t m = 0; same && m < b.entries.size(); m++) {
-          const Entry &e = t.entries[m], &f = b.entries[m];
-          same = e.cont == f.cont && e.addr == f.addr && e.length == f.length && e.blocks == f.blocks &&
-                 e.chain_addr == f.chain_addr;
-        }
-        if (same) x.trace_pass = *it;
-      }
-    } else if (b.status == kStatusOk && keep_traces > 0 && b.config.field == kBabyBear) {
-      x.listed = std::make_shared<const Batch>(b);
-      trace_passes.push_back(x.listed);
-    }
+    pair_passes(x);
     expected.push_back(std::move(x));
   }
   prune_traces();
+}
+
+// Lists a good BabyBear trace pass, or finds the trace pass of a logUp pass
+void Host::pair_passes(Expected& x) {
+  const Batch& b = x.batch;
+  if (b.status != kStatusOk) return;
+  if (!b.config.logup) {
+    if (keep_traces == 0 || b.config.field != kBabyBear) return;
+    x.listed = std::make_shared<const Batch>(b);
+    trace_passes.push_back(x.listed);
+    return;
+  }
+  for (auto it = trace_passes.rbegin(); it != trace_passes.rend() && !x.trace_pass; ++it) {
+    const Batch& t = **it;
+    bool same = t.config.hash == b.config.hash && t.config.height == b.config.height &&
+                t.entries.size() == b.entries.size();
+    for (size_t m = 0; same && m < b.entries.size(); m++) {
+      const Entry &e = t.entries[m], &f = b.entries[m];
+      same = e.cont == f.cont && e.addr == f.addr && e.length == f.length && e.blocks == f.blocks &&
+             e.chain_addr == f.chain_addr;
+    }
+    if (same) x.trace_pass = *it;
+  }
 }
 
 void Host::release_trace(const Batch& batch) {
@@ -553,6 +560,7 @@ void Host::restart() {
     Expected x;
     x.stimulus = batch.stimulus();
     x.batch = std::move(batch);
+    pair_passes(x);
     expected.push_back(std::move(x));
   }
 }

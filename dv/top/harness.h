@@ -381,6 +381,7 @@ class Host {
  private:
   void verify(Expected& x, uint64_t cycle);
   void verify_logup(const Expected& x);
+  void pair_passes(Expected& x);
   void release_trace(const Batch& batch);
   void prune_traces();
   void check_irq(uint32_t status, const AxilMaster::Result& r);
