@@ -17,6 +17,7 @@ rtl/if/gw_redc_if.sv
 rtl/if/gw_wsrc_if.sv
 rtl/if/gw_inv_if.sv
 rtl/if/gw_hlkp_if.sv
+rtl/if/gw_cnt_if.sv
 rtl/ram/gw_ram_sp.sv
 rtl/ram/gw_ram_1r1w.sv
 rtl/gw_skid.sv
@@ -52,4 +53,6 @@ rtl/gw_logup_ext.sv
 rtl/gw_logup_pow.sv
 rtl/gw_logup_table.sv
 rtl/gw_logup_helper.sv
+rtl/gw_logup_side.sv
+rtl/gw_logup.sv
 rtl/gw_top.sv
