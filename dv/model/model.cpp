@@ -279,16 +279,8 @@ uint8_t Model::check_challenge_place(const std::array<uint32_t, 8>& w, uint32_t 
 void Model::run(const Rings& rings, Batch* batch) {
   const uint32_t first = batch->config.entry_offset();
   if (batch->config.logup) {
-    // The challenge is read again ahead of the entries
-    const uint64_t desc = rings.desc_addr(batch->start_index + 1);
-    const uint8_t desc_resp = read_beat(desc);
-    if (desc_resp) {
-      batch->status = kStatusReadError;
-      batch->resp = desc_resp;
-      batch->offset = 1;
-      batch->error_addr = desc;
-      return;
-    }
+    // The tag is compared with the challenge of the check pass as the run
+    // pass starts, and the run pass reads no challenge
     const BatchConfig& c = batch->config;
     batch->builds = !table.valid || table.challenge != c.challenge || table.montgomery != c.montgomery;
     if (batch->builds) table = {false, c.challenge, c.montgomery};

@@ -2030,10 +2030,13 @@ void logup_ring_cases() {
   }
 
   // Read errors on the challenge and on entry 0, in the check pass and in
-  // the run pass's second read
+  // the run pass's second read. The run pass reads no challenge, so a fault
+  // on a second read of it never fires.
   for (int skip : {0, 1}) {
     for (uint32_t offset : {1u, 2u}) {
-      RingCase c = logup_case("", two, none, kStatusReadError, 0, static_cast<uint16_t>(offset), 2);
+      const bool unread = skip && offset == 1;
+      RingCase c = logup_case("", two, none, unread ? kStatusOk : kStatusReadError, 0,
+                              static_cast<uint16_t>(unread ? 0 : offset), 2);
       c.name = std::string("logup_ring_read_error_") + (offset == 1 ? "challenge" : "entry") +
                (skip ? "_run" : "_check");
       auto inner = c.build;

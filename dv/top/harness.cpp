@@ -44,11 +44,16 @@ namespace {
 
 std::string record_text(const uint32_t* w) {
   std::string out;
-  char buf[16];
+  char buf[160];
   for (int i = 0; i < 8; i++) {
     std::snprintf(buf, sizeof buf, "%s%08x", i ? " " : "", w[i]);
     out += buf;
   }
+  std::snprintf(buf, sizeof buf,
+                " [status %u instance %u tag %04x start %u rows %u entries %u offset %u reason %u response %u]",
+                w[0] & 0xff, (w[0] >> 8) & 7, w[0] >> 16, w[1] & 0xffff, w[2] & 0x7fffff, w[3], w[4] & 0xffff,
+                (w[4] >> 16) & 0xff, (w[4] >> 24) & 3);
+  out += buf;
   return out;
 }
 

@@ -5667,14 +5667,12 @@ void expect_builds(const Expected& x, bool builds) {
   }
 }
 
-// Port events of one logUp pass. The pass is posted alone on its own doorbell,
-// so the second R beat of its challenge is the run pass's read of it.
+// Port events of one logUp pass. The run pass reads no challenge, and the
+// first port event of it is the first slot beat of a head padding row,
+// which is written at once, during a build too.
 struct LogupWatch {
-  uint64_t challenge = 0;
   uint64_t helper_base = 0, helper_end = 0, row_bytes = 0, real_end = 0, last_slot_addr = 0;
   uint64_t side_base = 0, side_end = 0;
-  unsigned challenge_reads = 0;
-  uint64_t reread = 0;      // cycle of the run pass's read of the challenge
   uint64_t first_real = 0;  // first W beat of a real row
   uint64_t real_beats = 0, helper_beats = 0, handshakes = 0;
   uint64_t first_helper = 0, last_helper = 0, before_first_helper = 0, through_last_helper = 0;
@@ -5687,16 +5685,18 @@ void watch_logup(Harness& h, int i, const Expected& x, LogupWatch& w) {
   const Batch& b = x.batch;
   const BatchConfig& c = b.config;
   w = LogupWatch();
-  w.challenge = h.host(i).rings.desc_addr(b.start_index + 1);
   w.row_bytes = 4ull * logup::helper_width(c.hash);
   w.helper_base = c.trace_base;
   w.helper_end = c.trace_base + w.row_bytes * c.height;
-  w.real_end = c.trace_base + w.row_bytes * b.real_rows();
+  // The model drops the blocks of a batch that ends with an error, so the
+  // real rows come from its entries
+  uint64_t blocks = 0;
+  for (const Entry& e : b.entries) blocks += e.blocks;
+  w.real_end = c.trace_base + w.row_bytes * blocks * c.block_rows();
   w.last_slot_addr = w.real_end - 64;
   w.side_base = c.mult_base;
   w.side_end = c.mult_base + logup::kSideBytes;
-  h.reader(i).watch_r = [&w](const Burst&, uint64_t addr, uint8_t resp, uint64_t cycle) {
-    if (addr == w.challenge && ++w.challenge_reads == 2) w.reread = cycle;
+  h.reader(i).watch_r = [&w](const Burst&, uint64_t, uint8_t resp, uint64_t cycle) {
     if (resp && !w.error_cycle) w.error_cycle = cycle;
   };
   h.writer(i).watch_b = [&w](const Burst& burst, uint64_t cycle) {
@@ -5973,8 +5973,9 @@ void test_log_encoding(Harness& h) {
 }
 
 // Posts a logUp pass that is aborted during its build: the abort is written
-// a while after the run pass has read the challenge again and before any
-// helper beat of a real row, which waits for the table
+// a while after the first head padding beat, which the run pass writes as
+// it starts the build, and before any helper beat of a real row, which
+// waits for the table
 void abort_in_build(Harness& h, Stimulus& s, const std::vector<Desc>& trace, const LogupSpec& pass, int i = 0) {
   Host& host = h.host(i);
   Injection abort;
@@ -5983,7 +5984,8 @@ void abort_in_build(Harness& h, Stimulus& s, const std::vector<Desc>& trace, con
   LogupWatch w;
   watch_logup(h, i, host.expected.back(), w);
   host.doorbell();
-  h.run_until([&] { return w.reread && h.cycle > w.reread + 1000; }, 200000, "the run pass's read of the challenge");
+  h.run_until([&] { return w.first_helper && h.cycle > w.first_helper + 1000; }, 200000,
+              "the first head padding beat of the run pass");
   const AxilMaster::Result r = h.access(i, {true, false, kRegCtrl, kCtrlEnable | kCtrlAbort, 0xf, 0});
   host.drain(200000);
   unwatch_logup(h, i);
@@ -5994,8 +5996,8 @@ void abort_in_build(Harness& h, Stimulus& s, const std::vector<Desc>& trace, con
   }
   expect_status(host.done.back(), kStatusAborted);
   if (i == 0) check_err_log(h, i, host.done.back());
-  std::printf("aborted during the build: challenge read again at cycle %llu, abort at cycle %llu\n",
-              static_cast<unsigned long long>(w.reread), static_cast<unsigned long long>(r.write_cycle));
+  std::printf("aborted during the build: first head padding beat at cycle %llu, abort at cycle %llu\n",
+              static_cast<unsigned long long>(w.first_helper), static_cast<unsigned long long>(r.write_cycle));
 }
 
 // An abort during the build leaves the table invalid, so the next logUp
@@ -6122,9 +6124,9 @@ void test_log_errors_build(Harness& h) {
            "error before any real helper row", "error at cycle " + std::to_string(w.error_cycle) +
                                                     ", first real row beat at cycle " + std::to_string(w.first_real));
     }
-    std::printf("case %u: %s %s at cycle %llu, challenge read again at cycle %llu\n", k,
+    std::printf("case %u: %s %s at cycle %llu, first head padding beat at cycle %llu\n", k,
                 resp == 2 ? "SLVERR" : "DECERR", what.c_str(), static_cast<unsigned long long>(w.error_cycle),
-                static_cast<unsigned long long>(w.reread));
+                static_cast<unsigned long long>(w.first_helper));
     log.run(h, s, trace, pass, "same challenge after case " + std::to_string(k), true);
     log.run(h, s, trace, pass, "again after case " + std::to_string(k), false);
   }
@@ -6223,7 +6225,8 @@ void test_log_reset(Harness& h) {
   watch_logup(h, 0, host.expected.front(), w);
   host.doorbell();
   if (in_build) {
-    h.run_until([&] { return w.reread && h.cycle > w.reread + 2000; }, 200000, "the run pass's read of the challenge");
+    h.run_until([&] { return w.first_helper && h.cycle > w.first_helper + 2000; }, 200000,
+                "the first head padding beat of the run pass");
     if (w.real_beats) fail("test setup: a real helper row was written before the reset, so the build had ended");
   } else {
     h.run_until([&] { return w.real_beats >= 3000 && h.writer(0).outstanding() > 0; }, 400000,
@@ -6332,7 +6335,8 @@ void test_log_two_instances(Harness& h) {
     watch_logup(h, 1, host.expected.back(), w);
     host.doorbell();
     h.host(0).doorbell();
-    h.run_until([&] { return w.reread && h.cycle > w.reread + 1000; }, 200000, "instance 1's read of its challenge");
+    h.run_until([&] { return w.first_helper && h.cycle > w.first_helper + 1000; }, 200000,
+                "instance 1's first head padding beat");
     if (h.host(0).idle()) fail("test setup: instance 0 is idle during instance 1's build");
     const AxilMaster::Result r = h.access(1, {true, false, kRegCtrl, kCtrlEnable | kCtrlAbort, 0xf, 0});
     run_both();
@@ -6617,9 +6621,10 @@ void test_log_latency(Harness& h) {
 }
 
 // The same logUp pass with the table invalid and with it built. The first
-// may take at most 50,000 cycles more, doorbell to record. We also print the
-// cycles from the run pass's read of the challenge to the first beat of a
-// real helper row, which is as close as the ports come to the build.
+// may take at most 50,000 cycles more, doorbell to record. The build has no
+// port event, so we also print the cycles from the doorbell to the first
+// beat of a real helper row in both passes: the difference is the part of
+// the build that the head padding rows do not cover.
 void test_log_build(Harness& h) {
   if (!g_args.has("fixed")) fail("the build target is measured on the fixed-latency memory only (+fixed)");
   Stimulus s = stimulus(h, 0);
@@ -6633,18 +6638,18 @@ void test_log_build(Harness& h) {
   host.post(s.logup(trace, pass));
   expect_builds(host.expected.front(), true);
   const uint64_t building = run_timed(h, &first);
+  const uint64_t doorbell_first = host.doorbell_cycle;
   host.post(s.logup(trace, pass));
   expect_builds(host.expected.front(), false);
   const uint64_t kept = run_timed(h, &second);
+  const uint64_t doorbell_second = host.doorbell_cycle;
   for (const Expected* x : {&host.done[host.done.size() - 2], &host.done.back()}) {
     if (x->batch.status != kStatusOk) fail("logUp pass ended with an error", x->stimulus);
   }
-  if (!first.reread || !first.first_real || !second.reread || !second.first_real) {
-    fail("run pass read of the challenge or first real helper beat not seen");
-  }
-  const uint64_t wait_first = first.first_real - first.reread, wait_second = second.first_real - second.reread;
+  if (!first.first_real || !second.first_real) fail("first real helper beat not seen");
+  const uint64_t wait_first = first.first_real - doorbell_first, wait_second = second.first_real - doorbell_second;
   std::printf("build: %llu cycles doorbell to record with the table invalid, %llu with it built, %llu more "
-              "(bound %llu); challenge read again to the first real helper beat %llu and %llu cycles, %llu more\n",
+              "(bound %llu); doorbell to the first real helper beat %llu and %llu cycles, %llu more\n",
               static_cast<unsigned long long>(building), static_cast<unsigned long long>(kept),
               static_cast<unsigned long long>(building - std::min(building, kept)),
               static_cast<unsigned long long>(kBuildBudget), static_cast<unsigned long long>(wait_first),
