@@ -44,11 +44,16 @@ namespace {
 
 std::string record_text(const uint32_t* w) {
   std::string out;
-  char buf[16];
+  char buf[160];
   for (int i = 0; i < 8; i++) {
     std::snprintf(buf, sizeof buf, "%s%08x", i ? " " : "", w[i]);
     out += buf;
   }
+  std::snprintf(buf, sizeof buf,
+                " [status %u instance %u tag %04x start %u rows %u entries %u offset %u reason %u response %u]",
+                w[0] & 0xff, (w[0] >> 8) & 7, w[0] >> 16, w[1] & 0xffff, w[2] & 0x7fffff, w[3], w[4] & 0xffff,
+                (w[4] >> 16) & 0xff, (w[4] >> 24) & 3);
+  out += buf;
   return out;
 }
 
@@ -506,26 +511,33 @@ void Host::post(const std::vector<Desc>& descs, const Injection& injection) {
     x.stimulus = batch.stimulus();
     x.injection = injection;
     x.batch = std::move(batch);
-    const Batch& b = x.batch;
-    if (b.status == kStatusOk && b.config.logup) {
-      for (auto it = trace_passes.rbegin(); it != trace_passes.rend() && !x.trace_pass; ++it) {
-        const Batch& t = **it;
-        bool same = t.config.hash == b.config.hash && t.config.height == b.config.height &&
-                    t.entries.size() == b.entries.size();
-        for (size_t m = 0; same && m < b.entries.size(); m++) {
-          const Entry &e = t.entries[m], &f = b.entries[m];
-          same = e.cont == f.cont && e.addr == f.addr && e.length == f.length && e.blocks == f.blocks &&
-                 e.chain_addr == f.chain_addr;
-        }
-        if (same) x.trace_pass = *it;
-      }
-    } else if (b.status == kStatusOk && keep_traces > 0 && b.config.field == kBabyBear) {
-      x.listed = std::make_shared<const Batch>(b);
-      trace_passes.push_back(x.listed);
-    }
+    pair_passes(x);
     expected.push_back(std::move(x));
   }
   prune_traces();
+}
+
+// Lists a good BabyBear trace pass, or finds the trace pass of a logUp pass
+void Host::pair_passes(Expected& x) {
+  const Batch& b = x.batch;
+  if (b.status != kStatusOk) return;
+  if (!b.config.logup) {
+    if (keep_traces == 0 || b.config.field != kBabyBear) return;
+    x.listed = std::make_shared<const Batch>(b);
+    trace_passes.push_back(x.listed);
+    return;
+  }
+  for (auto it = trace_passes.rbegin(); it != trace_passes.rend() && !x.trace_pass; ++it) {
+    const Batch& t = **it;
+    bool same = t.config.hash == b.config.hash && t.config.height == b.config.height &&
+                t.entries.size() == b.entries.size();
+    for (size_t m = 0; same && m < b.entries.size(); m++) {
+      const Entry &e = t.entries[m], &f = b.entries[m];
+      same = e.cont == f.cont && e.addr == f.addr && e.length == f.length && e.blocks == f.blocks &&
+             e.chain_addr == f.chain_addr;
+    }
+    if (same) x.trace_pass = *it;
+  }
 }
 
 void Host::release_trace(const Batch& batch) {
@@ -553,6 +565,7 @@ void Host::restart() {
     Expected x;
     x.stimulus = batch.stimulus();
     x.batch = std::move(batch);
+    pair_passes(x);
     expected.push_back(std::move(x));
   }
 }
