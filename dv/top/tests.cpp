@@ -6664,16 +6664,16 @@ void test_log_build(Harness& h) {
          std::to_string(kBuildBudget));
 }
 
-// W occupancy of a logUp pass of one 64 KiB message in a batch of exactly
-// its height, from its first helper beat to its last, on the fixed-latency
-// memory. +target is the least occupancy in percent and +row_cycles the most
-// cycles per row over the same window.
+// W occupancy of a logUp pass of one message of +length bytes (64 KiB by
+// default) in a batch of exactly its height, from its first helper beat to
+// its last, on the fixed-latency memory. +target is the least occupancy in
+// percent and +row_cycles the most cycles per row over the same window.
 void test_log_rate(Harness& h) {
   if (!g_args.has("fixed")) fail("the rate targets are defined on the fixed-latency memory only (+fixed)");
   Stimulus s = stimulus(h, 0);
   bring_up(h, 0, s);
   Host& host = h.host(0);
-  BatchSpec spec = spec_of({message(65536)});
+  BatchSpec spec = spec_of({message(g_args.num("length", 65536))});
   spec.height = static_cast<int64_t>(entry_rows(spec.hash, spec.entries[0]));
   const std::vector<Desc> trace = run_trace(h, s, spec);
   host.post(s.logup(trace, logup_of(s.random_challenge())));

@@ -411,9 +411,14 @@ top_log_only_id_ARGS        := +test=id +seed=524 +instances=1 +tag=_log_only
 top_log_latency_ARGS        := +test=log_latency +seed=525 +fixed
 top_log_latency_mont_ARGS   := +test=log_latency +seed=526 +fixed +mont +tag=_mont
 top_log_build_ARGS          := +test=log_build +seed=527 +fixed
-top_log_rate_ARGS           := +test=log_rate +seed=528 +fixed +target=90
-top_log_rate_kec_ARGS       := +test=log_rate +seed=529 +fixed +hash=keccak +target=90 +tag=_kec
-top_log_rate_rmd_ARGS       := +test=log_rate +seed=530 +fixed +hash=ripemd +row_cycles=49 +tag=_rmd
+# The rate tests run a 16 KiB message in CI, many rows past the pass's head,
+# and the 64 KiB message of Performance in top_long
+TOP_LOG_RATE_LENGTH ?= 16384
+top_log_rate_ARGS           := +test=log_rate +seed=528 +fixed +target=90 +length=$(TOP_LOG_RATE_LENGTH)
+top_log_rate_kec_ARGS       := +test=log_rate +seed=529 +fixed +hash=keccak +target=90 +length=$(TOP_LOG_RATE_LENGTH) \
+                               +tag=_kec
+top_log_rate_rmd_ARGS       := +test=log_rate +seed=530 +fixed +hash=ripemd +row_cycles=49 \
+                               +length=$(TOP_LOG_RATE_LENGTH) +tag=_rmd
 top_log_not_built_ARGS      := +test=log_not_built +seed=531
 top_log_not_built_full_ARGS := +test=log_not_built +seed=532 +tag=_full
 
@@ -445,7 +450,8 @@ $(addprefix test-top_,$(TOP_TESTS) $(TOP_KEC_TESTS) $(TOP_RMD_TESTS) $(TOP_LOG_T
 # column-major BabyBear and one in Goldilocks, on the Keccak build one seed
 # of each Keccak hash, and on the build with every path two RIPEMD-160
 # seeds, far past the CI budget. Where gw_top has the logUp path, two seeds
-# run every batch as a trace pass and a logUp pass, canonical and Montgomery.
+# run every batch as a trace pass and a logUp pass, canonical and Montgomery,
+# and the logUp rate tests run the 64 KiB message.
 TOP_LONG_SEEDS ?= 1 2 3 4
 TOP_LONG_COL_SEED ?= 5
 TOP_LONG_GOLDILOCKS_SEED ?= 6
@@ -481,6 +487,12 @@ test-top_long:
 	  $(VERIF_BUILD)/topfl1/Vgw_harness +test=log_accept +seed=$$seed +batches=3 +cont +mixed +tag=_long; \
 	  $(VERIF_BUILD)/topfl1/Vgw_harness +test=log_accept +seed=$$seed +batches=3 +mont +mixed +tag=_long_mont; \
 	done)
+	$(if $(TOP_LOGUP_RTL),$(VERIF_BUILD)/topfl1/Vgw_harness +test=log_rate +seed=529 +fixed +hash=keccak +target=90 \
+	  +tag=_kec_long)
+	$(if $(TOP_LOGUP_RTL),flock $(VERIF_LOCK) $(VERIF_MAKE) $(VERIF_BUILD)/topl1/Vgw_harness)
+	$(if $(TOP_LOGUP_RTL),$(VERIF_BUILD)/topl1/Vgw_harness +test=log_rate +seed=528 +fixed +target=90 +tag=_long)
+	$(if $(TOP_LOGUP_RTL),$(VERIF_BUILD)/topfl1/Vgw_harness +test=log_rate +seed=530 +fixed +hash=ripemd +row_cycles=49 \
+	  +tag=_rmd_long)
 
 # Random sweep of the Keccak build, outside make test. Every seed draws its
 # own layout, field, encoding and memory timing (dv/scripts/kec_sweep.sh).
