@@ -95,14 +95,14 @@ test:
 	@JOBS=$(JOBS) bash dv/scripts/run_tests.sh $(TESTS)
 
 # Line, branch and cover-point coverage over the top-level tests of every
-# build, each with its own seed. The occupancy tests add millions of cycles
-# and no new logic, so they are left out, and so are the known failures,
+# build, each with its own seed. The occupancy and logUp rate tests add
+# millions of cycles and no new logic, so they are left out, and so are the known failures,
 # whose data would count lines of a run that did not pass.
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_DIR     := $(BUILD)/coverage
 COV_KNOWN   := $(patsubst top_%,%,$(filter top_%,$(shell sed 's/\#.*//' dv/known_failures.txt)))
-COV_TESTS   := $(filter-out occupancy_% kec_occupancy_% rmd_occupancy_% $(COV_KNOWN),$(TOP_TESTS) \
-               $(TOP_KEC_TESTS) $(TOP_RMD_TESTS))
+COV_TESTS   := $(filter-out occupancy_% kec_occupancy_% rmd_occupancy_% log_rate% $(COV_KNOWN),$(TOP_TESTS) \
+               $(TOP_KEC_TESTS) $(TOP_RMD_TESTS) $(TOP_LOG_DESC_TESTS) $(TOP_LOG_TESTS))
 COV_HARNESS := $(sort $(foreach t,$(COV_TESTS),$(COV_DIR)/verif/top$(or $(top_$t_BUILD),1)/Vgw_harness))
 COV_DATA    := $(COV_TESTS:%=$(COV_DIR)/data/%.dat)
 COV_BUILD   := $(MAKE) --no-print-directory -j$(JOBS) BUILD=$(COV_DIR) VERIF_JOBS=$(JOBS) \

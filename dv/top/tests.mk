@@ -430,14 +430,7 @@ $(foreach t,log_only_accept log_only_id log_latency log_latency_mont log_build l
 top_log_not_built_BUILD     := 1
 top_log_not_built_full_BUILD := f1
 
-# The ID and check-pass tests join make test once gw_top has the LOGUP
-# parameter, and the logUp passes once gw_top also instantiates gw_logup.
-TOP_LOGUP_PARAM := $(shell grep -Eqs 'parameter +bit +LOGUP' rtl/gw_top.sv && echo 1)
-TOP_LOGUP_RTL   := $(and $(TOP_LOGUP_PARAM),$(shell grep -Eqs '^\s*gw_logup\b' rtl/gw_top.sv && echo 1))
-
-TESTS += $(addprefix top_,$(TOP_TESTS) $(TOP_KEC_TESTS) $(TOP_RMD_TESTS))
-TESTS += $(if $(TOP_LOGUP_PARAM),$(addprefix top_,$(TOP_LOG_DESC_TESTS)))
-TESTS += $(if $(TOP_LOGUP_RTL),$(addprefix top_,$(TOP_LOG_TESTS)))
+TESTS += $(addprefix top_,$(TOP_TESTS) $(TOP_KEC_TESTS) $(TOP_RMD_TESTS) $(TOP_LOG_DESC_TESTS) $(TOP_LOG_TESTS))
 
 # Parallel tests share one build, so the build goes through one lock
 $(addprefix test-top_,$(TOP_TESTS) $(TOP_KEC_TESTS) $(TOP_RMD_TESTS) $(TOP_LOG_TESTS) $(TOP_LOG_DESC_TESTS)): test-top_%:
@@ -482,17 +475,17 @@ test-top_long:
 	  +tag=_long_ripemd
 	$(VERIF_BUILD)/topf1/Vgw_harness +test=accept +seed=$(TOP_LONG_RIPEMD_COL_SEED) +batches=3 +hash=ripemd \
 	  +layout=col +field=koalabear +mont +tag=_long_ripemd_col
-	$(if $(TOP_LOGUP_RTL),flock $(VERIF_LOCK) $(VERIF_MAKE) $(VERIF_BUILD)/topfl1/Vgw_harness)
-	$(if $(TOP_LOGUP_RTL),set -e; for seed in $(TOP_LONG_LOGUP_SEEDS); do \
+	flock $(VERIF_LOCK) $(VERIF_MAKE) $(VERIF_BUILD)/topfl1/Vgw_harness
+	set -e; for seed in $(TOP_LONG_LOGUP_SEEDS); do \
 	  $(VERIF_BUILD)/topfl1/Vgw_harness +test=log_accept +seed=$$seed +batches=3 +cont +mixed +tag=_long; \
 	  $(VERIF_BUILD)/topfl1/Vgw_harness +test=log_accept +seed=$$seed +batches=3 +mont +mixed +tag=_long_mont; \
-	done)
-	$(if $(TOP_LOGUP_RTL),$(VERIF_BUILD)/topfl1/Vgw_harness +test=log_rate +seed=529 +fixed +hash=keccak +target=90 \
-	  +tag=_kec_long)
-	$(if $(TOP_LOGUP_RTL),flock $(VERIF_LOCK) $(VERIF_MAKE) $(VERIF_BUILD)/topl1/Vgw_harness)
-	$(if $(TOP_LOGUP_RTL),$(VERIF_BUILD)/topl1/Vgw_harness +test=log_rate +seed=528 +fixed +target=90 +tag=_long)
-	$(if $(TOP_LOGUP_RTL),$(VERIF_BUILD)/topfl1/Vgw_harness +test=log_rate +seed=530 +fixed +hash=ripemd +row_cycles=49 \
-	  +tag=_rmd_long)
+	done
+	$(VERIF_BUILD)/topfl1/Vgw_harness +test=log_rate +seed=529 +fixed +hash=keccak +target=90 \
+	  +tag=_kec_long
+	flock $(VERIF_LOCK) $(VERIF_MAKE) $(VERIF_BUILD)/topl1/Vgw_harness
+	$(VERIF_BUILD)/topl1/Vgw_harness +test=log_rate +seed=528 +fixed +target=90 +tag=_long
+	$(VERIF_BUILD)/topfl1/Vgw_harness +test=log_rate +seed=530 +fixed +hash=ripemd +row_cycles=49 \
+	  +tag=_rmd_long
 
 # Random sweep of the Keccak build, outside make test. Every seed draws its
 # own layout, field, encoding and memory timing (dv/scripts/kec_sweep.sh).
