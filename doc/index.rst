@@ -649,8 +649,9 @@ gw_desc    Checks the logUp bit and the challenge (reasons 13 to 18), numbers
            the entries from offset 2, sizes the regions of a logUp pass and
            holds the challenge from the check pass for gw_logup.
 gw_decomp  Builds every group as usual and sends its lookups to gw_mult. It
-           also offers each group to gw_logup with its position, lane mask,
-           indices and a row-end flag, and sends no cell groups to gw_tile.
+           also sends each group that has a helper slot to gw_logup with
+           its slot, lane mask, indices and row and batch ends, and sends
+           no cell groups to gw_tile.
 gw_tile    Idle. Its padding generator does not run.
 gw_mult    Counts as in any batch. At batch end it runs no encoding pass and
            streams its counts in index order through gw_fenc to gw_logup,
@@ -767,21 +768,31 @@ leaves the table invalid.
 Helper builder
 ~~~~~~~~~~~~~~
 
-gw_decomp offers gw_logup every group of a row, one a cycle at most, with
-the group's position, its lane mask and its eight 10-bit indices. A table
-per hash maps the position to a slot or to none (Trace layout, Helper row).
-A group without a slot is dropped. A slot group becomes two beats of four
-lanes each, and a slot group with no lookup becomes two zero beats with no
-reads.
+gw_decomp maps each group position to its helper slot (Trace layout,
+Helper row) and sends gw_logup every group that has a slot, one a cycle at
+most, over ``gw_hlkp_if``: the slot, the lane mask, the eight 10-bit
+indices, a row-end flag on the row's last slot group and a batch-end flag
+on the last group of the batch's last real row. A slot group with no
+lookup comes with every lane idle. gw_decomp holds a row's last slot group
+until the row's control group has loaded, because a Keccak row learns that
+it is the batch's last only from that group, and it sends each group to
+gw_mult and gw_logup together from two output registers, so the helper
+ready reaches only its own flops. A batch with no real rows gets a lone
+batch end at its start. The builder makes two beats of four lanes from
+each slot group and zero beats for every slot that a row skips.
 
-A beat enters the builder when its reads fit in the bank queues. Lanes with
-the same index share one read, and each read waits in the queue of its
-bank, four entries deep. Every bank takes the oldest read of its queue each
-cycle, and its data lands in every lane of the beat that asked for that
-index. Up to three beats are in flight, and they leave in order once all
-their lanes have landed. A beat leaves as its two pair cells ``h = s0 inv0
-+ s1 inv1``, where a lane without a lookup gives zero, and its two pair
-cells are added into the running ``Z``.
+A beat enters a window of five beats in flight once it is loaded. Lanes of
+one beat with the same index share one read. Every bank reads, each cycle,
+for the oldest beat in the window that still waits on it, so the per-bank
+queues are age-ordered request bits of the window rather than separate
+FIFOs. The data comes back over eight buses, one per lane of a group, each
+with one 8-to-1 select from the banks, and lands in every lane of the beat
+that asked for that index. Beats leave in order once all their lanes have
+landed, as their two pair cells ``h = s0 inv0 + s1 inv1``, where a lane
+without a lookup gives zero. The pair sums and ``Z`` are carry-select mod
+``p`` adders, one carry-propagate add a stage, and ``Z`` takes a beat's sum
+in the cycle the beat leaves. ``log_helper`` measures 0.994 beats a cycle
+on SHA-256-like rows with random keys and a group every second cycle.
 
 A SHA-256 round row needs 48 lookup beats in its 49 cycles, about four reads
 a cycle. Bank conflicts hold one beat in flight to about 0.6 beats a cycle
@@ -793,14 +804,10 @@ gw_decomp waits for a cycle now and then. A Keccak row is 85 beats against
 49 groups, so there the writer holds gw_decomp back, and a RIPEMD-160 row is
 41 beats in the 49 cycles gw_decomp takes for it.
 
-``Z`` is kept in carry-save form per coefficient, 39 bits wide, which holds
-a Keccak row's 168 pair cells. After a row's last slot beat it is reduced
-mod ``p`` over a few cycles on the multiplier's accumulator adder, which is
-idle while rows are built, and held for the row's Z beat. A SHA-256 row has
-no cycle to spare for that, because its 48 slot beats and its Z beat fill
-the 49 cycles in which gw_decomp emits the row. The Z beat of a real row is
-therefore written after the slot beats of the next row (see Write order of
-a logUp pass), by which time it has long been ready.
+The builder sends the row's Z beat after its last slot beat. gw_logup
+holds it in one register and writes it after the slot beats of the next
+row (see Write order of a logUp pass), so the Z beat never waits in the
+middle of a row's slot bursts.
 
 Table side
 ~~~~~~~~~~
@@ -817,13 +824,15 @@ multiplier::
 
   REDC(c R * E(1 / (α - v_i))_k) = E(c / (α - v_i))_k     for k = 0 to 3
 
-so ``t_i`` is right in both encodings. The running sum ``S_i`` is added on
-the accumulator adder. One entry takes four cycles, 3,296 cycles for the
-824.
+so ``t_i`` is right in both encodings. The side holds one count at a
+time and adds ``S_i`` on a modular adder of its own, one coefficient a
+cycle. One entry takes four cycles, and ``log_side`` takes the 824 in 3,294
+cycles with counts and W always ready.
 
 Table-side beats go into a 64-beat buffer of four 64 x 64 1R1W register
-files (2 KiB). A table burst of up to 16 beats, cut at 4 KiB as every burst
-is, raises its AW only once all its beats are in the buffer, so W never
+files (2 KiB). Each command ends at a 512-byte boundary or at entry 823, so
+it is at most 16 beats and never crosses 4 KiB, and it is raised only once
+all its beats are in the buffer, so W never
 waits for a table beat (DR-26). In a logUp pass gw_wdma keeps at most four
 trace bursts whose AW is out and whose W beats are not all sent, so a ready
 table burst reaches W within about 64 cycles and the buffer never fills.
