@@ -6330,7 +6330,9 @@ void test_log_two_instances(Harness& h) {
     post_pair(h.host(0), s0, spec[0], pass[0]);
     Injection abort;
     abort.abort = true;
-    host.post(s1.logup(trace1, pass[1]), abort);
+    // A new challenge, since round 0 built instance 1's table for its own
+    host.post(s1.logup(trace1, logup_of(s1.random_challenge(), pass[1].montgomery)), abort);
+    expect_builds(host.expected.back(), true);
     LogupWatch w;
     watch_logup(h, 1, host.expected.back(), w);
     host.doorbell();
