@@ -246,8 +246,12 @@ there and the writer should never wait.
 The build has no port event of its own. ``top_log_build`` runs the same
 logUp batch with the table invalid and with it built, requires the first to
 take at most 50,000 cycles more, doorbell to completion record, and prints
-the cycles from the end of the check pass to the end of the build, which
-the harness takes from gw_desc and gw_logup.
+the cycles from the doorbell to the first real helper beat of each, whose
+difference is the build seen at the ports.
+
+``make test`` runs the three rate tests on a 16 KiB message, whose rows
+give the same per-row figures, and ``make test-top_long`` runs them on the
+64 KiB message of the table.
 
 A SHA-256 helper row is 49 beats, as many as the cycles gw_decomp takes for
 the row, and a Keccak row is 85 beats against its 49 groups, so both passes
