@@ -77,7 +77,7 @@ elab:
 # Ready paths between units: at most one boundary and no macro pin each. Each
 # build is written as name:readies:-Gname=value:..., where readies is how many
 # the build has between its units and at its ports.
-READY_BUILDS ?= default:35 keccak:35:-GKECCAK=1 ripemd:35:-GRIPEMD=1 full:35:-GKECCAK=1:-GRIPEMD=1 \
+READY_BUILDS ?= default:41 keccak:41:-GKECCAK=1 ripemd:41:-GRIPEMD=1 full:41:-GKECCAK=1:-GRIPEMD=1 \
                 logup:45:-GLOGUP=1 fullx:45:-GKECCAK=1:-GRIPEMD=1:-GLOGUP=1
 
 .PHONY: ready-paths
