@@ -587,47 +587,72 @@ distinct and below 2^17.
 Unit tests
 ~~~~~~~~~~
 
-gw_logup gets testbenches of its own for its four parts, each with its own
-model written from the specification.
+gw_logup's multiplier, table, helper builder and table side have
+testbenches of their own, and the units that the path changes have new
+tests beside their old ones. Expected values come from independent
+computations in each testbench, written from the specification.
 
-=====================  ==========================================================
-test                   what it checks
-=====================  ==========================================================
-``log_mul``            gw_logup_mul against ``a b R^-1 mod p`` for random and
-                       edge operands (0, 1, ``p - 1``, ``R mod p``), one product
-                       a cycle with no gap, and extension products against the
-                       definition, in both encodings.
-``log_table``          The build against the model's inverses for random
-                       challenges and edge ones (only ``α3`` nonzero, ``α0``
-                       equal to a key, coefficients ``p - 1``), canonical and
-                       Montgomery. It fails when a build takes 50,000 cycles or
-                       more. A matching tag skips the build and a changed
-                       challenge or encoding does not. Stop and reset at random
-                       points of the build leave the table invalid, and the next
-                       build is right. Bank reads follow ``gw_inv_if``.
-``log_helper``         Random group streams of every hash with lane masks,
-                       repeated indices, all lanes of a beat in one bank and
-                       random backpressure. Pair cells, ``Z``, zero slots, the
-                       write order of head, real and tail rows and of the Z
-                       beats. On SHA-256 rows with the writer always ready it
-                       must give at least 0.97 beats a cycle.
-``log_side``           Counts streamed with random gaps against the model's
-                       ``t_i`` and ``S_i`` in both encodings, four products per
-                       entry, the 64-beat buffer full and empty, no burst before
-                       all its beats are in, bursts cut at 4 KiB, stop with a
-                       burst half gathered.
-``desc_log``           The logUp bit, reasons 13 to 18 ranked against each other
-                       and against lower reasons of the same descriptor, a
-                       batch-end at offset 1 with counts 2 and 3, entry
-                       numbering and result regions of ``count - 3``, reason 8
-                       on a logUp batch's region, the record's entry count, on
-                       the build with ``LOGUP``.
-``desc_log_off``       The same batches on the default build: reason 13 wherever
-                       no lower reason applies, and a challenge in an ordinary
-                       batch is reason 16.
-``desc_log_random``    Random rings mixing trace and logUp batches of every hash
-                       with random faults and run-pass errors.
-=====================  ==========================================================
+=========================  ======================================================
+test                       what it checks
+=========================  ======================================================
+``log_mul``                gw_logup_mul against ``a b R^-1 mod p`` from 128-bit
+                           integers, about 310,000 products a seed: 0, 1,
+                           ``p - 1`` and operands near ``p``, random operands at
+                           one product a cycle and with random gaps, and a reset
+                           with products in flight.
+``log_table``              The build for eight challenges in both encodings
+                           (components near ``p``, only ``α3`` nonzero, ``α0``
+                           below the keys, one challenge in both encodings),
+                           every entry read back through ``gw_inv_if`` against
+                           ``1 / (α - v_i)`` by a Fermat power. It fails when a
+                           build takes 50,000 cycles or more. Stops and resets in
+                           every step of the build leave the table invalid and
+                           the next build right, and ``match`` follows the tag.
+``log_helper``             Random rows with skipped slots, all lanes in one bank,
+                           all lanes on one key, SHA-256 blocks with their
+                           finalization rows, padding rows, exact fill, a batch
+                           with no rows, stop and reset in mid-row, all under
+                           random backpressure, against pair cells and ``Z``
+                           computed from a random inverse table. On SHA-256-like
+                           rows with a group every second cycle it must give at
+                           least 0.98 beats a cycle.
+``log_side``               Random, zero and near-maximum counts in both
+                           encodings on a table built by gw_logup_table, random
+                           ``cmd_ready`` and ``ready``, a slow W, the
+                           multiplicity base near a 4 KiB boundary, a write
+                           error, and stop and reset in mid-stream, against
+                           ``t_i`` and ``S_i`` in the extension.
+``desc_logup``             On the build with ``LOGUP``: every new reason at its
+                           offset, ranked against lower reasons of the same
+                           descriptor, coefficients ``p - 1`` and ``p``, jobs and
+                           result slots numbered from offset 2, overflow and
+                           exact fill, the ID bit and a read error on the first
+                           entry.
+``desc_logup_off``         The same cases on the default build: reason 13 at
+                           offset 0 and reason 16 for a stray challenge.
+``desc_logup_random``      Random rings mixing trace and logUp batches with
+                           faults and run-pass errors.
+``desc_logup_batches``     The ``desc_batches`` sequence on the build with
+                           ``LOGUP``.
+``decomp_logup``           SHA-256 logUp passes at full rate and under random
+                           backpressure on both lookup outputs, with stop and
+                           reset mid-pass, trace passes between and empty
+                           batches: every lookup group toward gw_mult also goes
+                           to gw_logup with its slot, row end and batch end,
+                           and no cell group goes to gw_tile.
+``decomp_logup_keccak``    The same for Keccak rows.
+``decomp_logup_rmd``       The same for RIPEMD-160 rows.
+``mult_logup``             logUp passes in both encodings with random lookups
+                           and count sinks that are always ready, ready one cycle
+                           in four and random: every count once, in order, as
+                           ``c R mod p``, no table beat, and table batches
+                           between.
+``mult_logup_stop``        Stop and reset before and during the count stream,
+                           each followed by a table batch and a logUp pass with
+                           exact counts.
+``fenc_logup``             gw_fenc's multiply-reduce on the counts of logUp
+                           passes in both encodings.
+=========================  ======================================================
 
 Top-level tests
 ~~~~~~~~~~~~~~~

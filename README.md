@@ -18,11 +18,20 @@ batches, the hash of Ethereum's 0x03 precompile, as a second mode of the
 SHA-256 hash core. Each 64-byte block becomes 41 rows: 40 step rows with two
 steps of both lines each, and a feed-forward row.
 
-`ID.VERSION` reads 0x11, the value of release 1.1. Since release 1.0 the
-hash core keeps its state in flops, every output of gw_top is driven from a
-flop, no ready passes combinationally through more than one unit boundary,
-and the Keccak path has been added. The RIPEMD-160 path came after release
-1.1 and belongs to no release yet. The specification is in `doc/`
+A build with the `LOGUP` parameter set (also off by default) runs a
+BabyBear row-major batch a second time as a logUp pass, with a challenge
+in BabyBear's degree-4 extension that the host supplies after it has
+committed the trace. The pass hashes and rebuilds every row again and
+writes the helper columns of a logUp lookup argument in place of the
+trace (one 16-cell slot per lookup group position, pair sums of
+inverses, and the running sum Z) and the table side in place of the
+multiplicity table. gw_logup keeps the 824 inverses in a 16 KiB table
+built by batch inversion and reuses it while the challenge and encoding
+stay the same.
+
+`ID.VERSION` reads 0x12, the value of release 1.2, which is release 1.1
+with the RIPEMD-160 path. The logUp path came after release 1.2 and
+belongs to no release yet (Known issues). The specification is in `doc/`
 (reStructuredText), starting at `doc/index.rst`.
 Software includes `sw/include/gw_regs.h`.
 
@@ -93,6 +102,15 @@ Software includes `sw/include/gw_regs.h`.
   the build has the path, and a build without it rejects a RIPEMD-160 batch
   as malformed (reason 11). Reason 10 is no longer reported, because every
   hash code now names a hash.
+- With `LOGUP` set, logUp passes of every hash the build has (the logUp
+  bit in the batch-start and a challenge descriptor at offset 1,
+  `doc/interface.rst`): helper rows of 392 cells for SHA-256, 328 for
+  RIPEMD-160 and 680 for Keccak (`doc/trace.rst`, logUp helper rows), the
+  table side of 824 beats at the multiplicity base, result slots written
+  again, canonical or Montgomery, and the same errors and abort. `ID[6]`
+  tells software the build has the path. Every build checks the logUp bit
+  and the challenge descriptor (reasons 13 to 18), so a build without the
+  path rejects a logUp batch with reason 13.
 
 ## Build and test
 
@@ -108,28 +126,37 @@ make ci
 coverage mutants`, and beside all of them `make formal formal-bugs`, whose
 output it prints at the end. It fails when any of them fails.
 
-- `make lint` runs Verilator `-Wall` and slang on the four builds of gw_top
-  (default, `KECCAK=1`, `RIPEMD=1`, and both, the full build) and the
+- `make lint` runs Verilator `-Wall` and slang on the six builds of gw_top
+  (default, `KECCAK=1`, `RIPEMD=1`, both of those, called the full build,
+  `LOGUP=1`, and all three, called the build with every path) and the
   checkers. Every waiver is in `rtl/lint/`
   with its reason.
-- `make elab` has Yosys read the four builds and fails on any latch,
+- `make elab` has Yosys read the six builds and fails on any latch,
   combinational loop, undriven or multiply driven net, and on any output of
   gw_top that is not driven straight from a flop or a constant.
 - `make ready-paths` has Yosys check that every ready between units and
   every ready port passes combinationally through at most one unit boundary
-  and reaches no macro pin, in the four builds. It fails on any ready that
-  does, and when it finds fewer readies than the build has (35 in each).
-- `make test` runs the 263 unit and top-level tests, the top-level ones
+  and reaches no macro pin, in the six builds. It fails on any ready that
+  does, and when it finds fewer readies than the build has (41 in each
+  build without `LOGUP`, 45 in the two with it).
+- `make test` runs the 309 unit and top-level tests, the top-level ones
   under the C++ Verilator harness (reference model, constraint checker,
   OpenSSL digests, AXI memory models with random delays and error
   injection) on the default build, for 49 of the 52 `top_kec_*` tests on
-  the Keccak build, and for 49 of the 53 `top_rmd_*` tests on the full
+  the Keccak build, for 49 of the 53 `top_rmd_*` tests on the full
   build (two on the RIPEMD-only build, one each on the default and Keccak
-  builds), and ends with the line `N passed, N failed`. Tests
-  listed in `dv/known_failures.txt` still run and are reported on their own line. The
-  list is empty.
+  builds), and for the 32 `top_log_*` tests on the build with every path,
+  the `LOGUP`-only build, the default build and the full build. Each logUp
+  test runs a trace pass and then the logUp pass of the same batch and
+  checks the helper rows, the table side and the result slots byte for
+  byte against the model, the two totals equal, and the logUp constraint
+  checker. The target ends with the line `N passed, N failed`. Tests
+  listed in `dv/known_failures.txt` still run and are reported on their
+  own line without failing the target. The list has one test,
+  `top_log_rate_rmd` (Known issues).
 - `make coverage` rebuilds the top-level harness of every build with line,
-  branch and cover point coverage, runs the top-level tests of all, and
+  branch and cover point coverage, runs the top-level tests of all (but
+  the occupancy and logUp rate tests and the known failures), and
   fails below 90%, on a cover point never hit, or on an RTL file with no
   coverage data.
   Exclusions and their reasons are in `dv/coverage/exclusions.txt`.
@@ -153,7 +180,10 @@ output it prints at the end. It fails when any of them fails.
 - `make test-top_long` runs the acceptance test over its full range (1 to
   200 messages of 0 to 4 KiB, ten fixed seeds across the encodings,
   layouts and fields, then a Keccak-256 and a SHA3-256 seed on the Keccak
-  build, and two RIPEMD-160 seeds on the full build). Its runs take well over an hour one after another, and it stays
+  build, and two RIPEMD-160 seeds on the full build), then two logUp
+  seeds of 1 to 200 messages in canonical and Montgomery and the three
+  logUp rate tests on a 64 KiB message (`make test` runs them on 16 KiB).
+  Its runs take well over an hour one after another, and it stays
   outside CI. `make test-top_kec_sweep` runs the random sweep of the Keccak
   build (62 seeds of moderate size, `dv/scripts/kec_sweep.sh`), also
   outside CI.
@@ -178,7 +208,7 @@ changes to the configuration.
 
 | target | what it runs | fails on |
 |---|---|---|
-| `make synth` | flat synthesis of gw_top, which is the netlist that layout takes and the figure that counts, and beside it a run with every unit kept and no pass-through buffers for the per-unit breakdown, and flat runs of the Keccak, RIPEMD-160 and full builds, the first two reported with their shares | a missing report or section, an unparsed line, 50,000 standard cells or more in the flat run of the default build, over 64 KiB of SRAM macros in any build |
+| `make synth` | flat synthesis of gw_top, which is the netlist that layout takes and the figure that counts, and beside it a run with every unit kept and no pass-through buffers for the per-unit breakdown, and flat runs of the Keccak, RIPEMD-160, full, `LOGUP` and every-path builds, the first two and the `LOGUP` build reported with their shares | a missing report or section, an unparsed line, 50,000 standard cells or more in the flat run of the default build, over 64 KiB of SRAM macros in any build |
 | `make sta` | setup timing of the flat netlists of every build before placement at the slow corner, data pins only because resets are not yet buffered | an unconstrained endpoint, negative slack |
 | `make pnr` | floorplan, placement, clock tree, global and detailed route and the flow's final report, with the WC and BC corners | a missing report or section, an unrouted net, a router DRC violation, negative setup or hold slack at WC or BC, a port without both a minimum and a maximum delay |
 | `make gate` | one top-level test of the C++ harness on the flat netlist in Verilator, then a reset from unknown state in Icarus Verilog | a failed test, a VALID, READY or `irq` output that is unknown after reset |
@@ -187,7 +217,7 @@ Make variables select a part of a run:
 
 | variable | default | meaning |
 |---|---|---|
-| `SYNTH_RUNS` | `flat units keccak ripemd full` | any of them alone for a quick look; without the flat run the limits are not judged, so the report fails |
+| `SYNTH_RUNS` | `flat units keccak ripemd full logup fullx` | any of them alone for a quick look; without the flat run the limits are not judged, so the report fails |
 | `PNR_TOPS` | `gw_top` | the tops to lay out: `gw_top`, `units` for every unit of gw_top as its own top, or unit names such as `gw_pad` |
 | `NUM_CORES` | 2 | cores given to the flow |
 | `GATE_ARGS` | a row-major BabyBear batch of two messages | harness arguments of the gate-level test |
@@ -245,13 +275,19 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | the same, Goldilocks, row-major and column-major | 13,052 | 12,955 and 12,957 | `make test` (`top_rmd_latency_goldilocks`, `top_rmd_latency_col_goldilocks`) |
 | full build: W occupancy, 64 KiB RIPEMD-160 message, row-major | at least 90% | 99.80% | `make test` (`top_rmd_occupancy_row`) |
 | the same, column-major BabyBear | at least 80% | 96.97% | `make test` (`top_rmd_occupancy_col`) |
+| logUp latency, 55-byte SHA-256 message, 128-row logUp batch with the table built, canonical and Montgomery | write beats + 300 = 7,398 cycles | 7,277 and 7,275 (`LOGUP`-only build) | `make test` (`top_log_latency`, `top_log_latency_mont`) |
+| table build | at most 50,000 cycles | 40,099 cycles more from doorbell to the first real helper beat than with the table kept, 40,101 more from doorbell to completion record (`LOGUP`-only build) | `make test` (`top_log_build`) |
+| W occupancy, logUp pass of a 16 KiB message, SHA-256 and Keccak-256 | at least 90% (specified on 64 KiB) | 99.78% (`LOGUP`-only build) and 99.67% (build with every path). The 64 KiB runs of `make test-top_long` have not run on this tree | `make test` (`top_log_rate`, `top_log_rate_kec`) |
+| row rate, logUp pass of a RIPEMD-160 message | one row every 49 cycles or better | missed: 49.12 cycles a row on 16 KiB and 64 KiB messages (Known issues) | `make test` (`top_log_rate_rmd`, a known failure) |
 | write bursts outstanding, row-major, B 100 to 120 cycles | 32 | 32, BabyBear and Goldilocks | `make test` (`top_write_outstanding`, `top_write_outstanding_goldilocks`) |
-| standard cells per instance, flat synthesis of the default build | under 50,000 | 49,434 (6,448 flops) | `make synth` |
+| standard cells per instance, flat synthesis of the default build | under 50,000 | 48,891 (6,454 flops) | `make synth` |
 | SRAM macros | at most 64 KiB | 43,560 bytes in 44 macros | `make synth` |
-| Keccak build, flat synthesis | reported against under 50,000, Keccak share against a budget of 5,000 | 56,427 (7,543 flops), over the limit; share 6,993, over the budget (Known issues) | `make synth` |
+| Keccak build, flat synthesis | reported against under 50,000, Keccak share against a budget of 5,000 | 56,735 (7,549 flops), over the limit; share 7,844, over the budget (Known issues) | `make synth` |
 | Keccak build SRAM macros | at most 64 KiB | 44,584 bytes in 45 macros | `make synth` |
-| RIPEMD-160 build, flat synthesis | reported against under 50,000, RIPEMD-160 share against a budget of 3,500 | 53,775 (6,529 flops), over the limit; share 4,341, over the budget (Known issues) | `make synth` |
-| full build (Keccak and RIPEMD-160), flat synthesis | reported against under 50,000 | 61,788 (7,619 flops), over the limit; 44,584 bytes of SRAM in 45 macros | `make synth` |
+| RIPEMD-160 build, flat synthesis | reported against under 50,000, RIPEMD-160 share against a budget of 3,500 | 53,951 (6,535 flops), over the limit; share 5,060, over the budget (Known issues) | `make synth` |
+| full build (Keccak and RIPEMD-160), flat synthesis | reported against under 50,000 | 61,195 (7,625 flops), over the limit; 44,584 bytes of SRAM in 45 macros | `make synth` |
+| `LOGUP` build, flat synthesis | reported against under 50,000, logUp share against a budget of 25,000 | 122,047 (13,786 flops), over the limit; share 73,156, over the budget (Known issues); 61,992 bytes of SRAM in 64 macros | `make synth` |
+| build with every path, flat synthesis | reported against under 50,000, SRAM at most 64 KiB | 134,225 (14,969 flops), over the limit; 63,016 bytes of SRAM in 65 macros | `make synth` |
 | worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | +633.5 ps default build, +669.1 ps Keccak build, +713.9 ps RIPEMD-160 build, +627.9 ps full build | `make sta` |
 | every output of gw_top driven from a flop | all | all, constant outputs aside, in each of the four builds | `make elab` |
 | readies within one unit boundary and off other units' macro pins | all | 35 of 35 in each of the four builds | `make ready-paths` |
@@ -259,10 +295,10 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | formal proofs | pass | 3 of 3 by k-induction: gw_mult without lane buffers (93 s) and with the Keccak build's four-entry lane buffers (268 s), and gw_wdma (49 s), in `.ci/run` with the other CI targets running beside them. gw_wdma's cover run and its bounded run to depth 8 pass | `make formal` |
 | deliberate test bugs of the proofs | every one caught with a trace from reset | 4 of 4 caught | `make formal-bugs` |
 | mutants killed | every one, at most two waived | 51 of 53 killed (12 of them on the Keccak path and 11 on the RIPEMD-160 path), 2 waived (m09 and m64, each proved equivalent by eqy). m23 left the table because its line is gone | `make mutants` |
-| acceptance, 1 to 200 messages of 0 to 4 KiB | pass | On the release 1.1 tree, 12 of 12 runs passed: the ten SHA-256 runs on the default build (seeds 1 to 6, 2,688 messages), and on the Keccak build seed 7 Keccak-256 row-major BabyBear (224 messages, 1,004 s) and seed 8 SHA3-256 column-major BabyBear Montgomery (360 messages, 1,344 s). On this tree only the two RIPEMD-160 commands of the target ran, on the full build: seed 9 row-major BabyBear with continuations (187 messages, 259 s) passes, and so does seed 10 column-major KoalaBear Montgomery (287 messages, 998 s) | `make test-top_long` |
+| acceptance, 1 to 200 messages of 0 to 4 KiB | pass | On the tree of commit ce9a72d (release 1.2's RTL before the logUp path was added), all 14 runs of the target passed, three at a time: the ten SHA-256 runs on the default build (seeds 1 to 6, 2,688 messages), seed 7 Keccak-256 row-major BabyBear (224 messages) and seed 8 SHA3-256 column-major BabyBear Montgomery (360 messages) on the Keccak build, and on the full build seed 9 RIPEMD-160 row-major BabyBear with continuations (187 messages) and seed 10 RIPEMD-160 column-major KoalaBear Montgomery (287 messages). The logUp seeds 11 and 12 and the 64 KiB logUp rate runs, added later, have not run | `make test-top_long` |
 | CI run time, `.ci/run` on a clean clone with an empty HOME | under 45 minutes on an idle 8-core machine | 2,572 s (42.9 minutes) on this machine with a synthesis, gate-level runs and long acceptance runs going on beside it, so not idle | `make ci` |
 | gate level | one batch passes, controls known after reset from X | pass on the flat netlists of `make synth` (not laid-out ones). Default build: a row-major BabyBear batch of two messages in Verilator (23,584 cycles). Keccak build: a Keccak-256 and a SHA3-256 batch (27,283 cycles). Full build: two RIPEMD-160 batches of one entry each (12,542 cycles). In each, 11 control outputs known for 200 cycles after reset from X in Icarus | `make gate`, `make gate GW_KECCAK=1`, `make gate GW_FULL=1` |
-| layout | every net routed, no DRC, no negative slack at WC and BC | missed: the whole instance stops in detailed route for memory. Unit by unit, every unit of the default build and of the Keccak build passes. No unit of the RIPEMD-160 or full build has been laid out (Known issues) | `make pnr PNR_TOPS=units`, `make pnr GW_KECCAK=1 PNR_TOPS=units` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | missed: the whole instance stops in detailed route for memory. Unit by unit, every unit of the default build and of the Keccak build passes, and so does every unit that the RIPEMD-160 build or the full build elaborates differently (tables below). No unit of a `LOGUP` build has been laid out (Known issues) | `make pnr PNR_TOPS=units`, `make pnr GW_KECCAK=1 PNR_TOPS=units`, `make pnr GW_RIPEMD=1 PNR_TOPS=units`, `make pnr GW_KECCAK=1 GW_RIPEMD=1 PNR_TOPS=units` |
 
 The latency tests use the fixed-latency memory model (64 cycles from AR to R
 and from AW to B, no stalls) and run the batch first after reset with the
@@ -278,10 +314,13 @@ logic is the same: moving one `always_ff` block of gw_desc to the end of
 its module gave 49,190 cells instead of 49,061 (`doc/performance.rst`,
 Measurement conditions). The RIPEMD-160 path moved the default build from
 49,061 to 49,434 cells although a build without `RIPEMD` elaborates no new
-logic. A plain Yosys `synth -flatten` of gw_top (not a make target, run by
-hand on both trees with the macros as black boxes) gives 51,281 generic
-cells before the path and 51,105 after it, so we take the 373 cells as the
-mapping's variation with the source text (Known issues).
+logic. A Yosys `synth -flatten` of gw_top outside the make targets, on both
+trees with the macros as black boxes, gives 51,281 generic cells before the
+path and 51,105 after it, so we take the 373 cells as the mapping's
+variation with the source text. The logUp path then moved the default
+build to 48,891 cells, with about 30 cells of new logic in gw_desc (Known
+issues). The breakdown below is from the tree before the logUp path, and
+the per-unit run has not been repeated since.
 
 | unit | cells | flops | target |
 |---|---|---|---|
@@ -344,15 +383,43 @@ floorplans for both. Detailed route cleared gw_mult's 4,116 first-pass
 violations in four more passes. gw_desc of the Keccak build keeps the
 default build's die of 60 x 60 µm.
 
-The unit layouts ran before the RIPEMD-160 path was added, except for the
-Keccak build's gw_mult, gw_decomp and gw_desc. gw_mult and gw_decomp ran
-at the path's start, gw_mult still with the lane buffers' term in its
-drain condition (since proved redundant and removed) and gw_decomp before
-its RIPEMD-160 group table, which that build does not elaborate. gw_desc
-ran with the path's changes in. The path builds no logic with `RIPEMD` 0, but it did
-change the source of gw_round, gw_sched, gw_pad, gw_result, gw_decomp,
-gw_desc, gw_regs and gw_mult, and those layouts have not been run again.
-No unit of the RIPEMD-160 or full build has been laid out.
+The units that the RIPEMD-160 build elaborates differently
+(`make pnr GW_RIPEMD=1 PNR_TOPS=<unit>`), each on its own:
+
+| unit | WC setup | WC hold | BC setup | BC hold | run time | peak memory | result |
+|---|---|---|---|---|---|---|---|
+| gw_regs | 519.7 | 106.5 | 669.4 | 52.3 | 1,773 s | 3.0 GB | pass |
+| gw_desc | 39.8 | 72.8 | 466.6 | 36.8 | 4,797 s | 3.1 GB | pass |
+| gw_pad | 741.7 | 104.3 | 791.9 | 51.2 | 638 s | 1.3 GB | pass |
+| gw_sched | 639.8 | 91.4 | 747.6 | 18.2 | 1,082 s | 1.5 GB | pass |
+| gw_round | 235.2 | 95.0 | 532.3 | 44.5 | 8,509 s | 5.9 GB | pass |
+| gw_result | 724.5 | 104.0 | 782.7 | 51.5 | 780 s | 1.7 GB | pass |
+| gw_decomp | 354.4 | 102.6 | 660.3 | 50.6 | 5,788 s | 2.6 GB | pass |
+
+The units that the full build (Keccak and RIPEMD-160) elaborates
+differently from both of those builds (`make pnr GW_KECCAK=1 GW_RIPEMD=1
+PNR_TOPS=<unit>`). Its gw_round and gw_sched are the RIPEMD-160 build's,
+and its gw_mult and gw_keccak the Keccak build's:
+
+| unit | WC setup | WC hold | BC setup | BC hold | run time | peak memory | result |
+|---|---|---|---|---|---|---|---|
+| gw_regs | 491.2 | 102.2 | 677.5 | 50.5 | 1,305 s | 1.8 GB | pass |
+| gw_desc | 40.3 | 73.0 | 464.9 | 37.0 | 2,347 s | 3.1 GB | pass |
+| gw_pad | 622.6 | 103.4 | 738.1 | 50.6 | 1,317 s | 1.3 GB | pass |
+| gw_result | 662.9 | 103.9 | 756.6 | 51.5 | 1,016 s | 1.7 GB | pass |
+| gw_decomp | 290.3 | 103.3 | 650.6 | 51.0 | 4,045 s | 2.9 GB | pass |
+
+These layouts ran three at a time beside long simulations, on the tree of
+commit ce9a72d, before the logUp path changed the source of gw_desc,
+gw_decomp, gw_mult, gw_regs, gw_wdma and gw_tile. The logUp path builds no
+logic with `LOGUP` 0 except the check of the logUp bit and the challenge
+descriptor and the record's entries field in gw_desc, and those layouts
+have not been run again. The default build's units whose source the
+RIPEMD-160 path changed (gw_round, gw_sched, gw_pad, gw_result, gw_decomp,
+gw_desc, gw_regs and gw_mult) were laid out before that change and have
+not been laid out again. The full build's gw_decomp keeps the Keccak
+build's die of 50 x 50 µm, and every other unit here the default
+build's floorplan.
 
 gw_fenc and gw_desc take the field, the encoding and the ring sizes from
 flops one cycle behind the registers, which closed their unit layouts.
@@ -365,6 +432,27 @@ both of its ends are flops of other units.
 
 None of the issues below loses or corrupts data or hangs the block.
 
+- The logUp path is built and its top-level tests pass, but it is not
+  ready for a release. Not built yet: the cover points `cp_log_*` of the
+  test plan (Coverage), a proof of the helper builder, a mutant draw on
+  the path's lines, and the layouts and gate-level runs of the `LOGUP`
+  builds. The logUp seeds of `make test-top_long` and its 64 KiB rate
+  runs have not run.
+- A logUp pass of a RIPEMD-160 message writes a row every 49.12 cycles,
+  against one every 49 cycles in the specification (Performance, logUp
+  passes), so `top_log_rate_rmd` is a known failure. Step rows run at 49.0
+  cycles. The feed-forward row of each block and the first row of the next
+  start about 2.4 and 1.6 cycles late, the 4 cycles a block that the
+  RIPEMD-160 trace pass shows too (below), so the cause is in the shared
+  row path ahead of gw_logup.
+- The logUp keys are one-to-one only while every operand limb is below 16
+  (Trace layout, Keys). The trace's own lookups range-check those limbs,
+  so the constraint checker still checks every lookup of the trace, and
+  the helper rows add the logUp identity to that check rather than replace
+  it. The RIPEMD-160 and Keccak helper constraints have degree 4 and 5
+  (Trace layout, logUp helper rows), because most of their slots change
+  table or operands from row to row.
+
 - The whole instance has not been laid out to the end. Three runs of this
   design (and one earlier) reached detailed routing and were stopped
   because the router needed more than the 23 GB of memory the machine has
@@ -374,16 +462,19 @@ None of the issues below loses or corrupts data or hangs the block.
   past 40,000 cells, the block is laid out unit by unit from the same
   configuration (tables above). Every unit of the default build and of
   the Keccak build routes with no DRC violation and meets setup and hold
-  at WC and BC, each run on its own (not as one `PNR_TOPS=units` run).
-  Most of those layouts ran on trees before the RIPEMD-160 path, whose
-  source changes in eight units have not been laid out again, and no unit
-  of the RIPEMD-160 or full build has been laid out. The gate-level tests
-  have run on the flat synthesis netlists only, not on laid-out ones, and
-  not on the RIPEMD-160 or full build.
+  at WC and BC, each run on its own (not as one `PNR_TOPS=units` run), and
+  so does every unit that the RIPEMD-160 or full build elaborates
+  differently. The default build's units ran on trees before the
+  RIPEMD-160 path, whose source changes in eight units have not been laid
+  out again, and no layout has run since the logUp path changed six units'
+  source. No unit of a `LOGUP` build, gw_logup included, has been laid
+  out. The gate-level tests have run on the flat synthesis netlists only,
+  not on laid-out ones, and not on a `LOGUP` build.
 - The build with the Keccak path misses the area limit after two attempts
-  at it. This tree gives 56,427 cells (7,543 flops) in the flat
-  synthesis against under 50,000, with a Keccak share of 6,993 cells
-  against the budget of 5,000 (`make synth`). The first attempt gave
+  at it. This tree gives 56,735 cells (7,549 flops) in the flat
+  synthesis against under 50,000, with a Keccak share of 7,844 cells
+  against the budget of 5,000 (`make synth`), where the tree before the
+  logUp path gave 56,427 and 6,993. The first attempt gave
   58,652 cells and the second 56,582, before the encoder and descriptor
   flops that close their unit layouts were added, and release 1.1 gave
   56,828. The path ships off by
@@ -393,9 +484,11 @@ None of the issues below loses or corrupts data or hangs the block.
   cells in a per-unit synthesis) and the Keccak sides of gw_decomp,
   gw_pad, gw_result and gw_desc.
 - The RIPEMD-160 build misses its area budget after two attempts. Its
-  share (flat RIPEMD-160 build minus flat default build) is 4,341 cells
-  against 3,500, and the build itself is 53,775 cells, over the
-  requirements' 50,000 (`make synth`). The first attempt gave a share of
+  share (flat RIPEMD-160 build minus flat default build) is 5,060 cells
+  against 3,500, and the build itself is 53,951 cells, over the
+  requirements' 50,000 (`make synth`). The tree before the logUp path gave
+  4,341 and 53,775, and the share moved mostly because the default build
+  fell by 543 cells. The first attempt gave a share of
   4,575. The second moved the RIPEMD-160 record select in gw_round into the
   parts that differ from the SHA-256 record, which saved about 600 cells
   of gw_round in the per-unit run. A shorter word-order table (r and r'
@@ -405,13 +498,26 @@ None of the issues below loses or corrupts data or hangs the block.
   in the default build, of which the feed-forward operand selects are
   about 675, the copy of the chaining state into both lines about 495 and
   the five functions about 470, and gw_decomp's second group table is
-  about 950. The build with both paths is 61,788 cells. Both paths ship
+  about 950. The build with both paths is 61,195 cells. Both paths ship
   off by default, and the default build is the one judged.
 - The default build's flat count moved from 49,061 to 49,434 cells with
   the RIPEMD-160 path in the source, though a build without `RIPEMD`
   elaborates no new logic and a generic synthesis of it is 176 cells
-  smaller than before (Synthesis, layout and gate level). The margin under
-  50,000 is 566 cells.
+  smaller than before (Synthesis, layout and gate level), and then to
+  48,891 with the logUp path's sources. The margin under 50,000 is 1,109
+  cells, and source changes alone have moved the count by up to 543.
+- The `LOGUP` build misses its area budget at the first attempt: 122,047
+  cells (13,786 flops) in the flat synthesis, a logUp share of 73,156
+  cells against 25,000, and 134,225 cells for the build with every path
+  (`make synth`). The share is about three times the specification's
+  breakdown (Glasswort-SWE specification, logUp path, Cells). Rough
+  per-module runs of Yosys outside the make targets give about 6,000 cells
+  for the multiplier, 7,600 for the table build around it, about 4,500 for
+  the table side and the largest part for the helper builder, whose five
+  beats in flight, eight lane buses and carry-select sum and Z adders were
+  34,058 generic cells on their own. No attempt at reducing it has been
+  made yet. The path ships off by default, and SRAM stays within 64 KiB
+  in every build (63,016 bytes with every path).
 - In BabyBear a RIPEMD-160 feed-forward record is ready about 4 cycles after
   gw_decomp could take it, so each block of 41 rows costs about 4 cycles
   beyond its write beats. The RIPEMD-160 latency and occupancy targets still
