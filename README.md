@@ -288,7 +288,7 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | full build (Keccak and RIPEMD-160), flat synthesis | reported against under 50,000 | 61,195 (7,625 flops), over the limit; 44,584 bytes of SRAM in 45 macros | `make synth` |
 | `LOGUP` build, flat synthesis | reported against under 50,000, logUp share against a budget of 25,000 | 122,047 (13,786 flops), over the limit; share 73,156, over the budget (Known issues); 61,992 bytes of SRAM in 64 macros | `make synth` |
 | build with every path, flat synthesis | reported against under 50,000, SRAM at most 64 KiB | 134,225 (14,969 flops), over the limit; 63,016 bytes of SRAM in 65 macros | `make synth` |
-| worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | +633.5 ps default build, +669.1 ps Keccak build, +713.9 ps RIPEMD-160 build, +627.9 ps full build | `make sta` |
+| worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | +662.7 ps default build, +644.7 ps Keccak build, +555.2 ps RIPEMD-160 build, +683.6 ps full build, +266.5 ps `LOGUP` build, +195.3 ps build with every path | `make sta` |
 | every output of gw_top driven from a flop | all | all, constant outputs aside, in each of the four builds | `make elab` |
 | readies within one unit boundary and off other units' macro pins | all | 35 of 35 in each of the four builds | `make ready-paths` |
 | RTL line and branch coverage, top-level tests of every build | at least 90% | 99.7% lines, 99.3% branches, 91 of 91 cover points | `make coverage` |
@@ -297,7 +297,7 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | mutants killed | every one, at most two waived | 51 of 53 killed (12 of them on the Keccak path and 11 on the RIPEMD-160 path), 2 waived (m09 and m64, each proved equivalent by eqy). m23 left the table because its line is gone | `make mutants` |
 | acceptance, 1 to 200 messages of 0 to 4 KiB | pass | On the tree of commit ce9a72d (release 1.2's RTL before the logUp path was added), all 14 runs of the target passed, three at a time: the ten SHA-256 runs on the default build (seeds 1 to 6, 2,688 messages), seed 7 Keccak-256 row-major BabyBear (224 messages) and seed 8 SHA3-256 column-major BabyBear Montgomery (360 messages) on the Keccak build, and on the full build seed 9 RIPEMD-160 row-major BabyBear with continuations (187 messages) and seed 10 RIPEMD-160 column-major KoalaBear Montgomery (287 messages). The logUp seeds 11 and 12 and the 64 KiB logUp rate runs, added later, have not run | `make test-top_long` |
 | CI run time, `.ci/run` on a clean clone with an empty HOME | under 45 minutes on an idle 8-core machine | 2,572 s (42.9 minutes) on this machine with a synthesis, gate-level runs and long acceptance runs going on beside it, so not idle | `make ci` |
-| gate level | one batch passes, controls known after reset from X | pass on the flat netlists of `make synth` (not laid-out ones). Default build: a row-major BabyBear batch of two messages in Verilator (23,584 cycles). Keccak build: a Keccak-256 and a SHA3-256 batch (27,283 cycles). Full build: two RIPEMD-160 batches of one entry each (12,542 cycles). In each, 11 control outputs known for 200 cycles after reset from X in Icarus | `make gate`, `make gate GW_KECCAK=1`, `make gate GW_FULL=1` |
+| gate level | one batch passes, controls known after reset from X | pass on the flat netlists of `make synth` (not laid-out ones). On this tree, default build: a row-major BabyBear batch of two messages in Verilator (23,584 cycles), and full build: two RIPEMD-160 batches of one entry each (12,542 cycles). On the tree before the logUp path, Keccak build: a Keccak-256 and a SHA3-256 batch (27,283 cycles). In each, 11 control outputs known for 200 cycles after reset from X in Icarus. No `LOGUP` build has run at gate level | `make gate`, `make gate GW_FULL=1`, `make gate GW_KECCAK=1` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | missed: the whole instance stops in detailed route for memory. Unit by unit, every unit of the default build and of the Keccak build passes, and so does every unit that the RIPEMD-160 build or the full build elaborates differently (tables below). No unit of a `LOGUP` build has been laid out (Known issues) | `make pnr PNR_TOPS=units`, `make pnr GW_KECCAK=1 PNR_TOPS=units`, `make pnr GW_RIPEMD=1 PNR_TOPS=units`, `make pnr GW_KECCAK=1 GW_RIPEMD=1 PNR_TOPS=units` |
 
 The latency tests use the fixed-latency memory model (64 cycles from AR to R
@@ -445,6 +445,11 @@ None of the issues below loses or corrupts data or hangs the block.
   start about 2.4 and 1.6 cycles late, the 4 cycles a block that the
   RIPEMD-160 trace pass shows too (below), so the cause is in the shared
   row path ahead of gw_logup.
+- The two `LOGUP` builds time with +266.5 and +195.3 ps of setup slack
+  before placement (`make sta`), under the 300 ps that the other builds
+  keep for wires. The worst path runs from the helper builder's window
+  head through the bank read selects to an inverse-table macro's address
+  pin (gw_logup_helper to gw_logup_table), and it has not been cut yet.
 - The logUp keys are one-to-one only while every operand limb is below 16
   (Trace layout, Keys). The trace's own lookups range-check those limbs,
   so the constraint checker still checks every lookup of the trace, and
