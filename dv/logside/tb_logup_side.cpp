@@ -18,6 +18,7 @@
 
 #include "Vtb_logup_side.h"
 #include "babybear.h"
+#include "tb_fail.h"
 #include "verilated.h"
 
 namespace {
@@ -32,35 +33,6 @@ constexpr uint64_t kRateTarget = kEntries * kEntryCycles;
 constexpr uint64_t kBuildWatchdog = 60000;
 constexpr uint64_t kPassWatchdog = 200000;
 
-int g_errors = 0;
-
-void fail(const char* format, ...) {
-  if (g_errors++ >= 20) return;
-  std::va_list args;
-  va_start(args, format);
-  std::printf("error: ");
-  std::vprintf(format, args);
-  std::printf("\n");
-  va_end(args);
-}
-
-// Key of entry i, from the lookup tables' definitions
-uint32_t entry_key(int i) {
-  if (i < 768) {
-    int table = i / 256;
-    uint32_t p = (i % 256) / 16;
-    uint32_t q = i % 16;
-    uint32_t z = table == 0 ? (p ^ q) : table == 1 ? (p & q) : (~p & q & 15);
-    return uint32_t(i) + 1024 * z;
-  }
-  if (i < 816) {
-    int s = (i - 768) / 16 + 1;
-    uint32_t x = (i - 768) % 16;
-    return uint32_t(i) + 1024 * (x % (1u << s)) + 16384 * (x >> s);
-  }
-  return 816 + 1024 * uint32_t(i - 816);
-}
-
 uint32_t encode(uint32_t x, bool montgomery) { return montgomery ? bb::mul(x, bb::r_mod_p()) : x; }
 
 // Plain inverses 1/(alpha - v_i)
@@ -68,7 +40,7 @@ std::vector<bb::Ext> inverses(const bb::Ext& alpha) {
   std::vector<bb::Ext> table(kEntries);
   for (int i = 0; i < kEntries; i++) {
     bb::Ext d = alpha;
-    d[0] = bb::sub(alpha[0], entry_key(i));
+    d[0] = bb::sub(alpha[0], bb::entry_key(i));
     table[i] = bb::ext_inverse(d);
     if (bb::ext_mul(table[i], d) != bb::Ext{1, 0, 0, 0}) fail("reference inverse of entry %d is wrong", i);
   }

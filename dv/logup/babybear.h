@@ -29,6 +29,23 @@ inline uint32_t power(uint32_t base, u128 exponent) {
 }
 
 // R = 2^32 and its inverse by Fermat
+// Key of entry i, from the lookup tables' definitions
+inline uint32_t entry_key(int i) {
+  if (i < 768) {
+    int table = i / 256;
+    uint32_t p = (i % 256) / 16;
+    uint32_t q = i % 16;
+    uint32_t z = table == 0 ? (p ^ q) : table == 1 ? (p & q) : (~p & q & 15);
+    return uint32_t(i) + 1024 * z;
+  }
+  if (i < 816) {
+    int s = (i - 768) / 16 + 1;
+    uint32_t x = (i - 768) % 16;
+    return uint32_t(i) + 1024 * (x % (1u << s)) + 16384 * (x >> s);
+  }
+  return 816 + 1024 * uint32_t(i - 816);
+}
+
 inline uint32_t r_mod_p() { return uint32_t((u128(1) << 32) % kP); }
 inline uint32_t r_inverse() { return power(r_mod_p(), kP - 2); }
 

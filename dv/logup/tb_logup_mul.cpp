@@ -12,24 +12,13 @@
 
 #include "Vtb_logup_mul.h"
 #include "babybear.h"
+#include "tb_fail.h"
 #include "verilated.h"
 
 namespace {
 
 constexpr int kLatency = 6;
 constexpr uint32_t kTagMask = (1u << 12) - 1;
-
-int g_errors = 0;
-
-void fail(const char* format, ...) {
-  if (g_errors++ >= 20) return;
-  std::va_list args;
-  va_start(args, format);
-  std::printf("error: ");
-  std::vprintf(format, args);
-  std::printf("\n");
-  va_end(args);
-}
 
 struct Expected {
   uint64_t cycle;

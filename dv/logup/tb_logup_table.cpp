@@ -14,6 +14,7 @@
 
 #include "Vtb_logup_table.h"
 #include "babybear.h"
+#include "tb_fail.h"
 #include "verilated.h"
 
 namespace {
@@ -26,35 +27,6 @@ constexpr int kBaseBits = 31;
 constexpr uint64_t kBuildBudget = 50000;
 constexpr uint64_t kWatchdog = 60000;
 
-int g_errors = 0;
-
-void fail(const char* format, ...) {
-  if (g_errors++ >= 20) return;
-  std::va_list args;
-  va_start(args, format);
-  std::printf("error: ");
-  std::vprintf(format, args);
-  std::printf("\n");
-  va_end(args);
-}
-
-// Key of entry i, from the lookup tables' definitions
-uint32_t entry_key(int i) {
-  if (i < 768) {
-    int table = i / 256;
-    uint32_t p = (i % 256) / 16;
-    uint32_t q = i % 16;
-    uint32_t z = table == 0 ? (p ^ q) : table == 1 ? (p & q) : (~p & q & 15);
-    return uint32_t(i) + 1024 * z;
-  }
-  if (i < 816) {
-    int s = (i - 768) / 16 + 1;
-    uint32_t x = (i - 768) % 16;
-    return uint32_t(i) + 1024 * (x % (1u << s)) + 16384 * (x >> s);
-  }
-  return 816 + 1024 * uint32_t(i - 816);
-}
-
 int line_fold(int line) { return (line & 7) ^ ((line >> 3) & 7) ^ ((line >> 6) & 1); }
 int entry_of(int bank, int line) { return line * 8 + (bank ^ line_fold(line)); }
 
@@ -63,7 +35,7 @@ std::vector<bb::Ext> expected_table(const bb::Ext& alpha, bool montgomery) {
   std::vector<bb::Ext> table(kEntries);
   for (int i = 0; i < kEntries; i++) {
     bb::Ext d = alpha;
-    d[0] = bb::sub(alpha[0], entry_key(i));
+    d[0] = bb::sub(alpha[0], bb::entry_key(i));
     bb::Ext inv = bb::ext_inverse(d);
     if (bb::ext_mul(inv, d) != bb::Ext{1, 0, 0, 0}) fail("reference inverse of entry %d is wrong", i);
     if (montgomery) {
@@ -239,7 +211,7 @@ class Harness {
     int entry = entry_of(bank, line);
     checked_++;
     if (got != expected[entry]) {
-      fail("bank %d line %d (entry %d, key %u): %s, expected %s", bank, line, entry, entry_key(entry),
+      fail("bank %d line %d (entry %d, key %u): %s, expected %s", bank, line, entry, bb::entry_key(entry),
            ext_text(got).c_str(), ext_text(expected[entry]).c_str());
     }
   }
@@ -284,8 +256,8 @@ int main(int argc, char** argv) {
   // The keys are distinct and below 2^17
   std::set<uint32_t> keys;
   for (int i = 0; i < kEntries; i++) {
-    if (entry_key(i) >= (1u << 17)) fail("key of entry %d is %u", i, entry_key(i));
-    keys.insert(entry_key(i));
+    if (bb::entry_key(i) >= (1u << 17)) fail("key of entry %d is %u", i, bb::entry_key(i));
+    keys.insert(bb::entry_key(i));
   }
   if (keys.size() != size_t(kEntries)) fail("keys are not distinct");
 
