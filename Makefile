@@ -96,12 +96,16 @@ test:
 
 # Line, branch and cover-point coverage over the top-level tests of every
 # build, each with its own seed. The occupancy and logUp rate tests add
-# millions of cycles and no new logic, so they are left out, and so are the known failures,
+# millions of cycles and no new logic, so they are left out. So are the two
+# logUp tests on two instances of the build with every path, whose coverage
+# build compiles for over 20 minutes and adds no logic that the one-instance
+# build lacks, and so are the known failures,
 # whose data would count lines of a run that did not pass.
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_DIR     := $(BUILD)/coverage
 COV_KNOWN   := $(patsubst top_%,%,$(filter top_%,$(shell sed 's/\#.*//' dv/known_failures.txt)))
-COV_TESTS   := $(filter-out occupancy_% kec_occupancy_% rmd_occupancy_% log_rate% $(COV_KNOWN),$(TOP_TESTS) \
+COV_TESTS   := $(filter-out occupancy_% kec_occupancy_% rmd_occupancy_% log_rate% log_two_instances log_id \
+                 $(COV_KNOWN),$(TOP_TESTS) \
                $(TOP_KEC_TESTS) $(TOP_RMD_TESTS) $(TOP_LOG_DESC_TESTS) $(TOP_LOG_TESTS))
 COV_HARNESS := $(sort $(foreach t,$(COV_TESTS),$(COV_DIR)/verif/top$(or $(top_$t_BUILD),1)/Vgw_harness))
 COV_DATA    := $(COV_TESTS:%=$(COV_DIR)/data/%.dat)

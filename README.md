@@ -156,7 +156,8 @@ output it prints at the end. It fails when any of them fails.
   `top_log_rate_rmd` (Known issues).
 - `make coverage` rebuilds the top-level harness of every build with line,
   branch and cover point coverage, runs the top-level tests of all (but
-  the occupancy and logUp rate tests and the known failures), and
+  the occupancy and logUp rate tests, the two logUp tests on two instances
+  and the known failures), and
   fails below 90%, on a cover point never hit, or on an RTL file with no
   coverage data.
   Exclusions and their reasons are in `dv/coverage/exclusions.txt`.
