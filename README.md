@@ -297,7 +297,7 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | deliberate test bugs of the proofs | every one caught with a trace from reset | 4 of 4 caught | `make formal-bugs` |
 | mutants killed | every one, at most two waived | 51 of 53 killed (12 of them on the Keccak path and 11 on the RIPEMD-160 path), 2 waived (m09 and m64, each proved equivalent by eqy). m23 left the table because its line is gone | `make mutants` |
 | acceptance, 1 to 200 messages of 0 to 4 KiB | pass | On the tree of commit ce9a72d (release 1.2's RTL before the logUp path was added), all 14 runs of the target passed, three at a time: the ten SHA-256 runs on the default build (seeds 1 to 6, 2,688 messages), seed 7 Keccak-256 row-major BabyBear (224 messages) and seed 8 SHA3-256 column-major BabyBear Montgomery (360 messages) on the Keccak build, and on the full build seed 9 RIPEMD-160 row-major BabyBear with continuations (187 messages) and seed 10 RIPEMD-160 column-major KoalaBear Montgomery (287 messages). The logUp seeds 11 and 12 and the 64 KiB logUp rate runs, added later, have not run | `make test-top_long` |
-| CI run time, `.ci/run` on a clean clone with an empty HOME | under 45 minutes on an idle 8-core machine | 2,572 s (42.9 minutes) on this machine with a synthesis, gate-level runs and long acceptance runs going on beside it, so not idle | `make ci` |
+| CI run time, `.ci/run` on a clean clone with an empty HOME | under 45 minutes on an idle 8-core machine | not measured to the end on this tree. A run on a clean clone of an earlier commit of it, beside synthesis, layouts and gate-level runs, passed lint, elab, ready-paths (six builds), `make test` (307 passed, 0 failed, the listed known failures reported) and the proofs (3 of 3, deliberate bugs 4 of 4) in about 65 minutes, and its coverage build of the two-instance logUp harness was still compiling 40 minutes later, so coverage now leaves those two tests out. The 45-minute aim is likely missed with the six builds (Known issues) | `make ci` |
 | gate level | one batch passes, controls known after reset from X | pass on the flat netlists of `make synth` (not laid-out ones). On this tree, default build: a row-major BabyBear batch of two messages in Verilator (23,584 cycles), and full build: two RIPEMD-160 batches of one entry each (12,542 cycles). On the tree before the logUp path, Keccak build: a Keccak-256 and a SHA3-256 batch (27,283 cycles). In each, 11 control outputs known for 200 cycles after reset from X in Icarus. No `LOGUP` build has run at gate level | `make gate`, `make gate GW_FULL=1`, `make gate GW_KECCAK=1` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | missed: the whole instance stops in detailed route for memory. Unit by unit, every unit of the default build and of the Keccak build passes, and so does every unit that the RIPEMD-160 build or the full build elaborates differently (tables below). No unit of a `LOGUP` build has been laid out (Known issues) | `make pnr PNR_TOPS=units`, `make pnr GW_KECCAK=1 PNR_TOPS=units`, `make pnr GW_RIPEMD=1 PNR_TOPS=units`, `make pnr GW_KECCAK=1 GW_RIPEMD=1 PNR_TOPS=units` |
 
@@ -446,6 +446,11 @@ None of the issues below loses or corrupts data or hangs the block.
   start about 2.4 and 1.6 cycles late, the 4 cycles a block that the
   RIPEMD-160 trace pass shows too (below), so the cause is in the shared
   row path ahead of gw_logup.
+- CI has grown with the six builds and the logUp harnesses, and a run on
+  an idle machine has not been timed. The last one measured to its end,
+  before the logUp path, took 2,572 s. The coverage build of one harness
+  compiles one large C++ file for many minutes on one core, which bounds
+  the run from below.
 - The two `LOGUP` builds time with +266.5 and +195.3 ps of setup slack
   before placement (`make sta`), under the 300 ps that the other builds
   keep for wires. The worst path runs from the helper builder's window
