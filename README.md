@@ -292,10 +292,10 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | +662.7 ps default build, +644.7 ps Keccak build, +555.2 ps RIPEMD-160 build, +683.6 ps full build, +266.5 ps `LOGUP` build, +195.3 ps build with every path | `make sta` |
 | every output of gw_top driven from a flop | all | all, constant outputs aside, in each of the four builds | `make elab` |
 | readies within one unit boundary and off other units' macro pins | all | 35 of 35 in each of the four builds | `make ready-paths` |
-| RTL line and branch coverage, top-level tests of every build | at least 90% | 99.7% lines, 99.3% branches, 91 of 91 cover points | `make coverage` |
-| formal proofs | pass | 3 of 3 by k-induction: gw_mult without lane buffers (93 s) and with the Keccak build's four-entry lane buffers (268 s), and gw_wdma (49 s), in `.ci/run` with the other CI targets running beside them. gw_wdma's cover run and its bounded run to depth 8 pass | `make formal` |
-| deliberate test bugs of the proofs | every one caught with a trace from reset | 4 of 4 caught | `make formal-bugs` |
-| mutants killed | every one, at most two waived | 51 of 53 killed (12 of them on the Keccak path and 11 on the RIPEMD-160 path), 2 waived (m09 and m64, each proved equivalent by eqy). m23 left the table because its line is gone | `make mutants` |
+| RTL line and branch coverage, top-level tests of every build | at least 90% | on the tree before the logUp path, 99.7% lines, 99.3% branches, 91 of 91 cover points. Not measured to its end on this tree (CI run time below) | `make coverage` |
+| formal proofs | pass | 3 of 3 by k-induction on this tree, in `.ci/run` beside the other CI targets: gw_mult without lane buffers (579 s) and with the Keccak build's four-entry lane buffers (928 s), and gw_wdma (227 s). gw_wdma's cover run and its bounded run to depth 8 pass | `make formal` |
+| deliberate test bugs of the proofs | every one caught with a trace from reset | 4 of 4 caught on this tree | `make formal-bugs` |
+| mutants killed | every one, at most two waived | on the tree before the logUp path, 51 of 53 killed (12 of them on the Keccak path and 11 on the RIPEMD-160 path), 2 waived (m09 and m64, each proved equivalent by eqy). m23 left the table because its line is gone. The mutant run has not run on this tree, and no mutant has been drawn on the logUp path's lines | `make mutants` |
 | acceptance, 1 to 200 messages of 0 to 4 KiB | pass | On the tree of commit ce9a72d (release 1.2's RTL before the logUp path was added), all 14 runs of the target passed, three at a time: the ten SHA-256 runs on the default build (seeds 1 to 6, 2,688 messages), seed 7 Keccak-256 row-major BabyBear (224 messages) and seed 8 SHA3-256 column-major BabyBear Montgomery (360 messages) on the Keccak build, and on the full build seed 9 RIPEMD-160 row-major BabyBear with continuations (187 messages) and seed 10 RIPEMD-160 column-major KoalaBear Montgomery (287 messages). The logUp seeds 11 and 12 and the 64 KiB logUp rate runs, added later, have not run | `make test-top_long` |
 | CI run time, `.ci/run` on a clean clone with an empty HOME | under 45 minutes on an idle 8-core machine | not measured to the end on this tree. A run on a clean clone of an earlier commit of it, beside synthesis, layouts and gate-level runs, passed lint, elab, ready-paths (six builds), `make test` (307 passed, 0 failed, the listed known failures reported) and the proofs (3 of 3, deliberate bugs 4 of 4) in about 65 minutes, and its coverage build of the two-instance logUp harness was still compiling 40 minutes later, so coverage now leaves those two tests out. The 45-minute aim is likely missed with the six builds (Known issues) | `make ci` |
 | gate level | one batch passes, controls known after reset from X | pass on the flat netlists of `make synth` (not laid-out ones). On this tree, default build: a row-major BabyBear batch of two messages in Verilator (23,584 cycles), and full build: two RIPEMD-160 batches of one entry each (12,542 cycles). On the tree before the logUp path, Keccak build: a Keccak-256 and a SHA3-256 batch (27,283 cycles). In each, 11 control outputs known for 200 cycles after reset from X in Icarus. No `LOGUP` build has run at gate level | `make gate`, `make gate GW_FULL=1`, `make gate GW_KECCAK=1` |
