@@ -292,7 +292,7 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | +662.7 ps default build, +644.7 ps Keccak build, +555.2 ps RIPEMD-160 build, +683.6 ps full build, +266.5 ps `LOGUP` build, +195.3 ps build with every path | `make sta` |
 | every output of gw_top driven from a flop | all | all, constant outputs aside, in each of the four builds | `make elab` |
 | readies within one unit boundary and off other units' macro pins | all | 35 of 35 in each of the four builds | `make ready-paths` |
-| RTL line and branch coverage, top-level tests of every build | at least 90% | on the tree before the logUp path, 99.7% lines, 99.3% branches, 91 of 91 cover points. Not measured to its end on this tree (CI run time below) | `make coverage` |
+| RTL line and branch coverage, top-level tests of every build | at least 90% | 99.6% lines, 99.0% branches, every cover point of gw_cover hit, on this tree (the report rerun on its data once the stale gw_top entry left the exclusions). The cover points `cp_log_*` of the test plan are not built (Known issues) | `make coverage` |
 | formal proofs | pass | 3 of 3 by k-induction on this tree, in `.ci/run` beside the other CI targets: gw_mult without lane buffers (579 s) and with the Keccak build's four-entry lane buffers (928 s), and gw_wdma (227 s). gw_wdma's cover run and its bounded run to depth 8 pass | `make formal` |
 | deliberate test bugs of the proofs | every one caught with a trace from reset | 4 of 4 caught on this tree | `make formal-bugs` |
 | mutants killed | every one, at most two waived | on the tree before the logUp path, 51 of 53 killed (12 of them on the Keccak path and 11 on the RIPEMD-160 path), 2 waived (m09 and m64, each proved equivalent by eqy). m23 left the table because its line is gone. The mutant run has not run on this tree, and no mutant has been drawn on the logUp path's lines | `make mutants` |
