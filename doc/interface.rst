@@ -181,7 +181,9 @@ next access one cycle ahead, while it is idle or in the cycle the previous
 response is taken, with the order rules of Same-cycle and overlapping
 outcomes. A read offered to an idle slave in cycle n is therefore taken at
 the end of cycle n + 1, and so is a read that waits behind a write response
-taken at the end of cycle n. ``irq`` is registered too. It rises in the
+taken at the end of cycle n. ``irq`` is registered too. A register write
+takes effect at the edge after the one that accepts it, and a completion is
+posted at the edge after its record's B handshake. ``irq`` rises in the
 cycle after an enabled ``IRQ_STATUS`` bit is set and falls in the cycle
 after the last one is cleared or disabled.
 
@@ -327,6 +329,7 @@ offset     register            bits     access  reset  meaning
 The base and size registers of both rings and ``DRING_HEAD`` can be written
 only while ``STATUS.BUSY`` is 0. A write to them while ``BUSY`` is 1 is
 ignored. The pointers of a disabled ring hold 0 and ignore writes.
+While either ring is disabled, no batch starts.
 
 The host must never post more descriptors than the ring holds, that is
 ``DRING_TAIL - DRING_HEAD`` (taken over ``k + 1`` bits) never exceeds
@@ -367,7 +370,9 @@ register           bits     access  reset  meaning
                    15:0     RO      0      error address, bits 47:32
 =================  =======  ======  =====  ======================================
 
-The log holds the first error since it was last cleared. While ``VALID`` is
+The log holds the first error since it was last cleared. A batch's error
+is logged when its record is posted, so a batch whose record write fails
+logs status 6 instead. While ``VALID`` is
 1 later errors leave it alone (they still reach their completion records).
 Writing any value to ``ERR_LOG`` clears all three registers. The address is
 the one the completion record carries (see Completion record), and for a
