@@ -692,6 +692,11 @@ test                                what it checks
 ``top_log_errors_build``,           SLVERR and DECERR at random read beats and B responses
 ``top_log_errors_pass``             during the build and in the middle of a logUp pass, table
                                     bursts included.
+``top_log_desc_err``                SLVERR on the run pass's read of the last entry's
+                                    descriptor (offset 4) while the build runs, then an abort
+                                    3,000 cycles later. Status 1 at offset 4 within 2,000
+                                    cycles of the R beat, and the next logUp batch with the
+                                    same challenge builds.
 ``top_log_reset_build``,            A reset during the build and one in the middle of a logUp
 ``top_log_reset_pass``              pass, each with the memory model's port reset alongside and
                                     a register access in the first cycle after it. The next
@@ -987,6 +992,15 @@ test                                     case
                                          beat opened a burst and some closed one inside the message.
                                          The Keccak build runs the cases in Keccak-256, SHA3-256 and
                                          SHA-256 by turns.
+``top_desc_err_abort``                   SLVERR on the run pass's read of the last entry's descriptor
+                                         (offset 5) of a batch of five SHA-256 messages, then an abort
+                                         3,000 cycles later. The record and ``ERR_LOG`` must carry
+                                         status 1 at offset 5, and the record must come within 2,000
+                                         cycles of the R beat, which covers the drain of the transfers
+                                         in flight at the stop.
+``top_desc_err_werr``                    The same read error, with an error B on the batch's first trace
+                                         burst held back until after the R beat. Status 1 at offset 5
+                                         still, within the same 2,000 cycles.
 ``top_malformed_rank``                   Descriptors with a count fault from their place and a lower
                                          fault of their own (a batch-start or batch-end inside the batch,
                                          an entry where the batch-end belongs). The lower reason is

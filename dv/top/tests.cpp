@@ -4519,6 +4519,131 @@ void test_read_error_beats(Harness& h) {
   h.pass(std::to_string(cases) + " faulty message beats");
 }
 
+// Read error on a descriptor beat of the run pass
+
+// Batch stop rises with the failing R beat, and from then on no AR or AW is
+// issued. The record waits only for what is already in flight: at most 8
+// read bursts of 8 beats, 32 write bursts of 16 beats (512 W beats, about
+// 700 cycles at the memory model's 75% WREADY), R beats and Bs up to 120
+// cycles late, gw_mult's clearing pass of about 100 cycles and the record's
+// own write. That comes to about 1,200 cycles, so we allow 2,000. Hashing
+// the entries ahead of the failing one takes far longer.
+constexpr uint64_t kStopDrain = 2000;
+
+// SLVERR on the run pass's read of the descriptor at the given offset of
+// the next batch posted. The check pass reads it clean. The failing R beat's
+// cycle goes to cycle.
+uint64_t fail_desc_rerun(Harness& h, uint32_t offset, uint64_t& cycle) {
+  Host& host = h.host(0);
+  const uint64_t addr = host.rings.desc_addr(host.rings.dring_tail + offset);
+  h.memory.read_faults[addr] = {2, 1, 1};
+  cycle = 0;
+  h.reader(0).watch_r = [addr, &cycle](const Burst&, uint64_t beat, uint8_t resp, uint64_t at) {
+    if (beat == addr && resp && !cycle) cycle = at;
+  };
+  return addr;
+}
+
+void expect_desc_error(const Expected& x, uint32_t offset, uint64_t addr) {
+  const Batch& b = x.batch;
+  if (b.status != kStatusReadError || b.offset != offset || b.resp != 2 || b.error_addr != addr) {
+    fail("test setup: the model does not blame the failing descriptor", x.stimulus,
+         "status 1 offset " + std::to_string(offset) + " resp 2 address " + hex(addr), b.describe());
+  }
+}
+
+// Rings the doorbell for the posted batch and, with +abort_after, writes
+// CTRL = 0x3 that many cycles after the failing R beat. Returns the cycles
+// from that beat to the record.
+uint64_t run_desc_error(Harness& h, const uint64_t& error_cycle) {
+  Host& host = h.host(0);
+  h.watchdog = h.cycle + budget(host) + 10000;
+  host.doorbell();
+  h.run_until([&] { return error_cycle != 0; }, 20000, "the failing descriptor beat of the run pass");
+  const uint64_t after = g_args.num("abort_after", 0);
+  if (after) {
+    h.run(error_cycle + after - h.cycle);
+    h.write_reg(0, kRegCtrl, kCtrlEnable | kCtrlAbort);
+  }
+  host.drain(budget(host));
+  const Expected& x = host.done.back();
+  check_err_log(h, 0, x);
+  check_ring(h, x.stimulus);
+  h.memory.read_faults.clear();
+  h.reader(0).watch_r = nullptr;
+  const uint64_t late = x.record_cycle - error_cycle;
+  std::printf("failing descriptor beat at cycle %llu, record %llu cycles later\n",
+              static_cast<unsigned long long>(error_cycle), static_cast<unsigned long long>(late));
+  return late;
+}
+
+void expect_prompt_record(uint64_t late, const std::string& stimulus_text) {
+  if (late > kStopDrain) {
+    fail("completion record later than the drain after the failing descriptor beat", stimulus_text,
+         "at most " + std::to_string(kStopDrain) + " cycles after the R beat", std::to_string(late) + " cycles");
+  }
+}
+
+// A SHA-256 batch of five messages whose last entry's descriptor (offset 5)
+// fails in the run pass. The batch must end with status 1 at offset 5 within
+// the drain, not once the four entries before it are hashed. With +werr the
+// first B of the trace fails too, held back until after the R beat, and the
+// descriptor error must stay first. A good batch follows.
+void test_desc_err(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s, 5);
+  Host& host = h.host(0);
+  BatchSpec spec = spec_of({message(1500), message(400), message(400), message(400), message(400)}, kRowMajor,
+                           kBabyBear, true);
+  spec.height = 3380;
+  const std::vector<Desc> descs = s.build(spec);
+  uint64_t error_cycle = 0;
+  const uint64_t desc = fail_desc_rerun(h, 5, error_cycle);
+
+  const bool werr = g_args.has("werr");
+  Injection injection;
+  injection.write_error = werr;
+  uint64_t b_addr = 0, b_cycle = 0;
+  host.post(descs, injection);
+  const Expected& x = host.expected.front();
+  expect_desc_error(x, 5, desc);
+  const std::string stimulus_text = x.stimulus;
+  if (werr) {
+    Region trace{};
+    for (const Region& r : x.batch.regions()) {
+      if (r.kind == Region::kTrace) trace = r;
+    }
+    h.writer(0).bresp = [trace, &b_addr](const Burst& b) -> uint8_t {
+      if (b_addr || !trace.contains(b.addr, 32)) return 0;
+      b_addr = b.addr;
+      return 2;
+    };
+    h.writer(0).hold_b_of = [&error_cycle](const Burst& b) { return b.resp != 0 && !error_cycle; };
+    h.writer(0).watch_b = [&b_cycle](const Burst& b, uint64_t cycle) {
+      if (b.resp && !b_cycle) b_cycle = cycle;
+    };
+  }
+  const uint64_t late = run_desc_error(h, error_cycle);
+  h.writer(0).bresp = nullptr;
+  h.writer(0).hold_b_of = nullptr;
+  h.writer(0).watch_b = nullptr;
+  if (werr) {
+    if (b_cycle) {
+      std::printf("SLVERR on the B of the trace burst at %s in cycle %llu\n", hex(b_addr).c_str(),
+                  static_cast<unsigned long long>(b_cycle));
+    } else {
+      std::printf("no trace burst was issued before the stop, so no B failed\n");
+    }
+  }
+  expect_prompt_record(late, stimulus_text);
+
+  expect_status(run_one(h, s, s.build(spec_of({message(100), message(64)}))), kStatusOk);
+  check_counters(h);
+  check_blocks(h);
+  h.pass(std::string("run pass descriptor error") + (werr ? " and a later error B" : "") + ", record " +
+         std::to_string(late) + " cycles after the R beat");
+}
+
 // Short messages whose result slot waits in gw_result: WREADY is held low
 // from the AW of each slot for +hold cycles, so the digest stays in the
 // buffer while the next entry's rows queue up behind it. Every slot must
@@ -6135,6 +6260,39 @@ void test_log_errors_build(Harness& h) {
   h.pass(std::to_string(rounds) + " errors during the build");
 }
 
+// A logUp pass of three 30-byte messages that builds its table, whose last
+// entry's descriptor (offset 4) fails in the run pass while the build runs.
+// The batch must end with status 1 at offset 4 within the drain and leave
+// the table invalid, so the next pass with the same challenge builds. The
+// drain is checked last, so that a late record does not hide the table's
+// state.
+void test_log_desc_err(Harness& h) {
+  Stimulus s = stimulus(h, 0);
+  bring_up(h, 0, s, 5);
+  Host& host = h.host(0);
+  BatchSpec spec = spec_of({message(30), message(30), message(30)});
+  spec.height = 195;
+  const std::vector<Desc> trace = run_trace(h, s, spec);
+  const LogupSpec pass = logup_of(s.random_challenge());
+  uint64_t error_cycle = 0;
+  const uint64_t desc = fail_desc_rerun(h, 4, error_cycle);
+  host.post(s.logup(trace, pass));
+  expect_builds(host.expected.front(), true);
+  expect_desc_error(host.expected.front(), 4, desc);
+  const std::string stimulus_text = host.expected.front().stimulus;
+  const uint64_t late = run_desc_error(h, error_cycle);
+
+  BuildLog log;
+  log.run(h, s, trace, pass, "same challenge after the failing pass", true);
+  log.run(h, s, trace, pass, "again", false);
+  log.check();
+  expect_prompt_record(late, stimulus_text);
+  check_counters(h);
+  check_blocks(h);
+  h.pass("run pass descriptor error during the build, record " + std::to_string(late) +
+         " cycles after the R beat, table built again");
+}
+
 // SLVERR and DECERR in the middle of a logUp pass that keeps its table: on
 // a data beat of a later entry, on the B of a real helper row's burst and on
 // the B of a table-side burst. The table stays valid, so the pass after each
@@ -6775,6 +6933,7 @@ const std::map<std::string, Test> kTests = {
     {"kec_switch", {test_kec_switch, 1}},
     {"kec_read_error", {test_kec_read_error, 1}},
     {"read_error_beats", {test_read_error_beats, 1}},
+    {"desc_err", {test_desc_err, 1}},
     {"result_hold", {test_result_hold, 1}},
     {"kec_abort", {test_kec_abort, 1}},
     {"kec_malformed", {test_kec_malformed, 1}},
@@ -6804,6 +6963,7 @@ const std::map<std::string, Test> kTests = {
     {"log_abort_build", {test_log_abort_build, 1}},
     {"log_abort_pass", {test_log_abort_pass, 1}},
     {"log_errors_build", {test_log_errors_build, 1}},
+    {"log_desc_err", {test_log_desc_err, 1}},
     {"log_errors_pass", {test_log_errors_pass, 1}},
     {"log_reset", {test_log_reset, 1}},
     {"log_trace_between", {test_log_trace_between, 1}},

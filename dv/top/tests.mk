@@ -63,7 +63,8 @@ TOP_TESTS := accept accept_mont lengths page_cross exact_fill exact_fill_col one
              hold_channels hold_channels_col_goldilocks hold_channels_mont \
              latency_col_mont latency_col_goldilocks \
              dr21_abort_wready dr21_abort_wready_col dr21_abort_wready_wvalid dr21_abort_wready_berror \
-             dr21_abort_wready_sweep dr21_abort_wready_sweep_col reset_pins layout_switch read_error_beats
+             dr21_abort_wready_sweep dr21_abort_wready_sweep_col reset_pins layout_switch read_error_beats \
+             desc_err_abort desc_err_werr
 
 top_accept_ARGS             := +test=accept +seed=101 +batch=1:200:96 +batch=1:6:4096 +batch=1:3:1024
 top_accept_mont_ARGS        := +test=accept +seed=102 +mont +batch=1:200:96 +batch=1:6:4096 +tag=_mont
@@ -180,6 +181,8 @@ top_dr21_abort_wready_sweep_col_ARGS := +test=dr21_abort_wready +seed=210 +sweep
 top_reset_pins_ARGS              := +test=reset_pins +seed=199
 top_layout_switch_ARGS           := +test=layout_switch +seed=212
 top_read_error_beats_ARGS        := +test=read_error_beats +seed=213 +r_delay=1:40
+top_desc_err_abort_ARGS          := +test=desc_err +seed=214 +abort_after=3000 +tag=_abort
+top_desc_err_werr_ARGS           := +test=desc_err +seed=215 +werr +tag=_werr
 
 # Keccak-256 and SHA3-256 batches run on the Keccak build. A few SHA-256
 # tests run there too, and the default build must reject Keccak batch-starts.
@@ -379,7 +382,7 @@ TOP_LOG_TESTS := log_accept log_accept_mont log_keccak log_rmd log_lengths log_p
                  log_exact_fill log_empty log_keep log_change log_encoding log_abort_build log_abort_pass \
                  log_errors_build log_errors_pass log_reset_build log_reset_pass log_trace_between \
                  log_two_instances log_malformed log_only_accept log_latency log_latency_mont log_build \
-                 log_rate log_rate_kec log_rate_rmd
+                 log_rate log_rate_kec log_rate_rmd log_desc_err
 TOP_LOG_DESC_TESTS := log_not_built log_not_built_full log_id log_only_id
 
 top_log_accept_ARGS         := +test=log_accept +seed=501 +mixed +batch=1:200:96 +batch=1:4:4096
@@ -421,6 +424,7 @@ top_log_rate_rmd_ARGS       := +test=log_rate +seed=530 +fixed +hash=ripemd +row
                                +length=$(TOP_LOG_RATE_LENGTH) +tag=_rmd
 top_log_not_built_ARGS      := +test=log_not_built +seed=531
 top_log_not_built_full_ARGS := +test=log_not_built +seed=532 +tag=_full
+top_log_desc_err_ARGS       := +test=log_desc_err +seed=533 +abort_after=3000
 
 $(foreach t,$(TOP_LOG_TESTS),$(eval top_$t_BUILD := fl1))
 top_log_two_instances_BUILD := fl2
