@@ -118,7 +118,9 @@ module tb_regs;
   int unsigned restarts = 0;
 
   always @(posedge clk) begin
-    if (dring_head_write) begin
+    if (!rst_n) begin
+      head <= '0;
+    end else if (dring_head_write) begin
       head <= dring_head_value;
       head_writes++;
     end
@@ -204,7 +206,10 @@ module tb_regs;
     wvalid  <= 1'b1;
     wdata   <= 32'h5;
     wstrb   <= 4'hf;
-    repeat (6) begin
+    // The outputs are flops with a random power-up value, so they are low
+    // only from the first edge in reset on
+    @(posedge clk);
+    repeat (5) begin
       @(posedge clk);
       checks++;
       if (awready || wready || arready || bvalid || rvalid || irq) begin
@@ -722,7 +727,9 @@ module tb_regs;
   endtask
 
   initial begin
-    $display("tb_regs: fixed stimulus, no seed");
+    automatic int unsigned seed_value = 0;
+    void'($value$plusargs("seed=%d", seed_value));
+    $display("tb_regs: fixed stimulus, seed %0d for the initial state only", seed_value);
     if ($test$plusargs("split")) begin
       apply_reset(3);
       test_split_same_cycle();
