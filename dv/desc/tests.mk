@@ -27,6 +27,12 @@ DESC_L_SIM := $(DESC_DIR)/tb_desc_logup/sim
 ROWS_SIM   := $(DESC_DIR)/tb_desc_rows/sim
 REGS_SIM   := $(DESC_DIR)/tb_regs/sim
 
+# Every run starts from random initial state, seeded with the run's own seed
+DESC_RUN = +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed
+
+desc_regs_RUNS          := 1
+desc_regs_split_RUNS    := 2
+desc_rows_RUNS          := 7
 desc_batches_RUNS       := 1
 desc_errors_RUNS        := 2 3
 desc_random_RUNS        := 1 2 3
@@ -75,18 +81,20 @@ $(REGS_SIM): rtl/gw_pkg.sv rtl/if/gw_ctl_if.sv rtl/gw_regs.sv rtl/chk/gw_regs_ch
 .PHONY: $(addprefix test-,$(DESC_TESTS) $(DESC_RMD_TESTS) $(DESC_LOGUP_TESTS))
 
 # The tests run in parallel, so each shared build is made under a lock
-test-desc_regs test-desc_regs_split:
+test-desc_regs test-desc_regs_split: test-%:
 	mkdir -p $(DESC_DIR)
 	flock $(DESC_DIR)/.regs.lock $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
 	  $(REGS_SIM)
-	$(REGS_SIM) $(if $(filter test-desc_regs_split,$@),+split)
+	@for seed in $($*_RUNS); do \
+	  $(REGS_SIM) $(DESC_RUN) $(if $(filter desc_regs_split,$*),+split) || exit 1; \
+	done
 
 test-desc_batches test-desc_errors test-desc_random: test-desc_%:
 	mkdir -p $(DESC_DIR)
 	flock $(DESC_DIR)/.lock $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
 	  $(DESC_SIM)
 	@for seed in $(desc_$*_RUNS); do \
-	  $(DESC_SIM) +test=$* +seed=$$seed || exit 1; \
+	  $(DESC_SIM) +test=$* $(DESC_RUN) || exit 1; \
 	done
 
 # Keccak batches without the path are malformed with reason 11
@@ -95,7 +103,7 @@ test-desc_keccak_off:
 	flock $(DESC_DIR)/.lock $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
 	  $(DESC_SIM)
 	@for seed in $(desc_keccak_off_RUNS); do \
-	  $(DESC_SIM) +test=keccak +seed=$$seed || exit 1; \
+	  $(DESC_SIM) +test=keccak $(DESC_RUN) || exit 1; \
 	done
 
 test-desc_keccak test-desc_keccak_random: test-desc_%:
@@ -103,14 +111,16 @@ test-desc_keccak test-desc_keccak_random: test-desc_%:
 	flock $(DESC_DIR)/.keccak.lock $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
 	  $(DESC_K_SIM)
 	@for seed in $(desc_$*_RUNS); do \
-	  $(DESC_K_SIM) +test=$* +seed=$$seed || exit 1; \
+	  $(DESC_K_SIM) +test=$* $(DESC_RUN) || exit 1; \
 	done
 
 test-desc_rows:
 	mkdir -p $(DESC_DIR)
 	flock $(DESC_DIR)/.rows.lock $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
 	  $(ROWS_SIM)
-	$(ROWS_SIM) +seed=7
+	@for seed in $(desc_rows_RUNS); do \
+	  $(ROWS_SIM) $(DESC_RUN) || exit 1; \
+	done
 
 $(DESC_R_SIM): $(DESC_RTL) $(DESC_TB) $(DESC_VLT)
 	mkdir -p $(DESC_DIR)
@@ -123,7 +133,7 @@ test-desc_rmd_off:
 	flock $(DESC_DIR)/.lock $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
 	  $(DESC_SIM)
 	@for seed in $(desc_rmd_off_RUNS); do \
-	  $(DESC_SIM) +test=$(desc_rmd_off_TEST) +seed=$$seed || exit 1; \
+	  $(DESC_SIM) +test=$(desc_rmd_off_TEST) $(DESC_RUN) || exit 1; \
 	done
 
 test-desc_rmd test-desc_rmd_random test-desc_rmd_batches: test-%:
@@ -131,7 +141,7 @@ test-desc_rmd test-desc_rmd_random test-desc_rmd_batches: test-%:
 	flock $(DESC_DIR)/.ripemd.lock $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
 	  $(DESC_R_SIM)
 	@for seed in $($*_RUNS); do \
-	  $(DESC_R_SIM) +test=$($*_TEST) +seed=$$seed || exit 1; \
+	  $(DESC_R_SIM) +test=$($*_TEST) $(DESC_RUN) || exit 1; \
 	done
 
 $(DESC_L_SIM): $(DESC_RTL) $(DESC_TB) $(DESC_VLT)
@@ -146,7 +156,7 @@ test-desc_logup_off:
 	flock $(DESC_DIR)/.lock $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
 	  $(DESC_SIM)
 	@for seed in $(desc_logup_off_RUNS); do \
-	  $(DESC_SIM) +test=$(desc_logup_off_TEST) +seed=$$seed || exit 1; \
+	  $(DESC_SIM) +test=$(desc_logup_off_TEST) $(DESC_RUN) || exit 1; \
 	done
 
 test-desc_logup test-desc_logup_random test-desc_logup_batches: test-%:
@@ -154,5 +164,5 @@ test-desc_logup test-desc_logup_random test-desc_logup_batches: test-%:
 	flock $(DESC_DIR)/.logup.lock $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) \
 	  $(DESC_L_SIM)
 	@for seed in $($*_RUNS); do \
-	  $(DESC_L_SIM) +test=$($*_TEST) +seed=$$seed || exit 1; \
+	  $(DESC_L_SIM) +test=$($*_TEST) $(DESC_RUN) || exit 1; \
 	done
