@@ -842,8 +842,8 @@ batch decides its status, and later errors of the same batch are dropped.
 ==============================================  ======  ======================
 cause                                           status  found
 ==============================================  ======  ======================
-SLVERR or DECERR on a descriptor, chaining      1       by gw_rdma, with the
-state or message beat of the running batch              beat
+SLVERR or DECERR on a descriptor, chaining      1       by gw_rdma, as the
+state or message beat of the running batch              beat arrives
 SLVERR or DECERR on a B of the batch's trace,   2       by gw_wdma
 result or table writes
 a malformed descriptor                          3       in the check pass
@@ -856,6 +856,12 @@ record has been requested (see Abort for the exact cycle). Malformed and
 overflow batches end in the check pass and write nothing but their record. A
 read error on a descriptor past the batch-end is dropped, since the
 descriptor belongs to another batch.
+
+A read error counts in the cycle its R beat arrives. A descriptor that the
+run pass reads again thus ends the batch at once, even while the entries
+ahead of it still wait to be hashed. In the check pass, a read error that
+arrives no later than an abort wins over it, and the check pass goes on to
+its first fault in ring order, which gives the record (see Batch checks).
 
 Batch stop
 ~~~~~~~~~~

@@ -128,8 +128,9 @@ test                       what it checks
 ``rdma_errors``,           Error beats, 8 reads outstanding with whole and short
 ``rdma_outstanding``,      bursts, both destinations with either consumer stalled,
 ``rdma_shared``,           stop in mid-traffic, and reset in mid-traffic with a
-``rdma_stop``,             request in the first cycle after it.
-``rdma_reset``
+``rdma_stop``,             request in the first cycle after it. Every descriptor
+``rdma_reset``             beat is reported with its response as it arrives,
+                           before it is taken.
 ``rdma_rate``              The first message word at most 6 cycles after the
                            buffer port is free, then one word every two cycles at
                            least, on 64 KiB messages.
@@ -187,7 +188,11 @@ test                       what it checks
 ``desc_errors``            Aborts before, at and after the commit point, a
                            completion write error with the halt and the restart,
                            and a full completion ring with a slow host (no record
-                           is overwritten, and full and empty are told apart).
+                           is overwritten, and full and empty are told apart). A
+                           run-pass read error on the last entry's descriptor
+                           while the first job is held raises batch stop in the
+                           cycle after its arrival report, alone and with an
+                           abort written after that report.
 ``desc_random``            Random rings with random faults and run-pass errors.
 ``desc_keccak``,           The hash field, reasons 11 and 12 ranked against the
 ``desc_keccak_random``     other reasons and overflow, Keccak rows at lengths 0,

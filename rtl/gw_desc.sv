@@ -9,7 +9,8 @@
 // for the next batch-start. Beat data is used only in the cycle its beat is
 // taken, because gw_rdma withdraws a waiting beat whenever another access
 // needs its read buffer port. The run pass of a logUp batch starts behind its
-// challenge, at offset 2.
+// challenge, at offset 2. A descriptor's read error counts from its R beat,
+// which gw_rdma reports as it arrives, placed by counting the arrivals.
 module gw_desc
   import gw_pkg::*;
 #(
@@ -43,6 +44,8 @@ module gw_desc
     input logic                 rd_err,
     input logic  [         1:0] rd_err_resp,
     input addr_t                rd_err_addr,
+    input logic                 desc_arrived,
+    input logic                 desc_rd_err,
 
     input logic      dring_head_write,
     input ring_ptr_t dring_head_value,
@@ -277,11 +280,29 @@ module gw_desc
   logic             all_empty;
   logic             ends_armed;
 
+  // Descriptor arrivals, counted from the same offset as the beats taken. A
+  // read error on a descriptor at or before the batch-end belongs to the
+  // batch, and one past it to the next batch.
+  logic      [15:0] arrive_offset;
+  logic             arrive_open;
+  logic             arrived_err;
+  logic             check_phase;
+  logic             check_err_seen;
+  logic             abort_check;
+
+  assign arrived_err = desc_rd_err && arrive_open;
+
   assign all_empty = &unit_empty;
   assign run_phase = state == StStart || state == StRun;
-  assign desc_fault = state == StRun && beat_fire && desc_data.err;
+  assign desc_fault = state == StRun && arrived_err;
   assign run_fault = (run_phase && rd_err) || desc_fault || (state == StRun && wr_err);
   assign run_abort = run_phase && ctl.abort;
+
+  // In the check pass a read error that arrives no later than an abort keeps
+  // the pass going to its first fault in ring order, which then decides the
+  // status, so the abort is dropped.
+  assign check_phase = state == StHead || state == StSetup || state == StBody;
+  assign abort_check = ctl.abort && !check_err_seen && !(check_phase && arrived_err);
   assign finish = state == StRun && ends_armed && dispatch_done && trace_done && table_done
                   && results == slot_count && wr_idle && all_empty && !run_fault;
 
@@ -407,8 +428,8 @@ module gw_desc
 
       // A batch runs from the AR of its batch-start on, so an abort counts
       // from there even before the batch-start arrives
-      if (ctl.abort && ((state == StHead && head_running) || state == StSetup || state == StBody
-                        || state == StCheckEnd)) begin
+      if (abort_check && ((state == StHead && head_running) || state == StSetup
+                          || state == StBody || state == StCheckEnd)) begin
         abort_seen <= 1'b1;
       end
 
@@ -435,12 +456,12 @@ module gw_desc
 
         StSetup: begin
           if (header_done) begin
-            state <= header_ok && !abort_seen && !ctl.abort ? StBody : StCheckEnd;
+            state <= header_ok && !abort_seen && !abort_check ? StBody : StCheckEnd;
           end
         end
 
         StBody: begin
-          if (check_fault || ctl.abort || !body_open) begin
+          if (check_fault || abort_check || !body_open) begin
             state <= StCheckEnd;
           end
         end
@@ -451,7 +472,7 @@ module gw_desc
             if (check_fault) begin
               state   <= StPrep;
               err_set <= 1'b1;
-            end else if (abort_seen || ctl.abort) begin
+            end else if (abort_seen || abort_check) begin
               state   <= StPrep;
               err_set <= 1'b1;
             end else begin
@@ -581,6 +602,36 @@ module gw_desc
     end
   end
 
+  // Arrival offset, reset with the offset above. No descriptor is in flight
+  // at those points. The batch-end's offset is known from the batch-start
+  // on, and the first line of a batch holds offsets 0 and 1 only, which
+  // always belong to it.
+  always_ff @(posedge clk) begin
+    if (!rst_n || can_start) begin
+      arrive_offset <= '0;
+      arrive_open   <= 1'b1;
+    end else if (state == StStart && batch_logup) begin
+      arrive_offset <= 16'd2;
+      arrive_open   <= 1'b1;
+    end else if (state == StStart || state == StPost) begin
+      arrive_offset <= 16'd1;
+      arrive_open   <= 1'b1;
+    end else if (desc_arrived) begin
+      arrive_offset <= arrive_offset + 16'd1;
+      if (state != StHead && arrive_offset == last_offset) begin
+        arrive_open <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || can_start) begin
+      check_err_seen <= 1'b0;
+    end else if (check_phase && arrived_err) begin
+      check_err_seen <= 1'b1;
+    end
+  end
+
   // One adder moves ring pointers from the batch-start: the first entry for
   // the run pass, one on for the search, the skip by count, the end of the
   // search (one further past a batch-end) and the faulting descriptor in
@@ -663,7 +714,7 @@ module gw_desc
       err_resp <= check_resp;
       err_from_desc <= 1'b1;
     end else if (state == StCheckEnd && fetch_idle && check_idle && !check_fault
-                 && (abort_seen || ctl.abort)) begin
+                 && (abort_seen || abort_check)) begin
       err_status <= 3'(StatusAborted);
     end
 
@@ -674,8 +725,8 @@ module gw_desc
         err_addr   <= rd_err_addr;
       end else if (desc_fault) begin
         err_status <= 3'(StatusReadErr);
-        err_offset <= offset[15:0];
-        err_resp <= desc_resp;
+        err_offset <= arrive_offset;
+        err_resp <= rd_err_resp;
         err_from_desc <= 1'b1;
       end else if (state == StRun && wr_err) begin
         err_status <= 3'(StatusWriteErr);

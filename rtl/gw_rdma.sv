@@ -7,7 +7,9 @@
 // each reader repeats its read for as long as it needs the beat, and the two
 // take turns when both do. Reads are chosen from our own flops only, so a
 // reader that may finish its beat reads the next one ahead and reads its
-// head again if it did not.
+// head again if it did not. Read errors are reported from flops as their R
+// beats arrive, those of descriptor beats too, so none waits behind the beats
+// queued ahead of it.
 module gw_rdma
   import gw_pkg::*;
 (
@@ -39,6 +41,8 @@ module gw_rdma
     output logic        rd_err,
     output logic  [1:0] rd_err_resp,
     output addr_t       rd_err_addr,
+    output logic        desc_arrived,
+    output logic        desc_rd_err,
 
     output logic empty
 );
@@ -530,9 +534,10 @@ module gw_rdma
 
   // Read errors of message beats, reported as they arrive. The beat address
   // follows the written beats, and the response and address are only valid
-  // while rd_err is high. RVALID only sets the step flop, and the address
-  // takes the step a cycle later, in the cycle rd_err reports the beat, so
-  // no carry chain hangs off the input port.
+  // while rd_err is high (the response also while desc_rd_err is). RVALID
+  // only sets the step flop, and the address takes the step a cycle later,
+  // in the cycle rd_err reports the beat, so no carry chain hangs off the
+  // input port.
   logic [BeatAddrW-1:0] r_beat_addr;
   logic [BeatAddrW-1:0] r_beat_now;
   logic                 r_step;
@@ -566,6 +571,19 @@ module gw_rdma
 
   always_ff @(posedge clk) begin
     rd_err_resp <= m_axi_rresp;
+  end
+
+  // Descriptor beats as they are stored. gw_desc counts them to place a
+  // descriptor's read error, which it acts on from here and not when it
+  // takes the beat.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_arrived <= 1'b0;
+      desc_rd_err  <= 1'b0;
+    end else begin
+      desc_arrived <= desc_write;
+      desc_rd_err  <= desc_write && m_axi_rresp[1];
+    end
   end
 
   assign rd_err_addr = {r_beat_now, 5'b0};

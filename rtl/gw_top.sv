@@ -110,6 +110,8 @@ module gw_top
   logic [1:0] wr_err_resp;
   addr_t wr_err_addr;
   logic rd_err;
+  logic desc_arrived;
+  logic desc_rd_err;
   logic [1:0] desc_resp;
   logic dring_head_write;
   ring_ptr_t dring_head_value;
@@ -203,6 +205,8 @@ module gw_top
     .rd_err     (rd_err),
     .rd_err_resp(rd_err_resp),
     .rd_err_addr(rd_err_addr),
+    .desc_arrived(desc_arrived),
+    .desc_rd_err(desc_rd_err),
     .desc_resp  (desc_resp),
     .dring_head_write(dring_head_write),
     .dring_head_value(dring_head_value),
@@ -235,6 +239,8 @@ module gw_top
     .rd_err       (rd_err),
     .rd_err_resp  (rd_err_resp),
     .rd_err_addr  (rd_err_addr),
+    .desc_arrived (desc_arrived),
+    .desc_rd_err  (desc_rd_err),
     .empty        (rdma_empty)
   );
 

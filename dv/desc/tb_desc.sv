@@ -63,6 +63,13 @@ module tb_desc #(
   logic                     rd_err;
   logic      [         1:0] rd_err_resp;
   addr_t                    rd_err_addr;
+  logic                     desc_arrived;
+  logic                     desc_rd_err;
+  logic      [         1:0] msg_err_resp;
+  logic      [         1:0] desc_err_resp;
+
+  // One response port for both kinds of read error, as gw_rdma has
+  assign rd_err_resp = rd_err ? msg_err_resp : desc_err_resp;
 
   gw_regs #(
       .INSTANCE_ID(InstanceId),
@@ -129,6 +136,8 @@ module tb_desc #(
       .rd_err          (rd_err),
       .rd_err_resp     (rd_err_resp),
       .rd_err_addr     (rd_err_addr),
+      .desc_arrived    (desc_arrived),
+      .desc_rd_err     (desc_rd_err),
       .dring_head_write(dring_head_write),
       .dring_head_value(dring_head_value),
       .cring_reset     (cring_reset)
@@ -168,17 +177,27 @@ module tb_desc #(
   bit          inj_pending = 1'b0;
 
   // Descriptor reader: lines become one beat per descriptor after a latency.
-  // Like gw_rdma when another access takes its read-buffer port, the reader
-  // drops valid on a beat that has not been taken and shows garbage until it
-  // offers the same beat again.
+  // Each beat is reported as it arrives, with its read error, and is offered
+  // from the cycle after the report on. Like gw_rdma when another access
+  // takes its read-buffer port, the reader drops valid on a beat that has not
+  // been taken and shows garbage until it offers the same beat again.
   typedef struct {
     addr48_t     addr;
     int unsigned due;
     bit          last;
   } dbeat_t;
 
+  typedef struct {
+    line_t      data;
+    bit         err;
+    logic [1:0] resp;
+    bit         last;
+  } dstored_t;
+
   dbeat_t            dbeats            [$];
+  dstored_t          dstored           [$];
   int unsigned       dbeats_left;
+  int unsigned       dstored_left;
   logic              dreq_ready;
   logic              dd_valid;
   line_t             dd_data;
@@ -210,14 +229,18 @@ module tb_desc #(
   assign desc_data.err = dd_err;
   assign desc_data.last = dd_last;
   assign desc_data.bytes = 6'd32;
-  assign rdma_empty = dbeats_left == 0 && !held;
+  assign rdma_empty = dbeats_left == 0 && !held && dstored_left == 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       dbeats.delete();
+      dstored.delete();
       dbeats_left <= 0;
+      dstored_left <= 0;
       dreq_ready <= 1'b0;
       dd_valid <= 1'b0;
+      desc_arrived <= 1'b0;
+      desc_rd_err <= 1'b0;
       held = 1'b0;
     end else begin
       dreq_ready <= $urandom_range(99) < desc_ready_pct;
@@ -233,6 +256,7 @@ module tb_desc #(
       end
       if (cfg.stop) begin
         dbeats.delete();
+        dstored.delete();
       end
       // A descriptor read is a fetch in progress, which STATUS.BUSY shows
       if (desc_req.valid && !ctl.busy) begin
@@ -241,16 +265,24 @@ module tb_desc #(
       if (dd_valid && desc_data.ready) begin
         held = 1'b0;
       end
-      if (!held && dbeats.size() != 0 && dbeats[0].due <= cycle && $urandom_range(
-              99
-          ) >= beat_gap_pct) begin
+      if (!held && dstored.size() != 0) begin
+        automatic dstored_t beat = dstored.pop_front();
+        held = 1'b1;
+        held_data = beat.data;
+        held_err = beat.err;
+        held_resp = beat.resp;
+        held_last = beat.last;
+      end
+      desc_arrived <= 1'b0;
+      desc_rd_err  <= 1'b0;
+      if (dbeats.size() != 0 && dbeats[0].due <= cycle && $urandom_range(99) >= beat_gap_pct) begin
         automatic dbeat_t beat = dbeats.pop_front();
         automatic bit failed = mem.env_read(beat.addr);
-        held = 1'b1;
-        held_data = mem.peek(beat.addr);
-        held_err = failed;
-        held_resp = failed ? mem.resp_of(beat.addr) : 2'b00;
-        held_last = beat.last;
+        automatic logic [1:0] resp = failed ? mem.resp_of(beat.addr) : 2'b00;
+        dstored.push_back('{mem.peek(beat.addr), failed, resp, beat.last});
+        desc_arrived  <= 1'b1;
+        desc_rd_err   <= failed;
+        desc_err_resp <= resp;
       end
       if (held && $urandom_range(99) >= withdraw_pct) begin
         dd_valid <= 1'b1;
@@ -268,7 +300,8 @@ module tb_desc #(
         dd_resp  <= 2'($urandom());
         dd_last  <= 1'($urandom());
       end
-      dbeats_left <= dbeats.size();
+      dbeats_left  <= dbeats.size();
+      dstored_left <= dstored.size();
     end
   end
 
@@ -299,7 +332,7 @@ module tb_desc #(
       end
       if (rd_err_armed && cycle >= rd_err_due) begin
         rd_err <= 1'b1;
-        rd_err_resp <= inj.resp;
+        msg_err_resp <= inj.resp;
         rd_err_addr <= inj.addr;
         rd_err_armed = 1'b0;
         inj_pending  = 1'b0;
@@ -677,7 +710,8 @@ module tb_desc #(
 
   task automatic wait_quiet(input int unsigned completions);
     int unsigned start_cycle = cycle;
-    while (!(sb.cpl_log.size() >= completions && !ctl.busy && dbeats.size() == 0 && !held)) begin
+    while (!(sb.cpl_log.size() >= completions && !ctl.busy && dbeats.size() == 0
+             && dstored.size() == 0 && !held)) begin
       @(posedge clk);
       if (cycle - start_cycle > WatchdogCycles) begin
         sb.fail($sformatf("watchdog: %0d of %0d completions", sb.cpl_log.size(), completions));
@@ -1016,6 +1050,9 @@ module tb_desc #(
     mem.clear_rules();
     model.model_reads.delete();
 
+    desc_error_on_arrival("descriptor read error on arrival", 1'b0);
+    desc_error_on_arrival("descriptor read error before an abort", 1'b1);
+
     // Error B on the record: halt, nothing moves, and a restart runs the batch again
     host.post_good(2, BigHeight, 1'b1);
     axil_read(RegDringHead, value);
@@ -1045,6 +1082,68 @@ module tb_desc #(
     expect_reg(RegDringHead, list[0].next_head, "head after the retry");
     check_irq(3'b001, "done after the retry");
     host_consume();
+  endtask
+
+  // A run-pass read error on the last entry's descriptor while the first
+  // entry's job is held: batch stop must rise in the cycle after the beat's
+  // report, not once the entries ahead of it have gone, and an abort written
+  // after that report changes nothing.
+  int unsigned desc_err_cycle;
+  int unsigned stop_cycle;
+  bit          stop_seen;
+
+  always @(posedge clk) begin
+    if (desc_rd_err) begin
+      desc_err_cycle = cycle;
+    end
+    if (cfg.stop && !stop_seen) begin
+      stop_cycle = cycle;
+    end
+    stop_seen = cfg.stop;
+  end
+
+  task automatic desc_error_on_arrival(input string what, input bit abort);
+    int unsigned job_pct = job_ready_pct;
+    int unsigned start_cycle;
+    host.post(host.good_start(7, BigHeight));
+    host.post(make_msg(1500, 48'h5000_0000_0100));
+    repeat (3) host.post(make_msg(400, 48'h5000_0000_1000));
+    host.set_fail_rule(host.tail, 32'hffff_fffe, Slverr);
+    host.post(make_msg(400, 48'h5000_0000_2000));
+    host.post(make_end(0));
+    desc_err_cycle = 0;
+    stop_cycle = 0;
+    fork
+      run_ring(what);
+      begin
+        wait (cfg.start);
+        job_ready_pct = 0;
+        start_cycle   = cycle;
+        wait (desc_rd_err || cycle - start_cycle > 3000);
+        if (abort) begin
+          axil_write(RegCtrl, 32'h3);
+        end
+        wait (cfg.stop || cycle - start_cycle > 3000);
+        repeat (2) @(posedge clk);
+        sb.checks++;
+        if (!cfg.stop || stop_cycle != desc_err_cycle + 1) begin
+          sb.fail($sformatf(
+                  "%s: read error reported in cycle %0d, batch stop in cycle %0d",
+                  what,
+                  desc_err_cycle,
+                  stop_cycle
+                  ));
+        end
+        job_ready_pct = job_pct;
+      end
+    join
+    expect_reg(RegErrLog, 32'h0001_0001, {what, " read error logged"});
+    expect_reg(RegErrAddrLo, 32'(model.daddr(host.tail - 2)), {what, " descriptor address"});
+    check_irq(3'b011, {what, " interrupts"});
+    axil_write(RegErrLog, 0);
+    host_consume();
+    mem.clear_rules();
+    model.model_reads.delete();
   endtask
 
   // Completion ring of two records and a host that reads slowly

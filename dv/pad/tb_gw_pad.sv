@@ -108,6 +108,8 @@ module tb_gw_pad #(
       .rd_err       (rd_err),
       .rd_err_resp  (rd_err_resp),
       .rd_err_addr  (rd_err_addr),
+      .desc_arrived (),
+      .desc_rd_err  (),
       .empty        (rdma_empty)
   );
 

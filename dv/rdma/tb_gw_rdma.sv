@@ -42,6 +42,8 @@ module tb_gw_rdma;
   logic        rd_err;
   logic  [1:0] rd_err_resp;
   addr_t       rd_err_addr;
+  logic        desc_arrived;
+  logic        desc_rd_err;
   logic        empty;
 
   gw_rdma dut (
@@ -69,6 +71,8 @@ module tb_gw_rdma;
       .rd_err       (rd_err),
       .rd_err_resp  (rd_err_resp),
       .rd_err_addr  (rd_err_addr),
+      .desc_arrived (desc_arrived),
+      .desc_rd_err  (desc_rd_err),
       .empty        (empty)
   );
 
@@ -223,11 +227,44 @@ module tb_gw_rdma;
     end
   end
 
+  // Descriptor arrivals, each reported with its response before its beat is
+  // taken. Batch stop drops the stored beats with their reports.
+  logic   [1:0] desc_arrivals   [$];
+  longint       desc_errs_early;
+
+  always @(posedge clk) begin
+    if (!rst_n || cfg.stop) begin
+      desc_arrivals.delete();
+    end else if (desc_arrived) begin
+      desc_arrivals.push_back(desc_rd_err ? rd_err_resp : RespOkay);
+      if (desc_rd_err != rd_err_resp[1]) begin
+        fail($sformatf("descriptor read error %b with response %0d", desc_rd_err, rd_err_resp));
+      end
+    end
+    if (rst_n && desc_rd_err && !desc_arrived) begin
+      fail("descriptor read error without an arrival");
+    end
+  end
+
   // Descriptor beats: whole beats, last on the request's final one
   always @(posedge clk) begin
     if (!rst_n) begin
       desc_data.ready <= 1'b0;
     end else begin
+      if (desc_data.valid && desc_data.ready && !cfg.stop) begin
+        if (desc_arrivals.size() == 0) begin
+          fail("descriptor beat taken before its arrival was reported");
+        end else begin
+          automatic logic [1:0] reported = desc_arrivals.pop_front();
+          if (reported != desc_resp) begin
+            fail($sformatf("descriptor beat arrived with %0d, taken with %0d", reported, desc_resp
+                 ));
+          end
+          if (reported[1]) begin
+            desc_errs_early++;
+          end
+        end
+      end
       if (desc_data.valid && desc_data.ready && !cfg.stop) begin
         if (desc_exp.size() == 0) begin
           fail("descriptor beat with no request");
@@ -460,6 +497,9 @@ module tb_gw_rdma;
     wait_drained(1_000_000);
     if (rd_err_seen != rd_err_expected || rd_err_expected == 0) begin
       fail($sformatf("%0d read errors reported, %0d expected", rd_err_seen, rd_err_expected));
+    end
+    if (desc_errs_early == 0) begin
+      fail("no descriptor read error reported on arrival");
     end
   endtask
 
@@ -753,6 +793,7 @@ module tb_gw_rdma;
     r_in_stall      = 0;
     rd_err_seen     = 0;
     rd_err_expected = 0;
+    desc_errs_early = 0;
     first_msg_cycle = -1;
     first_r_cycle   = -1;
     wait_cycles(5);

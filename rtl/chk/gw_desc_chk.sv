@@ -30,6 +30,19 @@ module gw_desc_chk
     input data_t        desc_data_data,
     input logic  [ 5:0] desc_data_bytes,
     input logic         desc_data_last,
+    input logic         desc_data_err,
+
+    input logic        desc_arrived,
+    input logic        desc_rd_err,
+    input logic        rd_err,
+    input logic        run_state,
+    input logic        check_state,
+    input logic        run_busy,
+    input logic        arrive_open,
+    input logic [15:0] arrive_offset,
+    input logic [15:0] take_offset,
+    input logic [15:0] err_offset,
+    input logic [ 2:0] err_status,
 
     input logic         msg_req_valid,
     input logic         msg_req_ready,
@@ -363,6 +376,29 @@ module gw_desc_chk
   // whenever an address is taken from it
   assert property (@(posedge clk) disable iff (!rst_n) slot_used |-> slot_log2 == ring_log2);
 
+  // Descriptor read errors count from their arrival. The run pass reads no
+  // descriptor past the batch-end, the arrivals are never behind the beats
+  // taken, and a read error of the running batch stops it in the next cycle
+  // with the arrival's offset, so no failed beat is ever taken there.
+  assert property (@(posedge clk) disable iff (!rst_n) desc_rd_err |-> desc_arrived);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    run_state && !cfg_stop && desc_arrived |-> arrive_open);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (run_state || check_state) && !cfg_stop |-> arrive_offset >= take_offset);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    run_state && desc_rd_err && arrive_open |=> cfg_stop);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    run_state && desc_rd_err && arrive_open && !rd_err
+      |=> err_status == 3'(StatusReadErr) && err_offset == $past(
+      arrive_offset
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    run_state && desc_beat_fire |-> !desc_data_err);
+
+  c_run_desc_err_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    run_state && desc_rd_err && arrive_open && run_busy);
+
   // The check pass takes no beat while a Keccak message's tail waits for the
   // row adder, so the adder never has two entries at once
   assert property (@(posedge clk) disable iff (!rst_n) check_stall |-> !check_beat);
@@ -396,6 +432,18 @@ bind gw_desc gw_desc_chk #(
     .desc_data_data(desc_data.data),
     .desc_data_bytes(desc_data.bytes),
     .desc_data_last(desc_data.last),
+    .desc_data_err(desc_data.err),
+    .desc_arrived(desc_arrived),
+    .desc_rd_err(desc_rd_err),
+    .rd_err(rd_err),
+    .run_state(state == StRun),
+    .check_state(check_phase),
+    .run_busy(run_busy),
+    .arrive_open(arrive_open),
+    .arrive_offset(arrive_offset),
+    .take_offset(offset[15:0]),
+    .err_offset(err_offset),
+    .err_status(err_status),
     .msg_req_valid(msg_req.valid),
     .msg_req_ready(msg_req.ready),
     .msg_req_addr(msg_req.addr),

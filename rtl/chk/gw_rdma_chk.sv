@@ -39,6 +39,12 @@ module gw_rdma_chk
     input logic         msg_last,
     input logic         msg_err,
 
+    input logic desc_write,
+    input logic desc_arrived,
+    input logic desc_rd_err,
+    input logic rd_err,
+    input logic rd_err_resp_err,
+
     input logic [3:0] outstanding,
     input logic [3:0] desc_reserved,
     input logic [5:0] msg_reserved,
@@ -248,6 +254,31 @@ module gw_rdma_chk
       stop
   ) |-> !desc_valid && !msg_valid);
 
+  // Descriptor arrivals: one report per stored beat, from flops, a read error
+  // with its response, and every beat taken reported before its handshake
+  logic [3:0] desc_reported;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || stop) begin
+      desc_reported <= '0;
+    end else begin
+      desc_reported <= desc_reported + 4'(desc_arrived) - 4'(desc_valid && desc_ready);
+    end
+  end
+
+  a_desc_arrived :
+  assert property (@(posedge clk) disable iff (!rst_n || was_reset) desc_arrived == $past(
+      desc_write
+  ));
+  a_desc_rd_err :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_rd_err |-> desc_arrived && rd_err_resp_err && !rd_err);
+  a_desc_reported :
+  assert property (@(posedge clk) disable iff (!rst_n || stop)
+    desc_valid && desc_ready |-> desc_reported != 4'd0);
+  a_desc_reported_max :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_reported <= 4'(DescSlots));
+
   // Empty
   a_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -282,52 +313,57 @@ module gw_rdma_chk
 endmodule
 
 bind gw_rdma gw_rdma_chk u_gw_rdma_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .stop          (cfg.stop),
-    .arvalid       (m_axi_arvalid),
-    .arready       (m_axi_arready),
-    .araddr        (m_axi_araddr),
-    .arlen         (m_axi_arlen),
-    .arsize        (m_axi_arsize),
-    .arburst       (m_axi_arburst),
-    .arcache       (m_axi_arcache),
-    .arprot        (m_axi_arprot),
-    .rvalid        (m_axi_rvalid),
-    .rready        (m_axi_rready),
-    .rlast         (m_axi_rlast),
-    .desc_req_valid(desc_req.valid),
-    .desc_req_ready(desc_req.ready),
-    .desc_req_addr (desc_req.addr),
-    .desc_req_len  (desc_req.len),
-    .msg_req_valid (msg_req.valid),
-    .msg_req_ready (msg_req.ready),
-    .msg_req_addr  (msg_req.addr),
-    .msg_req_len   (msg_req.len),
-    .desc_valid    (desc_data.valid),
-    .desc_ready    (desc_data.ready),
-    .desc_data     (desc_data.data),
-    .desc_last     (desc_data.last),
-    .desc_err      (desc_data.err),
-    .msg_valid     (msg.valid),
-    .msg_ready     (msg.ready),
-    .msg_data      (msg.data),
-    .msg_bytes     (msg.bytes),
-    .msg_last      (msg.last),
-    .msg_err       (msg.err),
-    .outstanding   (outstanding),
-    .desc_reserved (desc_reserved),
-    .msg_reserved  (msg_reserved),
-    .desc_stored   (desc_stored),
-    .msg_stored    (msg_stored),
-    .buf_read      (buf_read),
-    .buf_write     (buf_write),
-    .desc_read     (desc_read),
-    .msg_read      (msg_read),
-    .buf_addr      (buf_addr),
-    .desc_rd_ptr   (desc_rd_ptr),
-    .msg_rd_ptr    (msg_rd_ptr),
-    .align_beat    (u_align.beat_valid),
-    .align_idle    (align_idle),
-    .empty         (empty)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .stop           (cfg.stop),
+    .arvalid        (m_axi_arvalid),
+    .arready        (m_axi_arready),
+    .araddr         (m_axi_araddr),
+    .arlen          (m_axi_arlen),
+    .arsize         (m_axi_arsize),
+    .arburst        (m_axi_arburst),
+    .arcache        (m_axi_arcache),
+    .arprot         (m_axi_arprot),
+    .rvalid         (m_axi_rvalid),
+    .rready         (m_axi_rready),
+    .rlast          (m_axi_rlast),
+    .desc_req_valid (desc_req.valid),
+    .desc_req_ready (desc_req.ready),
+    .desc_req_addr  (desc_req.addr),
+    .desc_req_len   (desc_req.len),
+    .msg_req_valid  (msg_req.valid),
+    .msg_req_ready  (msg_req.ready),
+    .msg_req_addr   (msg_req.addr),
+    .msg_req_len    (msg_req.len),
+    .desc_valid     (desc_data.valid),
+    .desc_ready     (desc_data.ready),
+    .desc_data      (desc_data.data),
+    .desc_last      (desc_data.last),
+    .desc_err       (desc_data.err),
+    .msg_valid      (msg.valid),
+    .msg_ready      (msg.ready),
+    .msg_data       (msg.data),
+    .msg_bytes      (msg.bytes),
+    .msg_last       (msg.last),
+    .msg_err        (msg.err),
+    .desc_write     (desc_write),
+    .desc_arrived   (desc_arrived),
+    .desc_rd_err    (desc_rd_err),
+    .rd_err         (rd_err),
+    .rd_err_resp_err(rd_err_resp[1]),
+    .outstanding    (outstanding),
+    .desc_reserved  (desc_reserved),
+    .msg_reserved   (msg_reserved),
+    .desc_stored    (desc_stored),
+    .msg_stored     (msg_stored),
+    .buf_read       (buf_read),
+    .buf_write      (buf_write),
+    .desc_read      (desc_read),
+    .msg_read       (msg_read),
+    .buf_addr       (buf_addr),
+    .desc_rd_ptr    (desc_rd_ptr),
+    .msg_rd_ptr     (msg_rd_ptr),
+    .align_beat     (u_align.beat_valid),
+    .align_idle     (align_idle),
+    .empty          (empty)
 );
