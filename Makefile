@@ -330,12 +330,46 @@ PNR_TOP_HOME := $(FLAT_HOME)
 endif
 PNR_LIST := $(if $(filter units,$(PNR_TOPS)),$(PNR_UNITS) $(filter-out units,$(PNR_TOPS)),$(PNR_TOPS))
 
-pnr:
+# A unit top takes its port budgets from the build's gw_top synthesized with
+# units kept, which is made again when it is missing or older than the RTL
+PNR_KEPT_HOME   := $(if $(filter $(FLOW_DIR),$(PNR_DIR)),$(UNITS_HOME),$(PNR_DIR)/units)
+PNR_KEPT        := $(PNR_KEPT_HOME)/results/asap7/gw_top/base/1_2_yosys.v
+PNR_BUDGET_DIR  := $(PNR_DIR)/budget
+PNR_BUDGET      := $(PNR_BUDGET_DIR)/budget.log
+PNR_UNIT_TOPS   := $(filter-out gw_top,$(PNR_LIST))
+
+$(PNR_KEPT): $(shell cat rtl/gw.f) syn/config.mk syn/keep_units.tcl
+	@mkdir -p $(PNR_KEPT_HOME)
+	@$(FLOW) WORK_HOME=$(PNR_KEPT_HOME) GW_KEEP_UNITS=1 GW_KECCAK=$(GW_KECCAK) GW_RIPEMD=$(GW_RIPEMD) \
+	  clean_synth > /dev/null
+	@echo "synthesis with units kept started, log in $(PNR_KEPT_HOME)/synth.log"
+	@start=$$(date +%s); \
+	  $(FLOW) WORK_HOME=$(PNR_KEPT_HOME) GW_KEEP_UNITS=1 GW_KECCAK=$(GW_KECCAK) GW_RIPEMD=$(GW_RIPEMD) \
+	    synth > $(PNR_KEPT_HOME)/synth.log 2>&1 || { tail -n 30 $(PNR_KEPT_HOME)/synth.log; exit 1; }; \
+	  echo "synthesis with units kept took $$(( $$(date +%s) - start )) s"
+
+$(PNR_BUDGET): $(PNR_KEPT) syn/budget.tcl syn/constraint.sdc
+	@rm -rf $(PNR_BUDGET_DIR)
+	@mkdir -p $(PNR_BUDGET_DIR)
+	@GW_WC_LIBS="$$($(FLOW) WORK_HOME=$(PNR_KEPT_HOME) print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  GW_BC_LIBS="$$($(FLOW) WORK_HOME=$(PNR_KEPT_HOME) print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')" \
+	  GW_NETLIST=$(PNR_KEPT) GW_SDC=$(abspath syn/constraint.sdc) GW_BUDGET_DIR=$(PNR_BUDGET_DIR) \
+	  $(STA) -no_init -no_splash -exit syn/budget.tcl > $(PNR_BUDGET).tmp 2>&1; \
+	  status=$$?; grep '^budget:' $(PNR_BUDGET).tmp; \
+	  [ $$status = 0 ] || { tail -n 5 $(PNR_BUDGET).tmp; exit 1; }
+	@mv $(PNR_BUDGET).tmp $(PNR_BUDGET)
+
+pnr: $(if $(PNR_UNIT_TOPS),$(PNR_BUDGET))
 	@for top in $(PNR_LIST); do \
 	  home=$(PNR_DIR)/$$top; \
 	  [ $$top != gw_top ] || home=$(PNR_TOP_HOME); \
 	  mkdir -p $$home; \
-	  flow="$(FLOW) WORK_HOME=$$home DESIGN_NAME=$$top GW_KECCAK=$(GW_KECCAK) GW_RIPEMD=$(GW_RIPEMD)"; \
+	  budget=; \
+	  if [ $$top != gw_top ]; then \
+	    budget=$(PNR_BUDGET_DIR)/$$top.tcl; \
+	    [ -f $$budget ] || { echo "pnr: no port budget for $$top in $(PNR_BUDGET_DIR)"; exit 1; }; \
+	  fi; \
+	  flow="env GW_PORT_BUDGET=$$budget $(FLOW) WORK_HOME=$$home DESIGN_NAME=$$top GW_KECCAK=$(GW_KECCAK) GW_RIPEMD=$(GW_RIPEMD)"; \
 	  echo "layout of $$top started, log in $$home/pnr.log"; \
 	  start=$$(date +%s); \
 	  clean="clean_floorplan clean_place clean_cts clean_route clean_finish"; \
@@ -344,7 +378,7 @@ pnr:
 	  $$flow finish > $$home/pnr.log 2>&1 \
 	    || { tail -n 30 $$home/pnr.log; exit 1; }; \
 	  echo "layout of $$top took $$(( $$(date +%s) - start )) s"; \
-	  $(PYTHON) syn/pnr_report.py --top $$top $$home || exit 1; \
+	  $(PYTHON) syn/pnr_report.py --top $$top $${budget:+--budget $$budget} $$home || exit 1; \
 	done
 
 # Gate level on the flat netlist of make synth, with the platform's cell

@@ -15,6 +15,10 @@ SLACK_HEADER_RE = re.compile(r"^corner (\S+) (setup|hold)$")
 GROUP_SLACK_RE = re.compile(r"^(\S+)\s+(-?\d+(?:\.\d+)?)$")
 PORT_RE = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;")
 DELAY_RE = re.compile(r"^set_(input|output)_delay\s.*-(min|max)\s.*\[get_ports \{(.+)\}\]$")
+DELAY_VALUE_RE = re.compile(r"^set_(?:input|output)_delay\s+(-?\d+(?:\.\d+)?)\s")
+BUDGET_RE = re.compile(r"^set \{?port_budget\((input|output),(.+)\)\}? \{(-?\d+\.\d) (-?\d+\.\d)\}$")
+# Written budgets have one decimal, the flow's SDC four
+BUDGET_TOLERANCE = 0.051
 CLOCK_RE = re.compile(r"^create_clock\s.*\[get_ports \{(.+)\}\]$")
 PEAK_RE = re.compile(r"Peak memory: (\d+)KB")
 
@@ -138,7 +142,7 @@ def port_constraints(sdc):
     """Ports with a clock, and the min and max delays set on each port."""
     clocks = set()
     delays = {}
-    for line in read_lines(sdc):
+    for number, line in enumerate(read_lines(sdc), 1):
         match = CLOCK_RE.match(line)
         if match:
             clocks.update(match.group(1).split())
@@ -146,9 +150,46 @@ def port_constraints(sdc):
         match = DELAY_RE.match(line)
         if match:
             direction, bound, ports = match.groups()
+            value = DELAY_VALUE_RE.match(line)
+            if not value:
+                raise ReportError(f"{sdc}:{number}: no delay value: {line}")
             for port in ports.split():
-                delays.setdefault((direction, port), set()).add(bound)
+                delays.setdefault((direction, port), {}).setdefault(bound, set()).add(float(value.group(1)))
     return clocks, delays
+
+
+def read_budget(path):
+    """Max and min delay of every port bit in a unit's budget file."""
+    budget = {}
+    for number, line in enumerate(read_lines(path), 1):
+        if not line or line.startswith("#"):
+            continue
+        match = BUDGET_RE.match(line)
+        if not match:
+            raise ReportError(f"{path}:{number}: unparsed line: {line}")
+        direction, port, delay_max, delay_min = match.groups()
+        budget[(direction, port)] = {"max": float(delay_max), "min": float(delay_min)}
+    if not budget:
+        raise ReportError(f"no port budgets in {path}")
+    return budget
+
+
+def budget_mismatches(bits, delays, budget):
+    """Port bits whose delays in the layout's SDC are not those of the budget."""
+    wrong = []
+    for direction in ("input", "output"):
+        for port in sorted(bits[direction]):
+            expected = budget.get((direction, port))
+            if expected is None:
+                if not (direction == "input" and port == CLOCK_PORT):
+                    wrong.append(f"{port} ({direction}, not in the budget)")
+                continue
+            for bound in ("min", "max"):
+                values = delays.get((direction, port), {}).get(bound, set())
+                if not values or any(abs(value - expected[bound]) > BUDGET_TOLERANCE for value in values):
+                    found = ", ".join(f"{value:.1f}" for value in sorted(values)) or "none"
+                    wrong.append(f"{port} ({direction}, {bound} delay {found}, budget {expected[bound]:.1f})")
+    return wrong
 
 
 def unconstrained_ports(bits, clocks, delays):
@@ -171,6 +212,7 @@ def unconstrained_ports(bits, clocks, delays):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--top", required=True, help="design name of the layout")
+    parser.add_argument("--budget", help="port budget file of a unit top, whose delays the layout must carry")
     parser.add_argument("work", help="flow work folder of the layout")
     args = parser.parse_args()
 
@@ -218,6 +260,13 @@ def main():
             print(f"    {port}")
         if missing:
             failures.append(f"{len(missing)} port constraints missing")
+        if args.budget:
+            wrong = budget_mismatches(bits, delays, read_budget(args.budget))
+            print(f"  port bits off their budget in {args.budget}: {len(wrong)}")
+            for port in wrong[:10]:
+                print(f"    {port}")
+            if wrong:
+                failures.append(f"{len(wrong)} port delays off the budget")
     except ReportError as error:
         failures.append(str(error))
 
