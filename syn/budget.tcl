@@ -219,10 +219,14 @@ foreach net_name [array names net_pins] {
 # Budgets by unit pin. A pin on a gw_top port keeps the chip's figures, and
 # a driver that also feeds other units takes the tighter of the two.
 # For hold, the receiver counts on i_min (half the net's earliest arrival)
-# and the driver must keep its own min delay at least i_min. OpenSTA checks
-# an output for hold against U_hold - (min output delay), so the driver's
-# min output delay is U_hold - i_min and the path across both keeps U_hold
-# once.
+# and the driver must keep its own min delay at least i_min. OpenSTA
+# requires an output's data to arrive no earlier than U_hold - (min output
+# delay) after the reference edge, so the driver's min output delay is
+# U_hold - i_min, and the receiver's check i_min + d_B >= hold + U_hold with
+# the driver's d_A >= i_min gives d_A + d_B >= hold + U_hold, U_hold once.
+# For setup both units also take U off the period, so the driver's check is
+# d_A <= T - U - (T - U - t) = t and the receiver's t + d_B + setup <= T - U,
+# which together give d_A + d_B + setup <= T - U, U once.
 foreach unit $units {
   foreach entry $unit_pins($unit) {
     lassign $entry port direction net_name

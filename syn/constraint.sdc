@@ -19,7 +19,9 @@ set inputs [delete_from_list [all_inputs] [get_ports clk]]
 
 # Port electrical load
 # Every input is driven by a small buffer, the weakest cell the flow itself
-# puts on a port, rather than by an ideal edge
+# puts on a port, rather than by an ideal edge. At a unit's input the
+# buffer's delay comes on top of a budget that already holds the
+# neighbouring unit's driver, so the unit keeps about 10 ps in hand there.
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 # Every output sees four BUFx2 inputs (0.51 fF each) and about 2 fF of wire
 set_load 4.0 [all_outputs]

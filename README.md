@@ -195,17 +195,20 @@ output it prints at the end. It fails when any of them fails.
 
 These targets use the stock OpenROAD flow in `$FLOW_HOME` (default
 `/opt/orfs/flow`), OpenSTA and Icarus Verilog, with one configuration,
-`syn/config.mk`, and one constraint file, `syn/constraint.sdc`. The SDC gives
-every port except the clock a maximum delay of 30% and a minimum delay of 5%
-of the 2,083 ps period, on inputs and outputs. The port delays count from
-the clock edge at the clock pin of gw_rdma's AR valid flop rather than at
-the `clk` port. Once the clock tree is built, that edge comes as late as the
-chip's own tree brings it to the AXI interconnect's flops, where an ideal
-edge at the `clk` port would shift every port path by the whole insertion
-delay (331 to 746 ps in the first layout of gw_top). Before the clock tree
-the two are the same. Every run has its own work folder under `build/flow`,
-and synthesis always starts from scratch because the flow does not track
-changes to the configuration.
+`syn/config.mk`, and one constraint file, `syn/constraint.sdc`. The SDC
+sets a 2,083 ps clock with 80 ps of setup uncertainty (jitter and skew
+against the chip's clock tree) and 30 ps of hold uncertainty (skew). Every
+input is driven by a BUFx2 and every output carries 4 fF. At gw_top every
+port except the clock has a maximum delay of 30% and a minimum delay of 5%
+of the period outside the block. The port delays count from the clock edge
+at the clock pin of gw_rdma's AR valid flop rather than at the `clk` port.
+Once the clock tree is built, that edge comes as late as the chip's own tree
+brings it to the AXI interconnect's flops, where an ideal edge at the `clk`
+port would shift every port path by the whole insertion delay (331 to 746
+ps in the first layout of gw_top). Before the clock tree the two are the
+same. Every run has its own work folder under `build/flow`, and synthesis
+always starts from scratch because the flow does not track changes to the
+configuration.
 
 | target | what it runs | fails on |
 |---|---|---|
@@ -233,10 +236,25 @@ lays out each unit on its own from the same configuration and SDC. The whole
 instance has not been laid out to the end, and the units have (see below and
 Known issues). slang accepts a unit with interface ports as the top
 (`--allow-toplevel-iface-ports`) and gives it one port per interface member,
-named for example `cfg.start`. A unit taken as the top has no `u_rdma`
-instance, so the SDC counts its port delays from the clock pin of the unit's
-first flop by name and budgets 30% of the period outside the unit on each of
-those ports.
+named for example `cfg.start`, the same name as the pin of the unit's
+instance in gw_top. A unit taken as the top has no `u_rdma` instance, so the
+SDC counts its port delays from the clock pin of the unit's first flop by
+name and reads every port bit's delays from a budget file in
+`build/flow/budget` (or the build's own folder), failing when the file or
+a port's entry is missing. Before the first unit, `make pnr` synthesizes
+gw_top of the same build with units kept, if that netlist is missing or
+older than the RTL, and `syn/budget.tcl` times it with OpenSTA at WC and BC
+and writes the files. A net between units with latest arrival a and longest
+path D through it gets the boundary time t = a (T - U) / D, with T the
+period and U the setup uncertainty. The receiving unit takes t as its input
+delay and the driving unit T - U - t as its output delay, so the shares of
+the units along any path add up to T - U. A unit that passes a net on gets
+a share of its own, a constant gets t = 0 and a net with no timed load
+t = T - U. For hold, the receiver counts on half the net's earliest arrival
+at BC and the driver must keep at least that. A port bit on a gw_top port
+keeps the 30% and 5% figures. The script fails when any driver and receiver
+on a net leave less than T - U between them, and `syn/pnr_report.py` fails
+a unit whose layout SDC does not carry its budget.
 
 The gate-level runs take the platform's cell models (`*RVT*.v` and `empty.v`
 in `platforms/asap7/verilog/stdcell`) and the macro models in `dv/macros`.
