@@ -160,15 +160,33 @@ Port timing
 -----------
 
 Every output of ``gw_top`` is driven straight from a flop or tied to a
-constant, and none depends combinationally on an input, so the fabric gets
-the whole period less one clock-to-output delay on every port. ``make elab``
-checks this on the elaborated design and fails when an output has a driver
-other than a flop or is wired to an input. Output bits tied to a constant
-have no driver and pass, since no timing path ends at them. These are
+constant, and none depends combinationally on an input. ``make elab`` checks
+this on the elaborated design and fails when an output has a driver other
+than a flop or is wired to an input. Output bits tied to a constant have no
+driver and pass, since no timing path ends at them. These are
 ``m_axi_arsize``, ``m_axi_arburst``, ``m_axi_arcache`` and ``m_axi_arprot``,
 the same four AW outputs, the upper bits of ``m_axi_arlen`` and
 ``m_axi_awlen``, the low five address bits, ``s_axil_bresp`` and
 ``s_axil_rresp``.
+
+Inputs are not registered at the pins (``m_axi_rdata`` goes to the read
+buffer macro and ``m_axi_arready`` into the issue logic, for example). The
+constraint file closes the block for the port timing below, on one 2,083 ps
+clock with 80 ps of setup and 30 ps of hold uncertainty. Every delay counts
+from the clock edge at the clock pin of gw_rdma's AR valid flop (the flop
+that drives ``m_axi_arvalid``) rather than at ``clk``, so the chip's clock
+tree must bring the fabric's flops on these paths to the same insertion
+delay.
+
+=======  =====================================  =====================================
+ports    latest                                 earliest
+=======  =====================================  =====================================
+inputs   valid 625 ps (30%) after the edge,     change no earlier than 104 ps (5%)
+         driven by a BUFx2                      after the edge
+outputs  the fabric may take 625 ps (30%) from  the fabric's shortest path to its
+         the pin to its capturing flop, setup   capturing flop exceeds that flop's
+         included, with a 4 fF load             hold time by at least 104 ps
+=======  =====================================  =====================================
 
 A beat on the AR, AW or W outputs stays there, VALID and payload unchanged,
 until its handshake. This holds during batch stop as well, where only beats
