@@ -6,8 +6,9 @@ cases through it, recomputing its budgets, and keeping only faults that could
 be shown with a failing case. Each fault below changed the plan, and no
 requirement was eased. DR-12 to DR-15 came from later cases, DR-16 and DR-17
 from the rework of the units for area, DR-18 to DR-22 from the review of
-the port rules and of the Keccak-256 and SHA3-256 path, and DR-23 and DR-24
-from the review of the RIPEMD-160 path. They were reviewed
+the port rules and of the Keccak-256 and SHA3-256 path, DR-23 and DR-24
+from the review of the RIPEMD-160 path, and DR-30 and DR-31 from a review
+of the built design's error paths and layout constraints. They were reviewed
 the same way. DR-25 to DR-29 came from the review of the logUp path and are
 listed under logUp path below. The last column names the tests of ``make test`` and the make
 targets that cover each fault.
@@ -298,6 +299,33 @@ targets that cover each fault.
        per step-line. Share budget 3,500.
      - ``make synth`` (the RIPEMD build's share, and the default build's
        figure unchanged)
+   * - DR-30
+     - late error status
+     - A seven-descriptor SHA-256 batch whose run pass gets SLVERR on the
+       beat of the last entry's descriptor (offset 5), 37 cycles after the
+       doorbell. The beat waits in gw_rdma's queue behind the four entries
+       ahead of it, so the error counts only when its entry is dispatched,
+       119,178 cycles later. An abort in the meantime makes the record status
+       5, and in a logUp pass the table build finishes and stays valid.
+     - gw_rdma reports every descriptor beat from flops as it arrives, with
+       its error, and gw_desc counts the arrivals to place it. An error at or
+       before the batch-end raises batch stop in the next cycle, and one past
+       it is dropped.
+     - ``top_desc_err_abort``, ``top_desc_err_werr``, ``top_log_desc_err``,
+       ``desc_errors``, ``rdma_errors``
+   * - DR-31
+     - unmet timing
+     - Unit layouts with 30% of the period outside every port. A path that
+       leaves one unit through logic and enters another through logic passes
+       both layouts with 70% + 70% of the period, and no constraint allowed
+       for clock jitter, skew against the chip's tree, input slew or output
+       load.
+     - The constraint file sets setup and hold uncertainty, a driving cell
+       and an output load. Each unit port bit takes its share of the period
+       from the build's netlist with units kept, so that the shares along
+       every path between units add up to the period less the setup
+       uncertainty, which the budget script checks.
+     - ``make pnr`` (budget check and every unit's layout)
 
 Two notes from the review are not faults. Heights below 65 hold only an
 empty batch, and the column-major write ceiling with two-beat bursts is about
