@@ -67,19 +67,55 @@ if {[llength $units] == 0} {
   exit 1
 }
 
+# Port cells of a unit layout. A unit laid out alone gets an input buffer
+# behind the driving cell and an output buffer in front of the load on
+# every port, which gw_top does not have. Each net from one unit into
+# another therefore takes 120 ps on its way here (20 ps of drive, two
+# buffers of about 30 ps and wire at the unit edges), half of it counted to
+# the driver's share and half to the receiver's. Without it a unit that
+# passes a signal on through one gate got a share of 49 ps, less than its
+# own port buffers.
+set crossing 1200
+foreach unit $units {
+  foreach pin [get_pins $unit/*] {
+    if {[sta::pin_direction $pin] ne "output"} {
+      continue
+    }
+    set drivers [sta::net_driver_pins [get_nets -of_objects $pin]]
+    if {[llength $drivers] != 1} {
+      continue
+    }
+    set driver [lindex $drivers 0]
+    set driver_unit [unit_of $driver]
+    foreach load [sta::net_load_pins [get_nets -of_objects $pin]] {
+      set load_unit [unit_of $load]
+      if {$load_unit eq "" || $load_unit eq $driver_unit
+          || [info exists crossed([get_full_name $driver],[get_full_name $load])]} {
+        continue
+      }
+      set crossed([get_full_name $driver],[get_full_name $load]) 1
+      foreach corner {WC BC} {
+        set_assigned_delay -net -max -scene $corner -from $driver -to $load [expr {$crossing / 10.0}]
+      }
+    }
+  }
+}
+
 # Boundary time of each net that meets a unit pin.
 # a is the net's latest arrival and D = T - U - (worst slack at the loads
 # outside the driving unit) the longest path through the net, so that
 # b = D - a is the delay after it, setup included. The net's boundary time
-# is t = a (T - U) / D, which gives every segment of a path at least its own
+# is t = (a + c/2) (T - U) / D, with c the crossing above and D counting c
+# for each crossing of the path, which gives every segment of a path at
+# least its own
 # delay whenever D <= T - U, and whose differences along a path add up to
 # T - U. A constant never switches, so its boundary time is 0 and the
 # receiver has the whole period for it. A net with no timed load takes
 # b = 0, so its driver has the whole period. A net with neither takes
 # (T - U) / 2.
-# A unit that only passes a net on adds 40 ps to D, which its input and
-# output budgets hand to it as t_out - t_in.
-set feed_allowance 400
+# A unit that only passes a net on adds one more crossing to D, which its
+# input and output budgets hand to it as t_out - t_in.
+set feed_allowance $crossing
 set nets_seen 0
 set nets_boundary 0
 set nets_open 0
@@ -160,7 +196,7 @@ foreach unit $units {
         set length [expr {$arrival * 10}]
       } else {
         set length [expr {$setup_span - $slack * 10}]
-        set t [expr {$length > 0 ? $arrival * 10 * $setup_span / $length : 0.0}]
+        set t [expr {$length > 0 ? ($arrival * 10 + $crossing / 2) * $setup_span / $length : 0.0}]
       }
       set net_arrival($net_name) $arrival
       set net_length($net_name) $length
@@ -201,13 +237,13 @@ foreach net_name [array names net_pins] {
       puts "budget: net $net_name passes through [join $through {, }], which the budget does not split"
       exit 1
     }
-    # Split D + 40 ps, 40 ps of it for the unit that passes the net on
+    # Split D plus one crossing for the unit that passes the net on
     set length $net_length($net_name)
     if {$length eq "" || $length <= 0} {
       set length [expr {$setup_span - $feed_allowance}]
       set arrival [expr {$t * $length / $setup_span}]
     } else {
-      set arrival [expr {$net_arrival($net_name) * 10}]
+      set arrival [expr {$net_arrival($net_name) * 10 + $crossing / 2}]
     }
     set span [expr {$length + $feed_allowance}]
     set net_time_in($net_name) [expr {min($setup_span, max(0, round($arrival * $setup_span / $span)))}]
