@@ -139,7 +139,7 @@ output it prints at the end. It fails when any of them fails.
   and reaches no macro pin, in the six builds. It fails on any ready that
   does, and when it finds fewer readies than the build has (41 in each
   build without `LOGUP`, 45 in the two with it).
-- `make test` runs the 309 unit and top-level tests, the top-level ones
+- `make test` runs the 312 unit and top-level tests, the top-level ones
   under the C++ Verilator harness (reference model, constraint checker,
   OpenSSL digests, AXI memory models with random delays and error
   injection) on the default build, for 49 of the 52 `top_kec_*` tests on
@@ -244,13 +244,16 @@ name and reads every port bit's delays from a budget file in
 a port's entry is missing. Before the first unit, `make pnr` synthesizes
 gw_top of the same build with units kept, if that netlist is missing or
 older than the RTL, and `syn/budget.tcl` times it with OpenSTA at WC and BC
-and writes the files. A net between units with latest arrival a and longest
-path D through it gets the boundary time t = a (T - U) / D, with T the
-period and U the setup uncertainty. The receiving unit takes t as its input
-delay and the driving unit T - U - t as its output delay, so the shares of
-the units along any path add up to T - U. A unit that passes a net on gets
-a share of its own, a constant gets t = 0 and a net with no timed load
-t = T - U. For hold, the receiver counts on half the net's earliest arrival
+and writes the files. A unit laid out alone has an input or output buffer
+on every port, which gw_top does not, so the script adds c = 120 ps to
+every net from one unit into another before it times the netlist. A net
+between units with latest arrival a at its driver and longest path D
+through it, c counted at each crossing, gets the boundary time
+t = (a + c/2) (T - U) / D, with T the period and U the setup
+uncertainty. The receiving unit takes t as its input delay and the driving
+unit T - U - t as its output delay, so the shares of the units along any
+path add up to T - U. A unit that passes a net on gets a share of its own,
+a constant gets t = 0 and a net with no timed load t = T - U. For hold, the receiver counts on half the net's earliest arrival
 at BC and the driver must keep at least that. A port bit on a gw_top port
 keeps the 30% and 5% figures. The script fails when any driver and receiver
 on a net leave less than T - U between them, and `syn/pnr_report.py` fails
