@@ -107,12 +107,13 @@ foreach unit $units {
 # b = D - a is the delay after it, setup included. The net's boundary time
 # is t = (a + c/2) (T - U) / D, with c the crossing above and D counting c
 # for each crossing of the path, which gives every segment of a path at
-# least its own
-# delay whenever D <= T - U, and whose differences along a path add up to
-# T - U. A constant never switches, so its boundary time is 0 and the
-# receiver has the whole period for it. A net with no timed load takes
-# b = 0, so its driver has the whole period. A net with neither takes
-# (T - U) / 2.
+# least its own delay whenever D <= T - U, and whose differences along a
+# path add up to T - U. A constant never switches, so its boundary time is
+# 0 and the receiver has the whole period for it. A net with no timed load
+# takes b = 0, so its driver has the whole period. A net with neither is a
+# constant that reaches no path in gw_top, so both its ends take a max delay
+# of 0. Without that a unit that passes such a constant on as a wire would
+# have no time for the wire.
 # A unit that only passes a net on adds one more crossing to D, which its
 # input and output budgets hand to it as t_out - t_in.
 set feed_allowance $crossing
@@ -184,7 +185,8 @@ foreach unit $units {
       set net_from_port($net_name) $from_port
       set net_to_port($net_name) $to_port
       set net_driver($net_name) $driver_unit
-      if {$arrival eq "" && $slack eq ""} {
+      set net_open($net_name) [expr {$arrival eq "" && $slack eq ""}]
+      if {$net_open($net_name)} {
         set t [expr {$setup_span / 2.0}]
         set length ""
         incr nets_open
@@ -284,6 +286,9 @@ foreach unit $units {
         set delay_min [expr {min($delay_min, $chip_min)}]
       }
     }
+    if {$net_open($net_name) && !$net_from_port($net_name) && !$net_to_port($net_name)} {
+      set delay_max 0
+    }
     set budget($unit,$direction,$port) [list $delay_max $delay_min]
   }
 }
@@ -313,7 +318,7 @@ set exact 0
 set violations 0
 set least ""
 foreach net_name [array names net_pins] {
-  if {$net_from_port($net_name)} {
+  if {$net_from_port($net_name) || $net_open($net_name)} {
     continue
   }
   set outs {}
