@@ -283,12 +283,15 @@ module gw_desc
   // Descriptor arrivals, counted from the same offset as the beats taken. A
   // read error on a descriptor at or before the batch-end belongs to the
   // batch, and one past it to the next batch.
-  logic      [15:0] arrive_offset;
-  logic             arrive_open;
-  logic             arrived_err;
-  logic             check_phase;
-  logic             check_err_seen;
-  logic             abort_check;
+  localparam int unsigned ArriveW = 5;
+
+  logic [ArriveW-1:0] arrive_ahead;
+  logic [       15:0] arrive_offset;
+  logic               arrive_open;
+  logic               arrived_err;
+  logic               check_phase;
+  logic               check_err_seen;
+  logic               abort_check;
 
   assign arrived_err = desc_rd_err && arrive_open;
 
@@ -602,27 +605,25 @@ module gw_desc
     end
   end
 
-  // Arrival offset, reset with the offset above. No descriptor is in flight
-  // at those points. The batch-end's offset is known from the batch-start
-  // on, and the first line of a batch holds offsets 0 and 1 only, which
-  // always belong to it.
+  // Arrivals ahead of the offset, reset with it. No descriptor is in flight
+  // at those points. A descriptor arrives before it is taken and the reader
+  // keeps at most 16 in flight, so the count fits in five bits wherever the
+  // arrival offset is read. The batch-end's offset is known from the
+  // batch-start on, and the first line of a batch holds offsets 0 and 1
+  // only, which always belong to it.
   always_ff @(posedge clk) begin
-    if (!rst_n || can_start) begin
-      arrive_offset <= '0;
-      arrive_open   <= 1'b1;
-    end else if (state == StStart && batch_logup) begin
-      arrive_offset <= 16'd2;
-      arrive_open   <= 1'b1;
-    end else if (state == StStart || state == StPost) begin
-      arrive_offset <= 16'd1;
-      arrive_open   <= 1'b1;
-    end else if (desc_arrived) begin
-      arrive_offset <= arrive_offset + 16'd1;
-      if (state != StHead && arrive_offset == last_offset) begin
+    if (!rst_n || can_start || state == StStart || state == StPost) begin
+      arrive_ahead <= '0;
+      arrive_open  <= 1'b1;
+    end else begin
+      arrive_ahead <= arrive_ahead + ArriveW'(desc_arrived) - ArriveW'(offset_step);
+      if (desc_arrived && state != StHead && arrive_offset == last_offset) begin
         arrive_open <= 1'b0;
       end
     end
   end
+
+  assign arrive_offset = offset[15:0] + 16'(arrive_ahead);
 
   always_ff @(posedge clk) begin
     if (!rst_n || can_start) begin
