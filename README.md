@@ -302,15 +302,15 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | W occupancy, logUp pass of a 16 KiB message, SHA-256 and Keccak-256 | at least 90% (specified on 64 KiB) | 99.78% (`LOGUP`-only build) and 99.67% (build with every path). The 64 KiB runs of `make test-top_long` have not run on this tree | `make test` (`top_log_rate`, `top_log_rate_kec`) |
 | row rate, logUp pass of a RIPEMD-160 message | one row every 49 cycles or better | missed: 49.12 cycles a row on 16 KiB and 64 KiB messages (Known issues) | `make test` (`top_log_rate_rmd`, a known failure) |
 | write bursts outstanding, row-major, B 100 to 120 cycles | 32 | 32, BabyBear and Goldilocks | `make test` (`top_write_outstanding`, `top_write_outstanding_goldilocks`) |
-| standard cells per instance, flat synthesis of the default build | under 50,000 | 48,891 (6,454 flops) | `make synth` |
+| standard cells per instance, flat synthesis of the default build | under 50,000 | 49,493 (6,463 flops), 507 under the limit | `make synth` |
 | SRAM macros | at most 64 KiB | 43,560 bytes in 44 macros | `make synth` |
-| Keccak build, flat synthesis | reported against under 50,000, Keccak share against a budget of 5,000 | 56,735 (7,549 flops), over the limit; share 7,844, over the budget (Known issues) | `make synth` |
+| Keccak build, flat synthesis | reported against under 50,000, Keccak share against a budget of 5,000 | 57,192 (7,558 flops), over the limit; share 7,699, over the budget (Known issues) | `make synth` |
 | Keccak build SRAM macros | at most 64 KiB | 44,584 bytes in 45 macros | `make synth` |
-| RIPEMD-160 build, flat synthesis | reported against under 50,000, RIPEMD-160 share against a budget of 3,500 | 53,951 (6,535 flops), over the limit; share 5,060, over the budget (Known issues) | `make synth` |
-| full build (Keccak and RIPEMD-160), flat synthesis | reported against under 50,000 | 61,195 (7,625 flops), over the limit; 44,584 bytes of SRAM in 45 macros | `make synth` |
-| `LOGUP` build, flat synthesis | reported against under 50,000, logUp share against a budget of 25,000 | 122,047 (13,786 flops), over the limit; share 73,156, over the budget (Known issues); 61,992 bytes of SRAM in 64 macros | `make synth` |
-| build with every path, flat synthesis | reported against under 50,000, SRAM at most 64 KiB | 134,225 (14,969 flops), over the limit; 63,016 bytes of SRAM in 65 macros | `make synth` |
-| worst setup slack before placement, slow corner, 2,083 ps | at least 0, with 300 ps left for wires | +662.7 ps default build, +644.7 ps Keccak build, +555.2 ps RIPEMD-160 build, +683.6 ps full build, +266.5 ps `LOGUP` build, +195.3 ps build with every path | `make sta` |
+| RIPEMD-160 build, flat synthesis | reported against under 50,000, RIPEMD-160 share against a budget of 3,500 | 54,089 (6,544 flops), over the limit; share 4,596, over the budget (Known issues) | `make synth` |
+| full build (Keccak and RIPEMD-160), flat synthesis | reported against under 50,000 | 61,800 (7,634 flops), over the limit; 44,584 bytes of SRAM in 45 macros | `make synth` |
+| `LOGUP` build, flat synthesis | reported against under 50,000, logUp share against a budget of 25,000 | 123,081 (13,795 flops), over the limit; share 73,588, over the budget (Known issues); 61,992 bytes of SRAM in 64 macros | `make synth` |
+| build with every path, flat synthesis | reported against under 50,000, SRAM at most 64 KiB | 134,127 (14,978 flops), over the limit; 63,016 bytes of SRAM in 65 macros | `make synth` |
+| worst setup slack before placement, slow corner, 2,083 ps with 80 ps of setup uncertainty | at least 0, with 300 ps left for wires | +600.5 ps default build, +594.7 ps Keccak build, +571.9 ps RIPEMD-160 build, +593.3 ps full build, +461.3 ps `LOGUP` build, +252.0 ps build with every path | `make sta` |
 | every output of gw_top driven from a flop | all | all, constant outputs aside, in each of the four builds | `make elab` |
 | readies within one unit boundary and off other units' macro pins | all | 35 of 35 in each of the four builds | `make ready-paths` |
 | RTL line and branch coverage, top-level tests of every build | at least 90% | 99.6% lines, 99.0% branches, every cover point of gw_cover hit, on this tree (the report rerun on its data once the stale gw_top entry left the exclusions). The cover points `cp_log_*` of the test plan are not built (Known issues) | `make coverage` |
@@ -340,25 +340,26 @@ logic. A Yosys `synth -flatten` of gw_top outside the make targets, on both
 trees with the macros as black boxes, gives 51,281 generic cells before the
 path and 51,105 after it, so we take the 373 cells as the mapping's
 variation with the source text. The logUp path then moved the default
-build to 48,891 cells, with about 30 cells of new logic in gw_desc (Known
-issues). The breakdown below is from the tree before the logUp path, and
-the per-unit run has not been repeated since.
+build to 48,891 cells, with about 30 cells of new logic in gw_desc, and the
+descriptor read errors counted on arrival to 49,493 (Known issues). The
+breakdown below is from the same run as the flat figures, on the tree of
+commit 56a89a5.
 
 | unit | cells | flops | target |
 |---|---|---|---|
-| gw_regs | 2,125 | 409 | 2,000 |
-| gw_desc | 5,706 | 668 | 4,000 |
-| gw_rdma | 3,009 | 358 | 3,000 |
-| gw_pad | 956 | 185 | 1,300 |
-| gw_sched | 1,283 | 202 | 1,800 |
-| gw_round | 5,790 | 776 | 4,000 |
+| gw_regs | 2,205 | 410 | 2,000 |
+| gw_desc | 5,882 | 680 | 4,000 |
+| gw_rdma | 2,919 | 360 | 3,000 |
+| gw_pad | 1,046 | 185 | 1,300 |
+| gw_sched | 1,301 | 202 | 1,800 |
+| gw_round | 5,949 | 776 | 4,000 |
 | gw_result | 1,123 | 301 | - |
-| gw_decomp | 4,635 | 563 | 4,300 |
-| gw_mult | 8,871 | 1,002 | 8,500 |
+| gw_decomp | 4,887 | 563 | 4,300 |
+| gw_mult | 8,903 | 1,002 | 8,500 |
 | gw_fenc | 8,665 | 574 | 9,900 |
-| gw_tile | 5,580 | 493 | 4,500 |
-| gw_wdma | 5,752 | 940 | 4,000 |
-| total | 53,497 | 6,471 | 47,300 |
+| gw_tile | 5,623 | 493 | 4,500 |
+| gw_wdma | 5,677 | 940 | 4,000 |
+| total | 54,182 | 6,486 | 47,300 |
 
 Unit layouts of this design, each unit as its own top from the same
 configuration and SDC: every unit of the default build
@@ -503,8 +504,8 @@ None of the issues below loses or corrupts data or hangs the block.
   out. The gate-level tests have run on the flat synthesis netlists only,
   not on laid-out ones, and not on a `LOGUP` build.
 - The build with the Keccak path misses the area limit after two attempts
-  at it. This tree gives 56,735 cells (7,549 flops) in the flat
-  synthesis against under 50,000, with a Keccak share of 7,844 cells
+  at it. This tree gives 57,192 cells (7,558 flops) in the flat
+  synthesis against under 50,000, with a Keccak share of 7,699 cells
   against the budget of 5,000 (`make synth`), where the tree before the
   logUp path gave 56,427 and 6,993. The first attempt gave
   58,652 cells and the second 56,582, before the encoder and descriptor
@@ -516,11 +517,10 @@ None of the issues below loses or corrupts data or hangs the block.
   cells in a per-unit synthesis) and the Keccak sides of gw_decomp,
   gw_pad, gw_result and gw_desc.
 - The RIPEMD-160 build misses its area budget after two attempts. Its
-  share (flat RIPEMD-160 build minus flat default build) is 5,060 cells
-  against 3,500, and the build itself is 53,951 cells, over the
+  share (flat RIPEMD-160 build minus flat default build) is 4,596 cells
+  against 3,500, and the build itself is 54,089 cells, over the
   requirements' 50,000 (`make synth`). The tree before the logUp path gave
-  4,341 and 53,775, and the share moved mostly because the default build
-  fell by 543 cells. The first attempt gave a share of
+  4,341 and 53,775, and the share moves mostly with the default build. The first attempt gave a share of
   4,575. The second moved the RIPEMD-160 record select in gw_round into the
   parts that differ from the SHA-256 record, which saved about 600 cells
   of gw_round in the per-unit run. A shorter word-order table (r and r'
@@ -530,17 +530,19 @@ None of the issues below loses or corrupts data or hangs the block.
   in the default build, of which the feed-forward operand selects are
   about 675, the copy of the chaining state into both lines about 495 and
   the five functions about 470, and gw_decomp's second group table is
-  about 950. The build with both paths is 61,195 cells. Both paths ship
+  about 950. The build with both paths is 61,800 cells. Both paths ship
   off by default, and the default build is the one judged.
-- The default build's flat count moved from 49,061 to 49,434 cells with
-  the RIPEMD-160 path in the source, though a build without `RIPEMD`
-  elaborates no new logic and a generic synthesis of it is 176 cells
-  smaller than before (Synthesis, layout and gate level), and then to
-  48,891 with the logUp path's sources. The margin under 50,000 is 1,109
-  cells, and source changes alone have moved the count by up to 543.
-- The `LOGUP` build misses its area budget at the first attempt: 122,047
-  cells (13,786 flops) in the flat synthesis, a logUp share of 73,156
-  cells against 25,000, and 134,225 cells for the build with every path
+- The default build's flat count is 49,493 cells, 507 under the limit of
+  50,000 (`make synth`), and source changes alone have moved it by up to
+  about 550. It moved from 49,061 to 49,434 cells with the RIPEMD-160 path
+  in the source, though a build without `RIPEMD` elaborates no new logic
+  (Synthesis, layout and gate level), to 48,891 with the logUp path's
+  sources, and to 50,080 when descriptor read errors came to be counted on
+  arrival, about 180 cells of it gw_desc's new logic in a per-unit run. A
+  narrower arrival count then gave 49,493.
+- The `LOGUP` build misses its area budget at the first attempt: 123,081
+  cells (13,795 flops) in the flat synthesis, a logUp share of 73,588
+  cells against 25,000, and 134,127 cells for the build with every path
   (`make synth`). The share is about three times the specification's
   breakdown (Glasswort-SWE specification, logUp path, Cells). Rough
   per-module runs of Yosys outside the make targets give about 6,000 cells
@@ -568,10 +570,9 @@ None of the issues below loses or corrupts data or hangs the block.
   step, but without a trace from reset.
 - The eqy proof that m09 is equivalent (`bash dv/mutants/equiv.sh m09`)
   covers the default build only and is not part of `make mutants`.
-- Unit targets: the flat total is under the limit by 566 cells, but
-  several units are over their guides (breakdown above). A reordering of
-  the source with the same logic has moved the count by 129 cells, so the
-  margin is thin. gw_desc stays at about 5,700 cells against 4,000.
+- Unit targets: several units are over their guides (breakdown above),
+  and the flat margin is thin (above). gw_desc stays at about 5,900 cells
+  against 4,000.
   gw_round and gw_result together take about 6,900 against gw_round's
   guide of 4,000, because the hash core state and the waiting digest are
   flops. gw_wdma is about 5,750 against 4,000 with its registered W output
