@@ -311,8 +311,8 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | `LOGUP` build, flat synthesis | reported against under 50,000, logUp share against a budget of 25,000 | 123,081 (13,795 flops), over the limit; share 73,588, over the budget (Known issues); 61,992 bytes of SRAM in 64 macros | `make synth` |
 | build with every path, flat synthesis | reported against under 50,000, SRAM at most 64 KiB | 134,127 (14,978 flops), over the limit; 63,016 bytes of SRAM in 65 macros | `make synth` |
 | worst setup slack before placement, slow corner, 2,083 ps with 80 ps of setup uncertainty | at least 0, with 300 ps left for wires | +600.5 ps default build, +594.7 ps Keccak build, +571.9 ps RIPEMD-160 build, +593.3 ps full build, +461.3 ps `LOGUP` build, +252.0 ps build with every path | `make sta` |
-| every output of gw_top driven from a flop | all | all, constant outputs aside, in each of the four builds | `make elab` |
-| readies within one unit boundary and off other units' macro pins | all | 35 of 35 in each of the four builds | `make ready-paths` |
+| every output of gw_top driven from a flop | all | all, constant outputs aside, in each of the six builds, on the tree of commit 56a89a5 | `make elab` |
+| readies within one unit boundary and off other units' macro pins | all | 41 of 41 in each of the four builds without `LOGUP` and 45 of 45 in the two with it, on the tree of commit 56a89a5 | `make ready-paths` |
 | RTL line and branch coverage, top-level tests of every build | at least 90% | 99.6% lines, 99.0% branches, every cover point of gw_cover hit, on this tree (the report rerun on its data once the stale gw_top entry left the exclusions). The cover points `cp_log_*` of the test plan are not built (Known issues) | `make coverage` |
 | formal proofs | pass | 3 of 3 by k-induction on this tree, in `.ci/run` beside the other CI targets: gw_mult without lane buffers (579 s) and with the Keccak build's four-entry lane buffers (928 s), and gw_wdma (227 s). gw_wdma's cover run and its bounded run to depth 8 pass | `make formal` |
 | deliberate test bugs of the proofs | every one caught with a trace from reset | 4 of 4 caught on this tree | `make formal-bugs` |
