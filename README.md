@@ -319,7 +319,7 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | mutants killed | every one, at most two waived | on the tree before the logUp path, 51 of 53 killed (12 of them on the Keccak path and 11 on the RIPEMD-160 path), 2 waived (m09 and m64, each proved equivalent by eqy). m23 left the table because its line is gone. The mutant run has not run on this tree, and no mutant has been drawn on the logUp path's lines | `make mutants` |
 | acceptance, 1 to 200 messages of 0 to 4 KiB | pass | On the tree of commit ce9a72d (release 1.2's RTL before the logUp path was added), all 14 runs of the target passed, three at a time: the ten SHA-256 runs on the default build (seeds 1 to 6, 2,688 messages), seed 7 Keccak-256 row-major BabyBear (224 messages) and seed 8 SHA3-256 column-major BabyBear Montgomery (360 messages) on the Keccak build, and on the full build seed 9 RIPEMD-160 row-major BabyBear with continuations (187 messages) and seed 10 RIPEMD-160 column-major KoalaBear Montgomery (287 messages). The logUp seeds 11 and 12 and the 64 KiB logUp rate runs, added later, have not run | `make test-top_long` |
 | CI run time, `.ci/run` on a clean clone with an empty HOME | under 45 minutes on an idle 8-core machine | not measured to the end on this tree. A run on a clean clone of an earlier commit of it, beside synthesis, layouts and gate-level runs, passed lint, elab, ready-paths (six builds), `make test` (307 passed, 0 failed, the listed known failures reported) and the proofs (3 of 3, deliberate bugs 4 of 4) in about 65 minutes, and its coverage build of the two-instance logUp harness was still compiling 40 minutes later, so coverage now leaves those two tests out. The 45-minute aim is likely missed with the six builds (Known issues) | `make ci` |
-| gate level | one batch passes, controls known after reset from X | pass on the flat netlists of `make synth` (not laid-out ones). On this tree, default build: a row-major BabyBear batch of two messages in Verilator (23,584 cycles), and full build: two RIPEMD-160 batches of one entry each (12,542 cycles). On the tree before the logUp path, Keccak build: a Keccak-256 and a SHA3-256 batch (27,283 cycles). In each, 11 control outputs known for 200 cycles after reset from X in Icarus. No `LOGUP` build has run at gate level | `make gate`, `make gate GW_FULL=1`, `make gate GW_KECCAK=1` |
+| gate level | one batch passes, controls known after reset from X | pass on the flat netlists of `make synth` (not laid-out ones), on the tree of commit 56a89a5. Default build: a row-major BabyBear batch of two messages in Verilator (23,584 cycles). Full build: two RIPEMD-160 batches of one entry each (12,542 cycles). Keccak build: a Keccak-256 and a SHA3-256 batch (27,283 cycles). In each, 11 control outputs known for 200 cycles after reset from X in Icarus. No `LOGUP` build has run at gate level | `make gate`, `make gate GW_FULL=1`, `make gate GW_KECCAK=1` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | missed: the whole instance stops in detailed route for memory. Unit by unit, every unit of the default build and of the Keccak build passes, and so does every unit that the RIPEMD-160 build or the full build elaborates differently (tables below). No unit of a `LOGUP` build has been laid out (Known issues) | `make pnr PNR_TOPS=units`, `make pnr GW_KECCAK=1 PNR_TOPS=units`, `make pnr GW_RIPEMD=1 PNR_TOPS=units`, `make pnr GW_KECCAK=1 GW_RIPEMD=1 PNR_TOPS=units` |
 
 The latency tests use the fixed-latency memory model (64 cycles from AR to R
