@@ -313,12 +313,12 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | worst setup slack before placement, slow corner, 2,083 ps with 80 ps of setup uncertainty | at least 0, with 300 ps left for wires | +600.5 ps default build, +594.7 ps Keccak build, +571.9 ps RIPEMD-160 build, +593.3 ps full build, +461.3 ps `LOGUP` build, +252.0 ps build with every path | `make sta` |
 | every output of gw_top driven from a flop | all | all, constant outputs aside, in each of the six builds, on the tree of commit 56a89a5 | `make elab` |
 | readies within one unit boundary and off other units' macro pins | all | 41 of 41 in each of the four builds without `LOGUP` and 45 of 45 in the two with it, on the tree of commit 56a89a5 | `make ready-paths` |
-| RTL line and branch coverage, top-level tests of every build | at least 90% | 99.6% lines, 99.0% branches, every cover point of gw_cover hit, on this tree (the report rerun on its data once the stale gw_top entry left the exclusions). The cover points `cp_log_*` of the test plan are not built (Known issues) | `make coverage` |
-| formal proofs | pass | 3 of 3 by k-induction on this tree, in `.ci/run` beside the other CI targets: gw_mult without lane buffers (579 s) and with the Keccak build's four-entry lane buffers (928 s), and gw_wdma (227 s). gw_wdma's cover run and its bounded run to depth 8 pass | `make formal` |
-| deliberate test bugs of the proofs | every one caught with a trace from reset | 4 of 4 caught on this tree | `make formal-bugs` |
-| mutants killed | every one, at most two waived | on the tree before the logUp path, 51 of 53 killed (12 of them on the Keccak path and 11 on the RIPEMD-160 path), 2 waived (m09 and m64, each proved equivalent by eqy). m23 left the table because its line is gone. The mutant run has not run on this tree, and no mutant has been drawn on the logUp path's lines | `make mutants` |
+| RTL line and branch coverage, top-level tests of every build | at least 90% | 99.6% lines, 99.0% branches, 91 of 91 cover points of gw_cover hit, in `.ci/run` on a clean clone of commit 5eba9c1 (the RTL of commit 56a89a5). The cover points `cp_log_*` of the test plan are not built (Known issues) | `make coverage` |
+| formal proofs | pass | 3 of 3 by k-induction in the same run, beside the other CI targets: gw_mult without lane buffers (105 s) and with the Keccak build's four-entry lane buffers (235 s), and gw_wdma (44 s). gw_wdma's cover run and its bounded run to depth 8 pass | `make formal` |
+| deliberate test bugs of the proofs | every one caught with a trace from reset | 4 of 4 caught in the same run | `make formal-bugs` |
+| mutants killed | every one, at most two waived | 51 of 53 killed in the same run (12 of them on the Keccak path and 11 on the RIPEMD-160 path), 2 waived (m09 and m64, each proved equivalent by eqy). m23 left the table because its line is gone. No mutant has been drawn on the logUp path's lines | `make mutants` |
 | acceptance, 1 to 200 messages of 0 to 4 KiB | pass | On the tree of commit ce9a72d (release 1.2's RTL before the logUp path was added), all 14 runs of the target passed, three at a time: the ten SHA-256 runs on the default build (seeds 1 to 6, 2,688 messages), seed 7 Keccak-256 row-major BabyBear (224 messages) and seed 8 SHA3-256 column-major BabyBear Montgomery (360 messages) on the Keccak build, and on the full build seed 9 RIPEMD-160 row-major BabyBear with continuations (187 messages) and seed 10 RIPEMD-160 column-major KoalaBear Montgomery (287 messages). The logUp seeds 11 and 12 and the 64 KiB logUp rate runs, added later, have not run | `make test-top_long` |
-| CI run time, `.ci/run` on a clean clone with an empty HOME | under 45 minutes on an idle 8-core machine | not measured to the end on this tree. A run on a clean clone of an earlier commit of it, beside synthesis, layouts and gate-level runs, passed lint, elab, ready-paths (six builds), `make test` (307 passed, 0 failed, the listed known failures reported) and the proofs (3 of 3, deliberate bugs 4 of 4) in about 65 minutes, and its coverage build of the two-instance logUp harness was still compiling 40 minutes later, so coverage now leaves those two tests out. The 45-minute aim is likely missed with the six builds (Known issues) | `make ci` |
+| CI run time, `.ci/run` on a clean clone with an empty HOME | under 45 minutes on an idle 8-core machine | not measured on an idle machine. The run on a clean clone of commit 5eba9c1 passed in 57 minutes beside three or four unit layouts: lint, elab and ready-paths of the six builds, `make test` (311 passed, 0 failed, the one listed known failure reported), coverage, mutants, proofs and deliberate bugs (Known issues) | `make ci` |
 | gate level | one batch passes, controls known after reset from X | pass on the flat netlists of `make synth` (not laid-out ones), on the tree of commit 56a89a5. Default build: a row-major BabyBear batch of two messages in Verilator (23,584 cycles). Full build: two RIPEMD-160 batches of one entry each (12,542 cycles). Keccak build: a Keccak-256 and a SHA3-256 batch (27,283 cycles). In each, 11 control outputs known for 200 cycles after reset from X in Icarus. No `LOGUP` build has run at gate level | `make gate`, `make gate GW_FULL=1`, `make gate GW_KECCAK=1` |
 | layout | every net routed, no DRC, no negative slack at WC and BC | missed: the whole instance stops in detailed route for memory. Unit by unit, every unit of the default build and of the Keccak build passes, and so does every unit that the RIPEMD-160 build or the full build elaborates differently (tables below). No unit of a `LOGUP` build has been laid out (Known issues) | `make pnr PNR_TOPS=units`, `make pnr GW_KECCAK=1 PNR_TOPS=units`, `make pnr GW_RIPEMD=1 PNR_TOPS=units`, `make pnr GW_KECCAK=1 GW_RIPEMD=1 PNR_TOPS=units` |
 
@@ -469,15 +469,16 @@ None of the issues below loses or corrupts data or hangs the block.
   RIPEMD-160 trace pass shows too (below), so the cause is in the shared
   row path ahead of gw_logup.
 - CI has grown with the six builds and the logUp harnesses, and a run on
-  an idle machine has not been timed. The last one measured to its end,
-  before the logUp path, took 2,572 s. The coverage build of one harness
+  an idle machine has not been timed. The last one took 57 minutes beside
+  unit layouts, against the aim of 45. The coverage build of one harness
   compiles one large C++ file for many minutes on one core, which bounds
   the run from below.
-- The two `LOGUP` builds time with +266.5 and +195.3 ps of setup slack
-  before placement (`make sta`), under the 300 ps that the other builds
-  keep for wires. The worst path runs from the helper builder's window
-  head through the bank read selects to an inverse-table macro's address
-  pin (gw_logup_helper to gw_logup_table), and it has not been cut yet.
+- The build with every path times with +252.0 ps of setup slack before
+  placement (`make sta`), under the 300 ps that the other builds keep for
+  wires (the `LOGUP` build has +461.3 ps on this tree and had +266.5 on
+  the one before). The worst path runs from the helper builder's window
+  head to an inverse-table macro's read enable (gw_logup_helper to
+  gw_logup_table), and it has not been cut yet.
 - The logUp keys are one-to-one only while every operand limb is below 16
   (Trace layout, Keys). The trace's own lookups range-check those limbs,
   so the constraint checker still checks every lookup of the trace, and
