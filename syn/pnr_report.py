@@ -14,7 +14,8 @@ NETS_RE = re.compile(r"^nets (\d+) unrouted (\d+)$")
 SLACK_HEADER_RE = re.compile(r"^corner (\S+) (setup|hold)$")
 GROUP_SLACK_RE = re.compile(r"^(\S+)\s+(-?\d+(?:\.\d+)?)$")
 PORT_RE = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;")
-DELAY_RE = re.compile(r"^set_(input|output)_delay\s.*-(min|max)\s.*\[get_ports \{(.+)\}\]$")
+# The flow writes one line without -min or -max where the two are equal
+DELAY_RE = re.compile(r"^set_(input|output)_delay\s(?:.*-(min|max)\s)?.*\[get_ports \{(.+)\}\]$")
 DELAY_VALUE_RE = re.compile(r"^set_(?:input|output)_delay\s+(-?\d+(?:\.\d+)?)\s")
 BUDGET_RE = re.compile(r"^set \{?port_budget\((input|output),(.+)\)\}? \{(-?\d+\.\d) (-?\d+\.\d)\}$")
 # Written budgets have one decimal, the flow's SDC four
@@ -154,7 +155,8 @@ def port_constraints(sdc):
             if not value:
                 raise ReportError(f"{sdc}:{number}: no delay value: {line}")
             for port in ports.split():
-                delays.setdefault((direction, port), {}).setdefault(bound, set()).add(float(value.group(1)))
+                for each in (bound,) if bound else ("min", "max"):
+                    delays.setdefault((direction, port), {}).setdefault(each, set()).add(float(value.group(1)))
     return clocks, delays
 
 
