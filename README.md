@@ -320,7 +320,7 @@ valids and `irq` to be 0 or 1 for 200 cycles.
 | acceptance, 1 to 200 messages of 0 to 4 KiB | pass | On the tree of commit ce9a72d (release 1.2's RTL before the logUp path was added), all 14 runs of the target passed, three at a time: the ten SHA-256 runs on the default build (seeds 1 to 6, 2,688 messages), seed 7 Keccak-256 row-major BabyBear (224 messages) and seed 8 SHA3-256 column-major BabyBear Montgomery (360 messages) on the Keccak build, and on the full build seed 9 RIPEMD-160 row-major BabyBear with continuations (187 messages) and seed 10 RIPEMD-160 column-major KoalaBear Montgomery (287 messages). The logUp seeds 11 and 12 and the 64 KiB logUp rate runs, added later, have not run | `make test-top_long` |
 | CI run time, `.ci/run` on a clean clone with an empty HOME | under 45 minutes on an idle 8-core machine | not measured on an idle machine. The run on a clean clone of commit 5eba9c1 passed in 57 minutes beside three or four unit layouts: lint, elab and ready-paths of the six builds, `make test` (311 passed, 0 failed, the one listed known failure reported), coverage, mutants, proofs and deliberate bugs (Known issues) | `make ci` |
 | gate level | one batch passes, controls known after reset from X | pass on the flat netlists of `make synth` (not laid-out ones), on the tree of commit 56a89a5. Default build: a row-major BabyBear batch of two messages in Verilator (23,584 cycles). Full build: two RIPEMD-160 batches of one entry each (12,542 cycles). Keccak build: a Keccak-256 and a SHA3-256 batch (27,283 cycles). In each, 11 control outputs known for 200 cycles after reset from X in Icarus. No `LOGUP` build has run at gate level | `make gate`, `make gate GW_FULL=1`, `make gate GW_KECCAK=1` |
-| layout | every net routed, no DRC, no negative slack at WC and BC | missed: the whole instance stops in detailed route for memory. Unit by unit, every unit of the default build and of the Keccak build passes, and so does every unit that the RIPEMD-160 build or the full build elaborates differently (tables below). No unit of a `LOGUP` build has been laid out (Known issues) | `make pnr PNR_TOPS=units`, `make pnr GW_KECCAK=1 PNR_TOPS=units`, `make pnr GW_RIPEMD=1 PNR_TOPS=units`, `make pnr GW_KECCAK=1 GW_RIPEMD=1 PNR_TOPS=units` |
+| layout | every net routed, no DRC, no negative slack at WC and BC | missed for the whole instance, which stops in detailed route for memory. Unit by unit with the port budgets of each build, on the tree of commit 56a89a5: all 12 units of the default build, the 7 units that the Keccak build elaborates differently, the 7 of the RIPEMD-160 build and the 5 of the full build pass, the thinnest at +0.7 ps BC hold (gw_wdma) and +11.5 ps WC setup (gw_tile) (tables below). No unit of a `LOGUP` build has been laid out (Known issues) | `make pnr PNR_TOPS=<unit>`, alone and with `GW_KECCAK=1`, `GW_RIPEMD=1` or both |
 
 The latency tests use the fixed-latency memory model (64 cycles from AR to R
 and from AW to B, no stalls) and run the batch first after reset with the
@@ -362,94 +362,84 @@ commit 56a89a5.
 | total | 54,182 | 6,486 | 47,300 |
 
 Unit layouts of this design, each unit as its own top from the same
-configuration and SDC: every unit of the default build
-(`make pnr PNR_TOPS=<unit>`), and the units that the Keccak build
-elaborates differently, with gw_keccak (`make pnr GW_KECCAK=1
-PNR_TOPS=<unit>`). Slack is the worst at the corner, in ps. Every unit in
-the tables has every net routed, no router DRC violation, and a minimum and
-a maximum delay on every port. Run time is on 2 or 3 cores of a machine
-shared with other work, and the gw_fenc and gw_desc runs had about three
-jobs a core beside them.
+configuration and SDC with the port budgets of its build: every unit of
+the default build (`make pnr PNR_TOPS=<unit>`), the units that the Keccak
+build elaborates differently, with gw_keccak (`make pnr GW_KECCAK=1
+PNR_TOPS=<unit>`), those that the RIPEMD-160 build elaborates differently
+(`make pnr GW_RIPEMD=1 PNR_TOPS=<unit>`), and those that the full build
+elaborates differently from both (`make pnr GW_KECCAK=1 GW_RIPEMD=1
+PNR_TOPS=<unit>`). The full build's gw_round and gw_sched are the
+RIPEMD-160 build's, and its gw_mult and gw_keccak the Keccak build's. Slack
+is the worst at the corner in ps, with the 80 ps setup and 30 ps hold
+uncertainty of the SDC. Every unit in the tables has every net routed, no
+router DRC violation, a minimum and a maximum delay on every port and
+every port on its budget, in the layout report of `syn/pnr_report.py` as
+it stands. All ran on the tree of commit 56a89a5, each on its own, three
+to five at a time on 2 cores each, part of the time beside `.ci/run` and
+the gate-level runs, so run times are long.
 
 | unit | WC setup | WC hold | BC setup | BC hold | run time | peak memory | result |
 |---|---|---|---|---|---|---|---|
-| gw_regs | 507.4 | 105.9 | 684.6 | 52.0 | 268 s | 1.7 GB | pass |
-| gw_desc | 57.9 | 73.0 | 477.6 | 37.1 | 4,084 s | 3.2 GB | pass |
-| gw_rdma | 551.9 | 102.5 | 707.4 | 41.9 | 427 s | 3.2 GB | pass |
-| gw_pad | 743.7 | 105.1 | 792.5 | 51.6 | 163 s | 1.3 GB | pass |
-| gw_sched | 625.8 | 87.9 | 741.4 | 16.7 | 192 s | 2.5 GB | pass |
-| gw_round | 406.7 | 97.6 | 753.1 | 47.4 | 695 s | 2.8 GB | pass |
-| gw_result | 665.0 | 104.0 | 757.6 | 51.5 | 156 s | 1.7 GB | pass |
-| gw_decomp | 743.6 | 100.6 | 792.4 | 49.7 | 709 s | 2.5 GB | pass |
-| gw_mult | 144.3 | 73.4 | 495.1 | 20.5 | 839 s | 5.0 GB | pass |
-| gw_tile | 127.3 | 42.0 | 433.5 | 30.2 | 1,525 s | 9.5 GB | pass |
-| gw_fenc | 56.2 | 67.3 | 773.9 | 32.6 | 4,201 s | 3.1 GB | pass |
-| gw_wdma | 416.6 | 50.9 | 695.7 | 5.7 | 956 s | 5.0 GB | pass |
+| gw_regs | 66.4 | 39.1 | 150.3 | 19.9 | 455 s | 2.4 GB | pass |
+| gw_desc | 28.7 | 56.4 | 170.0 | 14.6 | 1,610 s | 3.8 GB | pass |
+| gw_rdma | 61.5 | 48.6 | 244.4 | 14.2 | 766 s | 2.8 GB | pass |
+| gw_pad | 214.9 | 43.4 | 275.2 | 19.5 | 842 s | 2.9 GB | pass |
+| gw_sched | 369.6 | 46.5 | 421.0 | 18.2 | 308 s | 1.4 GB | pass |
+| gw_round | 80.8 | 55.1 | 314.6 | 17.4 | 1,038 s | 2.5 GB | pass |
+| gw_result | 285.1 | 52.0 | 390.2 | 21.2 | 532 s | 1.7 GB | pass |
+| gw_decomp | 118.0 | 36.7 | 346.8 | 15.2 | 1,271 s | 5.5 GB | pass |
+| gw_mult | 174.1 | 42.8 | 358.8 | 13.4 | 1,810 s | 4.6 GB | pass |
+| gw_tile | 11.5 | 42.5 | 257.4 | 4.6 | 1,952 s | 11.9 GB | pass |
+| gw_fenc | 115.5 | 29.9 | 359.5 | 17.2 | 971 s | 3.4 GB | pass |
+| gw_wdma | 24.9 | 45.6 | 184.9 | 0.7 | 1,346 s | 4.8 GB | pass |
 
 The Keccak build's units:
 
 | unit | WC setup | WC hold | BC setup | BC hold | run time | peak memory | result |
 |---|---|---|---|---|---|---|---|
-| gw_regs | 484.2 | 104.5 | 678.4 | 51.7 | 1,309 s | 1.7 GB | pass |
-| gw_pad | 600.5 | 104.8 | 726.4 | 51.6 | 733 s | 1.4 GB | pass |
-| gw_result | 704.5 | 104.5 | 773.4 | 51.6 | 898 s | 1.7 GB | pass |
-| gw_keccak | 443.6 | 93.5 | 751.2 | 17.9 | 2,314 s | 2.6 GB | pass |
-| gw_mult | 117.4 | 67.7 | 468.1 | 19.4 | 3,637 s | 5.5 GB | pass |
-| gw_decomp | 459.0 | 104.4 | 680.1 | 51.2 | 1,732 s | 2.7 GB | pass |
-| gw_desc | 40.9 | 73.2 | 465.3 | 33.9 | 1,375 s | 3.2 GB | pass |
+| gw_regs | 56.7 | 38.5 | 140.9 | 18.3 | 533 s | 2.8 GB | pass |
+| gw_desc | 80.4 | 53.3 | 184.5 | 19.5 | 1,659 s | 3.4 GB | pass |
+| gw_pad | 193.2 | 41.4 | 279.6 | 19.6 | 403 s | 2.3 GB | pass |
+| gw_result | 173.5 | 44.6 | 362.6 | 17.3 | 325 s | 1.7 GB | pass |
+| gw_keccak | 199.7 | 51.1 | 412.1 | 7.5 | 959 s | 2.4 GB | pass |
+| gw_mult | 143.7 | 47.3 | 333.6 | 12.2 | 2,080 s | 5.5 GB | pass |
+| gw_decomp | 41.6 | 43.8 | 344.4 | 17.9 | 1,839 s | 3.8 GB | pass |
 
 The Keccak build's gw_mult, with its four-entry lane buffers, has a die of
 64 x 144 µm with its eight counter banks in one column on each of the left
 and right edges, placed by `syn/macro_place.tcl`, and its gw_decomp a die
 of 50 x 50 µm for its 1,130 port bits. The default build keeps its own
-floorplans for both. Detailed route cleared gw_mult's 4,116 first-pass
-violations in four more passes. gw_desc of the Keccak build keeps the
-default build's die of 60 x 60 µm.
+floorplans for both, and gw_desc of every build the default build's die of
+60 x 60 µm.
 
-The units that the RIPEMD-160 build elaborates differently
-(`make pnr GW_RIPEMD=1 PNR_TOPS=<unit>`), each on its own:
+The RIPEMD-160 build's units:
 
 | unit | WC setup | WC hold | BC setup | BC hold | run time | peak memory | result |
 |---|---|---|---|---|---|---|---|
-| gw_regs | 519.7 | 106.5 | 669.4 | 52.3 | 1,773 s | 3.0 GB | pass |
-| gw_desc | 39.8 | 72.8 | 466.6 | 36.8 | 4,797 s | 3.1 GB | pass |
-| gw_pad | 741.7 | 104.3 | 791.9 | 51.2 | 638 s | 1.3 GB | pass |
-| gw_sched | 639.8 | 91.4 | 747.6 | 18.2 | 1,082 s | 1.5 GB | pass |
-| gw_round | 235.2 | 95.0 | 532.3 | 44.5 | 8,509 s | 5.9 GB | pass |
-| gw_result | 724.5 | 104.0 | 782.7 | 51.5 | 780 s | 1.7 GB | pass |
-| gw_decomp | 354.4 | 102.6 | 660.3 | 50.6 | 5,788 s | 2.6 GB | pass |
+| gw_regs | 46.1 | 34.8 | 134.1 | 16.0 | 466 s | 1.7 GB | pass |
+| gw_desc | 83.3 | 52.2 | 184.2 | 20.6 | 1,625 s | 3.2 GB | pass |
+| gw_pad | 183.6 | 42.9 | 259.2 | 17.7 | 307 s | 1.5 GB | pass |
+| gw_sched | 271.3 | 41.0 | 333.6 | 14.9 | 376 s | 1.6 GB | pass |
+| gw_round | 66.4 | 48.7 | 420.4 | 16.8 | 2,088 s | 4.2 GB | pass |
+| gw_result | 197.6 | 41.9 | 270.8 | 16.4 | 315 s | 1.7 GB | pass |
+| gw_decomp | 95.0 | 50.5 | 249.9 | 16.7 | 1,841 s | 2.7 GB | pass |
 
-The units that the full build (Keccak and RIPEMD-160) elaborates
-differently from both of those builds (`make pnr GW_KECCAK=1 GW_RIPEMD=1
-PNR_TOPS=<unit>`). Its gw_round and gw_sched are the RIPEMD-160 build's,
-and its gw_mult and gw_keccak the Keccak build's:
+The full build's units:
 
 | unit | WC setup | WC hold | BC setup | BC hold | run time | peak memory | result |
 |---|---|---|---|---|---|---|---|
-| gw_regs | 491.2 | 102.2 | 677.5 | 50.5 | 1,305 s | 1.8 GB | pass |
-| gw_desc | 40.3 | 73.0 | 464.9 | 37.0 | 2,347 s | 3.1 GB | pass |
-| gw_pad | 622.6 | 103.4 | 738.1 | 50.6 | 1,317 s | 1.3 GB | pass |
-| gw_result | 662.9 | 103.9 | 756.6 | 51.5 | 1,016 s | 1.7 GB | pass |
-| gw_decomp | 290.3 | 103.3 | 650.6 | 51.0 | 4,045 s | 2.9 GB | pass |
+| gw_regs | 63.3 | 40.5 | 148.2 | 20.4 | 522 s | 3.3 GB | pass |
+| gw_desc | 50.1 | 56.5 | 153.3 | 19.6 | 953 s | 3.3 GB | pass |
+| gw_pad | 184.9 | 41.9 | 248.7 | 19.4 | 345 s | 1.6 GB | pass |
+| gw_result | 184.9 | 47.8 | 263.8 | 17.9 | 336 s | 1.7 GB | pass |
+| gw_decomp | 104.2 | 44.2 | 250.0 | 18.5 | 1,944 s | 2.9 GB | pass |
 
-These layouts ran three at a time beside long simulations, on the tree of
-commit ce9a72d, before the logUp path changed the source of gw_desc,
-gw_decomp, gw_mult, gw_regs, gw_wdma and gw_tile. The logUp path builds no
-logic with `LOGUP` 0 except the check of the logUp bit and the challenge
-descriptor and the record's entries field in gw_desc, and those layouts
-have not been run again. The default build's units whose source the
-RIPEMD-160 path changed (gw_round, gw_sched, gw_pad, gw_result, gw_decomp,
-gw_desc, gw_regs and gw_mult) were laid out before that change and have
-not been laid out again. The full build's gw_decomp keeps the Keccak
-build's die of 50 x 50 µm, and every other unit here the default
-build's floorplan.
+The full build's gw_decomp keeps the Keccak build's die of 50 x 50 µm, and
+every other unit here the default build's floorplan.
 
-gw_fenc and gw_desc take the field, the encoding and the ring sizes from
-flops one cycle behind the registers, which closed their unit layouts.
-gw_desc still passes on a path from an input port (`ctl.dring_base`) to an
-output port (`cpl.cmd_addr`). As a unit top such a path gets 40% of the
-period, because each port keeps 30% for the logic outside, and in gw_top
-both of its ends are flops of other units.
+The port budgets move with the synthesis of the whole build, so a change
+anywhere in the RTL can move a unit's budget by a few hundred ps on some
+ports, and every unit is laid out again after any RTL change.
 
 ## Known issues
 
@@ -487,23 +477,18 @@ None of the issues below loses or corrupts data or hangs the block.
   (Trace layout, logUp helper rows), because most of their slots change
   table or operands from row to row.
 
-- The whole instance has not been laid out to the end. Three runs of this
-  design (and one earlier) reached detailed routing and were stopped
-  because the router needed more than the 23 GB of memory the machine has
-  (24 GB peak at 20% of the first pass with abutted macros, 20 GB at 10%
-  with the macros 1 µm apart). After global routing the last run had
-  +215 ps WC setup slack and no hold violation. As the requirements allow
-  past 40,000 cells, the block is laid out unit by unit from the same
-  configuration (tables above). Every unit of the default build and of
-  the Keccak build routes with no DRC violation and meets setup and hold
-  at WC and BC, each run on its own (not as one `PNR_TOPS=units` run), and
-  so does every unit that the RIPEMD-160 or full build elaborates
-  differently. The default build's units ran on trees before the
-  RIPEMD-160 path, whose source changes in eight units have not been laid
-  out again, and no layout has run since the logUp path changed six units'
-  source. No unit of a `LOGUP` build, gw_logup included, has been laid
-  out. The gate-level tests have run on the flat synthesis netlists only,
-  not on laid-out ones, and not on a `LOGUP` build.
+- The whole instance has not been laid out to the end. Three runs of an
+  earlier tree reached detailed routing and were stopped because the
+  router needed more than the 23 GB of memory the machine has (24 GB peak
+  at 20% of the first pass with abutted macros, 20 GB at 10% with the
+  macros 1 µm apart). As the requirements allow past 40,000 cells, the
+  block is laid out unit by unit from the same configuration, with port
+  budgets that add up along every path between units (tables above). The
+  thinnest passes are gw_wdma at +0.7 ps BC hold and gw_tile at +11.5 ps
+  WC setup.
+  No unit of a `LOGUP` build, gw_logup included, has been laid out. The
+  gate-level tests have run on the flat synthesis netlists only, not on
+  laid-out ones, and not on a `LOGUP` build.
 - The build with the Keccak path misses the area limit after two attempts
   at it. This tree gives 57,192 cells (7,558 flops) in the flat
   synthesis against under 50,000, with a Keccak share of 7,699 cells
