@@ -81,13 +81,14 @@ foreach unit $units {
     if {[sta::pin_direction $pin] ne "output"} {
       continue
     }
-    set drivers [sta::net_driver_pins [get_nets -of_objects $pin]]
+    set net [get_nets -of_objects $pin]
+    set drivers [sta::net_driver_pins $net]
     if {[llength $drivers] != 1} {
       continue
     }
     set driver [lindex $drivers 0]
     set driver_unit [unit_of $driver]
-    foreach load [sta::net_load_pins [get_nets -of_objects $pin]] {
+    foreach load [sta::net_load_pins $net] {
       set load_unit [unit_of $load]
       if {$load_unit eq "" || $load_unit eq $driver_unit
           || [info exists crossed([get_full_name $driver],[get_full_name $load])]} {
@@ -113,7 +114,8 @@ foreach unit $units {
 # takes b = 0, so its driver has the whole period. A net with neither is a
 # constant that reaches no path in gw_top, so both its ends take a max delay
 # of 0. Without that a unit that passes such a constant on as a wire would
-# have no time for the wire.
+# have no time for the wire. A constant net that also meets a gw_top port
+# takes t = (T - U) / 2 instead, with the chip's figures on the port.
 # A unit that only passes a net on adds one more crossing to D, which its
 # input and output budgets hand to it as t_out - t_in.
 set feed_allowance $crossing
